@@ -1,0 +1,715 @@
+Koratla-LPM interface specification
+===================================
+
+Koratla-LPM answers longest-prefix-match route lookups for IPv4 and IPv6 in up to 1,024 VRFs. A
+lookup request carries a VRF, an address family, a 128-bit address and a 16-bit flow hash. The block
+returns, in request order, the action and next-hop index of the longest matching route in that VRF's
+table, or the VRF's miss action when no route matches. The host changes the tables through commands
+written to AXI4-Lite registers. The block keeps the exact prefixes in shadow records in host memory,
+which it reaches through an AXI4 master port. The whole block runs on one clock (360 MHz target) with
+one synchronous active-low reset.
+
+This document specifies what is seen at the ports and registers. The internal formats, which a
+testbench needs to load tables or inject errors through the RAM models, are given in the
+microarchitecture document.
+
+Parameters
+----------
+
+Memory sizes are parameters of ``kl_lpm``. The defaults are the full size. Testbenches and layout
+use smaller stage memories, which changes only how many routes fit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``ROOT_FENCE_LINES``
+     - 2,048
+     - Root fence lines
+   * - ``ROOT_RUN_LINES``
+     - 16,384
+     - Root run lines (1,280 bits)
+   * - ``STAGE_FENCE_LINES[8]``
+     - 24K, 8K, 4K, 4K, 1K, 1K, 1K, 1K
+     - Fence lines of walk stages 1 to 8
+   * - ``STAGE_RUN_LINES[8]``
+     - 96K, 32K, 32K, 32K, 8K, 8K, 8K, 8K
+     - Run lines (512 bits) of walk stages 1 to 8
+   * - ``BUILD_B``
+     - 0
+     - 1 adds the host-route table (build B)
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Block clock. Every port is synchronous to its rising edge.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset. Held low for at least one rising edge.
+
+Lookup request
+--------------
+
+A request transfers at a rising edge at which ``i_req_valid`` and ``o_req_ready`` are both high. That
+edge is the request's admission edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``i_req_valid``
+     - in
+     - 1
+     - Request valid. Payload must be stable while valid is high and ready is low.
+   * - ``o_req_ready``
+     - out
+     - 1
+     - Block can admit a request this cycle. Does not depend on ``i_req_valid``.
+   * - ``i_req_vrf``
+     - in
+     - 10
+     - VRF number.
+   * - ``i_req_family``
+     - in
+     - 1
+     - 0 for IPv4, 1 for IPv6.
+   * - ``i_req_addr``
+     - in
+     - 128
+     - Destination address. An IPv4 address is placed in bits 127:96, and bits 95:0 are ignored.
+   * - ``i_req_hash``
+     - in
+     - 16
+     - Flow hash, used only to choose an ECMP member.
+
+``o_req_ready`` is low during reset and during the initialization pass, low in one cycle of every
+16 (the write slot), and low whenever the 96-entry completion buffer has no free entry. Nothing else
+lowers it. In particular route changes never stall admission. With the response port always ready,
+the block admits exactly 15 requests in every 16 consecutive cycles.
+
+Lookup response
+---------------
+
+Responses leave in request order. A response transfers at a rising edge at which ``o_rsp_valid`` and
+``i_rsp_ready`` are both high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``o_rsp_valid``
+     - out
+     - 1
+     - Response valid. Once high, it and the payload hold until the transfer.
+   * - ``i_rsp_ready``
+     - in
+     - 1
+     - Receiver can take a response.
+   * - ``o_rsp_action``
+     - out
+     - 2
+     - 0 forward, 1 drop, 2 punt.
+   * - ``o_rsp_next_hop``
+     - out
+     - 16
+     - Next-hop index. For an ECMP route, the chosen member's next-hop index. Zero on a miss.
+   * - ``o_rsp_match``
+     - out
+     - 1
+     - 1 when a route matched, including a default route (/0). 0 on a miss.
+   * - ``o_rsp_length``
+     - out
+     - 8
+     - Length of the matched prefix (0 to 32 for IPv4, 0 to 128 for IPv6). Zero on a miss.
+   * - ``o_rsp_ecc_error``
+     - out
+     - 1
+     - An uncorrectable memory error affected this lookup. The action is then punt.
+
+A miss is told apart from a default-route match by ``o_rsp_match``. A default route reports
+``o_rsp_match`` = 1 and ``o_rsp_length`` = 0.
+
+The response is formed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Next hop
+     - Match
+     - Length
+     - ECC error
+   * - Uncorrectable error in a word the lookup used
+     - punt
+     - 0
+     - 0
+     - 0
+     - 1
+   * - No route matched (or the VRF is not configured)
+     - VRF miss action
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Longest match is a next-hop route
+     - action of that next hop
+     - route's next-hop index
+     - 1
+     - prefix length
+     - 0
+   * - Longest match is an ECMP route
+     - action of the chosen member's next hop
+     - member's next-hop index
+     - 1
+     - prefix length
+     - 0
+
+A next-hop entry whose action was never written reads as drop. A VRF that was never configured has
+the miss action drop.
+
+ECMP member choice
+~~~~~~~~~~~~~~~~~~
+
+An ECMP group holds a last-member number L (0 to 63, so L + 1 members), 63 cumulative 8-bit weight
+boundaries b[0] to b[62], and 64 next-hop indices. The hash is folded to eight bits,
+``h = hash[15:8] ^ hash[7:0]``. The chosen member is the number of boundaries b[i] with i < L and
+b[i] <= h. The host keeps b[0] <= b[1] <= ... <= b[L-1]. Member m then receives the fold values from
+b[m-1] (0 for m = 0) up to b[m] - 1 (255 for m = L), so weights have a resolution of 1/256.
+
+Latency
+~~~~~~~
+
+A single-pass lookup (every IPv4 lookup) admitted at edge n transfers its response at edge n + 44
+when ``i_rsp_ready`` is high and every earlier response has transferred by edge n + 43. Otherwise it
+is presented in the cycle after the previous response transfers. Because responses are in request
+order, a lookup behind a held response or behind a slower recirculated lookup waits for it.
+
+Host control (AXI4-Lite slave)
+------------------------------
+
+The slave has a 12-bit byte address and 32-bit data. Accesses must be aligned 32-bit words.
+``AWPROT`` and ``ARPROT`` are ignored. A write with ``WSTRB`` other than all ones is ignored and
+answered with SLVERR. An access to an address not in the register map is answered with SLVERR (a
+read returns zero). The slave accepts one read and one write at a time. Read and write channels are
+independent, so their order is free when both arrive together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+   * - ``i_s_axil_awvalid``, ``o_s_axil_awready``
+     - in, out
+     - 1
+   * - ``i_s_axil_awaddr``
+     - in
+     - 12
+   * - ``i_s_axil_awprot``
+     - in
+     - 3
+   * - ``i_s_axil_wvalid``, ``o_s_axil_wready``
+     - in, out
+     - 1
+   * - ``i_s_axil_wdata``
+     - in
+     - 32
+   * - ``i_s_axil_wstrb``
+     - in
+     - 4
+   * - ``o_s_axil_bvalid``, ``i_s_axil_bready``
+     - out, in
+     - 1
+   * - ``o_s_axil_bresp``
+     - out
+     - 2
+   * - ``i_s_axil_arvalid``, ``o_s_axil_arready``
+     - in, out
+     - 1
+   * - ``i_s_axil_araddr``
+     - in
+     - 12
+   * - ``i_s_axil_arprot``
+     - in
+     - 3
+   * - ``o_s_axil_rvalid``, ``i_s_axil_rready``
+     - out, in
+     - 1
+   * - ``o_s_axil_rdata``
+     - out
+     - 32
+   * - ``o_s_axil_rresp``
+     - out
+     - 2
+
+Interrupt
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Registered.
+
+Host memory (AXI4 master)
+-------------------------
+
+The master reads and writes shadow records in host memory. It uses 64-bit addresses, 128-bit data,
+INCR bursts of 16-byte beats (``AxSIZE`` = 4) that never cross a 4 KB boundary, and IDs 0 to 7. It
+has at most eight reads and eight writes outstanding. Read data of different IDs may be interleaved
+by the slave at burst granularity. ``AxCACHE``, ``AxPROT``, ``AxQOS`` and ``AxLOCK`` are driven as
+constants (0011, 000, 0000, 0). A response of SLVERR or DECERR on a read fails the route change that
+issued it. On a write it is retried, and after eight failed attempts of one write the block stops
+accepting route changes with the fatal host-memory status, while lookups go on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Signals (prefix ``o_m_axi_`` for outputs, ``i_m_axi_`` for inputs)
+   * - Read address
+     - ``arvalid``, ``arready``, ``arid[2:0]``, ``araddr[63:0]``, ``arlen[7:0]``, ``arsize[2:0]``,
+       ``arburst[1:0]``, ``arcache[3:0]``, ``arprot[2:0]``, ``arqos[3:0]``, ``arlock``
+   * - Read data
+     - ``rvalid``, ``rready``, ``rid[2:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``
+   * - Write address
+     - ``awvalid``, ``awready``, ``awid[2:0]``, ``awaddr[63:0]``, ``awlen[7:0]``, ``awsize[2:0]``,
+       ``awburst[1:0]``, ``awcache[3:0]``, ``awprot[2:0]``, ``awqos[3:0]``, ``awlock``
+   * - Write data
+     - ``wvalid``, ``wready``, ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``
+   * - Write response
+     - ``bvalid``, ``bready``, ``bid[2:0]``, ``bresp[1:0]``
+
+The record area starts at ``RECORD_BASE`` and must hold ``RECORD_COUNT`` records of 4 KB. Host
+software must not touch it while the block runs. Its content after a reset is ignored: the block
+reads no record before it has written it since the reset.
+
+Register map
+------------
+
+All registers are 32 bits. Reset values apply after every reset. Counters saturate at their maximum
+value and are cleared by a write of any value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B4C504D
+     - Block identifier.
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - see below
+     - Bits 7:0 minor, 15:8 major, bit 16 set in build B.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 initialization done. Bit 1 fatal host-memory error. Bit 2 fatal free-list error.
+       Bit 3 fatal record error. Bits 22:16 command FIFO level. Bits 30:24 completion FIFO level.
+   * - 0x00C
+     - ``CONTROL``
+     - RW
+     - 0x1
+     - Bit 0 scrubber enable.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - Bit 0 completion available (follows the completion FIFO, not cleared by a write). Bit 1
+       uncorrectable memory error. Bit 2 fatal status. Bit 3 command FIFO overflow.
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enable per ``IRQ_STATUS`` bit.
+   * - 0x018
+     - ``RECORD_BASE_LO``
+     - RW
+     - 0
+     - Host-memory base of the record area, bits 31:12 (bits 11:0 read as zero).
+   * - 0x01C
+     - ``RECORD_BASE_HI``
+     - RW
+     - 0
+     - Host-memory base of the record area, bits 63:32.
+   * - 0x020 to 0x03C
+     - ``CMD_WORD0`` to ``CMD_WORD7``
+     - RW
+     - 0
+     - Staging words of the next command.
+   * - 0x040
+     - ``CMD_PUSH``
+     - WO
+     - 
+     - A write of any value pushes the eight staging words into the command FIFO. When the FIFO is
+       full the command is dropped, the write answers SLVERR and ``CMD_OVERFLOW`` counts it.
+   * - 0x044
+     - ``CMD_FREE``
+     - RO
+     - 64
+     - Free command FIFO entries.
+   * - 0x048
+     - ``CPL_WORD0``
+     - RO
+     - 0
+     - Head of the completion FIFO, word 0 (zero when empty).
+   * - 0x04C
+     - ``CPL_WORD1``
+     - RO
+     - 0
+     - Head of the completion FIFO, word 1.
+   * - 0x050
+     - ``CPL_POP``
+     - WO
+     - 
+     - A write of any value removes the head completion. Answers SLVERR when the FIFO is empty.
+   * - 0x054
+     - ``CPL_COUNT``
+     - RO
+     - 0
+     - Completions waiting.
+   * - 0x060
+     - ``ECC_CORRECTED``
+     - RC-W
+     - 0
+     - Corrected single-bit errors.
+   * - 0x064
+     - ``ECC_UNCORRECTABLE``
+     - RC-W
+     - 0
+     - Uncorrectable errors seen by any reader.
+   * - 0x068
+     - ``ECC_LAST``
+     - RO
+     - 0
+     - Memory number (bits 31:24) and line (bits 23:0) of the last uncorrectable error.
+   * - 0x070
+     - ``CMD_ACCEPTED``
+     - RC-W
+     - 0
+     - Commands taken from the FIFO.
+   * - 0x074
+     - ``CMD_FAILED``
+     - RC-W
+     - 0
+     - Completions posted with a status other than OK.
+   * - 0x078
+     - ``CMD_OVERFLOW``
+     - RC-W
+     - 0
+     - Commands dropped at a full FIFO.
+   * - 0x07C
+     - ``HOST_ERRORS``
+     - RC-W
+     - 0
+     - AXI master responses of SLVERR or DECERR.
+   * - 0x080
+     - ``FLIPS``
+     - RC-W
+     - 0
+     - Descriptor bank flips published.
+   * - 0x090
+     - ``FREE_SELECT``
+     - RW
+     - 0
+     - Free-list class shown by ``FREE_COUNT`` and ``DEFERRED_COUNT``.
+   * - 0x094
+     - ``FREE_COUNT``
+     - RO
+     - 0
+     - Free units of the selected class, never-used units included.
+   * - 0x098
+     - ``DEFERRED_COUNT``
+     - RO
+     - 0
+     - Units of the selected class waiting for a grace period.
+
+``RC-W`` means read-only, cleared by a write. The C header ``include/kl_lpm_regs.h`` gives the same
+map for software.
+
+Commands
+--------
+
+Software writes the eight 32-bit words of a command to ``CMD_WORD0`` to ``CMD_WORD7`` and then
+writes ``CMD_PUSH``. The staging words keep their value, so a sequence of similar commands only
+rewrites the words that change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 3:0
+     - Opcode
+   * - 0
+     - 15:8
+     - Prefix length
+   * - 0
+     - 31:16
+     - Tag, returned in the completion
+   * - 1
+     - 9:0
+     - VRF
+   * - 1
+     - 10
+     - Family (0 IPv4, 1 IPv6)
+   * - 1
+     - 28:12
+     - Result: bit 28 set for an ECMP group, bits 27:12 the next-hop index or group number
+   * - 2
+     - 31:0
+     - Operand (low)
+   * - 3
+     - 31:0
+     - Operand (high)
+   * - 4 to 7
+     - 31:0
+     - Address, word 7 holding bits 127:96 (the IPv4 address)
+
+Reserved bits must be zero. A command with a reserved bit set, an unknown opcode, or a field out of
+range fails with ``BAD_COMMAND`` and has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields used
+     - Effect and failures
+   * - 0x1
+     - ``ROUTE_ADD``
+     - VRF, family, length, address, result
+     - Adds the prefix. Length is at most 32 for IPv4 and 128 for IPv6. Address bits beyond the
+       length must be zero. An ECMP group number must be below 4,096. Fails with ``EXISTS`` if the
+       prefix is present, and with ``BAD_COMMAND`` if the VRF is not configured.
+   * - 0x2
+     - ``ROUTE_MODIFY``
+     - as add
+     - Changes the result of a present prefix. Fails with ``NOT_FOUND`` otherwise.
+   * - 0x3
+     - ``ROUTE_DELETE``
+     - VRF, family, length, address
+     - Removes a present prefix. Fails with ``NOT_FOUND`` otherwise.
+   * - 0x4
+     - ``NEXT_HOP_WRITE``
+     - operand bits 15:0 next-hop index, bits 17:16 action
+     - Writes the action of a next hop. Action 3 is ``BAD_COMMAND``.
+   * - 0x5
+     - ``ECMP_MEMBER_REPLACE``
+     - operand bits 11:0 group, bits 17:12 member, operand high bits 15:0 next-hop index
+     - Replaces one member's next-hop index in one write of the group line. The member may be
+       above the group's last member (it is kept for later weight writes).
+   * - 0x6
+     - ``ECMP_WEIGHT_WRITE``
+     - operand bits 11:0 group, bits 17:12 last member, bits 19:18 chunk, bit 20 apply; address
+       words hold 16 boundaries, boundary 16 x chunk + i in address bits 8i+7:8i
+     - Stores 16 boundaries of the chunk in a staging line. With apply set, the staged boundaries
+       and the last member are written to the group line in one write, members unchanged.
+       Boundaries that decrease below the last member fail with ``BAD_COMMAND`` and write nothing.
+       Boundary 63 (chunk 3, byte 15) is ignored.
+   * - 0x7
+     - ``VRF_CONFIGURE``
+     - VRF, operand bit 0 enable, bit 1 direct, bits 3:2 direct root, bits 5:4 miss action
+     - Enables or disables the VRF and sets its root kind and miss action (drop or punt only).
+       The root kind can change only while both families' tables of the VRF are empty, and a
+       direct root can be given only while no other VRF holds it and its last drain and grace
+       period have ended. Otherwise the command fails with ``BUSY``.
+   * - 0x8
+     - ``TXN_BEGIN``
+     - VRF
+     - Opens a transaction on the VRF. Fails with ``TXN_ORDER`` if one is open.
+   * - 0x9
+     - ``TXN_COMMIT``
+     - VRF
+     - Publishes every change staged in the VRF's transaction at one instant. Fails with
+       ``TXN_ORDER`` if none is open.
+
+A prefix of length 0 is the VRF's default route. It is added, modified and deleted like any other.
+
+Completions
+-----------
+
+Every command taken from the FIFO posts exactly one completion of two words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - Tag of the command
+   * - 0
+     - 19:16
+     - Opcode of the command
+   * - 0
+     - 23:20
+     - Status
+   * - 1
+     - 31:0
+     - Detail (zero unless stated)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Name
+     - Meaning
+   * - 0x0
+     - ``OK``
+     - Done.
+   * - 0x1
+     - ``BAD_COMMAND``
+     - A field is out of range, a reserved bit is set, or the opcode is unknown.
+   * - 0x2
+     - ``EXISTS``
+     - Add of a present prefix.
+   * - 0x3
+     - ``NOT_FOUND``
+     - Modify or delete of a missing prefix.
+   * - 0x4
+     - ``CAPACITY``
+     - No room: a cluster would need more than 256 entries, a compact root or overlay more than
+       256 runs, or a memory class has too few free and deferred lines.
+   * - 0x5
+     - ``TXN_ORDER``
+     - Begin while a transaction is open, or commit without one.
+   * - 0x6
+     - ``HOST_MEMORY``
+     - A record read returned SLVERR or DECERR. The change had no effect.
+   * - 0x7
+     - ``BUSY``
+     - The VRF or direct root cannot be reconfigured yet.
+   * - 0x8
+     - ``FATAL``
+     - Route changes are stopped by a fatal status.
+   * - 0x9
+     - ``ECC``
+     - The command's FIFO entry had an uncorrectable error. The tag in the completion may be wrong.
+
+A route change posts its completion after the publication that makes it visible, or, inside a
+transaction, once it is staged. A failed command posts its completion after its effects (none) are
+settled. A commit posts its completion after the flip that publishes the transaction.
+
+Ordering
+--------
+
+Every rule below holds while lookups run at full rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Two changes to one prefix
+     - Applied and completed in command order.
+   * - Two changes under one VRF, family and /16 (lengths above 16)
+     - Applied and completed in command order.
+   * - Changes under different /16s
+     - Processed in parallel. The order of their publications and completions is free.
+   * - Root-level changes (lengths 0 to 16), VRF configuration, begin and commit of one VRF
+     - Applied and completed in command order for that VRF.
+   * - A change and a later begin or commit of the same VRF
+     - Begin takes effect only after every earlier change of the VRF is published, so an earlier
+       change is never captured by the transaction. Later changes of the VRF wait until the begin has
+       taken effect, and changes after a commit wait until its flip.
+   * - A next-hop or ECMP write after any other command
+     - Applied after every earlier command has completed and after every lookup admitted before the
+       last earlier publication has left the block, and before any later command starts. A lookup
+       that matched a route before a modify therefore never reads the rewritten next hop.
+   * - Next-hop and ECMP writes inside a transaction
+     - Applied at once as above. They are not versioned and are not held for the commit.
+   * - A lookup during a change
+     - Sees the table either before or after the change, never a mix. A lookup admitted after the
+       change's completion was readable in ``CPL_WORD0`` sees the change.
+   * - Lookups of one VRF
+     - Never see a newer version and then an older one, in admission order.
+   * - A lookup during a next-hop or ECMP write
+     - Reads the whole entry either before or after the write.
+   * - A command pushed during initialization
+     - Held in the FIFO and processed after the pass ends.
+   * - A lookup request during initialization
+     - Not admitted (``o_req_ready`` is low).
+   * - A CSR access during initialization
+     - Answered normally.
+
+A lookup's response equals the longest match in some version of its VRF's table that existed between
+its admission and its response.
+
+Reset and initialization
+------------------------
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low no port accepts a transfer:
+``o_req_ready``, ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready`` and every master
+valid are low, and ``o_rsp_valid``, ``o_s_axil_bvalid``, ``o_s_axil_rvalid`` and ``o_irq`` are low.
+A reset drops every lookup in flight (their responses are never given), every command in the FIFO,
+every completion, every open transaction, every register, and every table. No AXI master transaction
+survives a reset, so the host-memory slave must be reset with the block.
+
+After reset the initialization pass writes every line of every internal RAM with an empty value and
+good check bits, one line per cycle in every RAM at once. It takes as many cycles as the deepest RAM
+has lines (98,304 at the full size). ``STATUS`` bit 0 rises when it ends, and ``o_req_ready`` may rise
+in the next cycle. After the pass every VRF is disabled with miss action drop, every next hop has
+action drop, and every ECMP group has one member with next hop 0. CSR accesses are answered during the
+pass, and commands pushed during it wait in the FIFO.
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Value
+   * - Entries of one cluster (one 8-bit stride node)
+     - 256, where a run with both a child and a match from a shorter prefix of its cluster takes two
+       entries
+   * - Runs of one compact root or overlay
+     - 256
+   * - Direct roots
+     - 4
+   * - Next hops
+     - 65,536
+   * - ECMP groups, members per group
+     - 4,096, 64
+   * - Commands in the FIFO, completions waiting
+     - 64, 64
+   * - Lookups in flight (completion buffer)
+     - 96

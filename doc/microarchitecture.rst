@@ -1,0 +1,378 @@
+Koratla-LPM microarchitecture
+=============================
+
+The lookup side is a fixed pipeline of SRAM reads. Every lookup reads the same memories at the same
+offsets after its admission edge, so latency is fixed and each memory sees at most one lookup read
+per cycle. The update side never rewrites a line that a lookup can reach. It writes new lines into
+free space and makes them reachable with one descriptor bank flip. All types named here are defined
+in the package ``kl_pkg``.
+
+Pipeline
+--------
+
+A free-running 4-bit slot counter advances every cycle. The front end admits a lookup at any edge
+whose preceding cycle has a slot counter other than 15. The empty admission in slot 15 travels down
+the pipeline, so each memory has one cycle in 16 in which no lookup reads it. That cycle is the
+memory's write slot.
+
+Each dependent read takes two cycles. At edge A the RAM samples the address. At edge A+1 the raw
+codewords are registered after the bank multiplexer. In the cycle after A+1 the data is corrected,
+compared and selected, and the result is the address that the next RAM samples at edge A+2.
+
+.. list-table:: Sampling offsets (edges after the admission edge n)
+   :header-rows: 1
+
+   * - Memory
+     - Offset d
+     - Slot counter of the write-slot cycle, (15 + d) mod 16
+   * - Descriptors (and the bank-select flip)
+     - 1
+     - 0
+   * - Root fence lines, direct roots
+     - 3
+     - 2
+   * - Root run lines
+     - 5
+     - 4
+   * - Walk stage k fence lines (k = 1 to 8)
+     - 3 + 4k
+     - 6, 10, 14, 2, 6, 10, 14, 2
+   * - Walk stage k run lines
+     - 5 + 4k
+     - 8, 12, 0, 4, 8, 12, 0, 4
+   * - ECMP group lines
+     - 39
+     - 6
+   * - Next hops
+     - 41
+     - 8
+
+The admission register is loaded at edge n. The response register is loaded at edge n + 43, and the
+response transfers at edge n + 44. The completion buffer holds a response whose turn has not come.
+
+The 128-bit key holds an IPv4 address in bits 127:96 with bits 95:0 cleared by the front end. The
+root consumes bits 127:112. Pass-1 walk stage k consumes bits 119 - 8(k - 1) down to 112 - 8(k - 1)
+and its prefix lengths start at base 16 + 8(k - 1). A recirculated IPv6 pass (not built yet) walks
+stages 1 to 6 over bits 47:0 with bases 80 to 120.
+
+Token
+~~~~~
+
+A ``walk_token_t`` leaves each stage in the cycle before the next stage's first sampling edge. It
+holds the lookup (``lookup_t``: completion-buffer index, epoch, VRF, family, pass, key, hash), the
+VRF's miss action, the best match so far (valid, result, length), the pointer of the next node (with
+``walk_active``) and the ECC-error flag. A stage whose token has ``walk_active`` low, or has the ECC
+error set, reads nothing and passes the token on unchanged.
+
+Descriptors
+-----------
+
+One descriptor per VRF and family is held in each of two banks. The descriptor RAM has 4,096 lines
+of one 64-bit word, addressed by ``{bank, vrf, family}``. A register of 1,024 bank-select bits in
+the root stage (``bank_select_r``) names each VRF's active bank, and a flip inverts one bit in the
+descriptor memory's write slot. ``descriptor_t`` holds the valid bit, the root kind (compact, or
+direct with a direct-root number), the root node pointer and its valid bit, the default route, the
+miss action, and the build-B generation.
+
+Root stage
+----------
+
+The root node memory holds compact roots and overlays in the four node formats, with 80-bit
+``root_entry_t`` entries and 16-bit boundaries. A root run line is 1,280 bits of 16 entries in four
+quarters of 320 bits. A root fence line holds 16 ``root_fence_entry_t`` (valid, 16-bit boundary,
+14-bit run line). The first entry of every root node has boundary 0.
+
+A direct root is a RAM of 65,536 ``direct_entry_t`` (48 bits) indexed by key bits 127:112. It holds
+the child pointer of the stage-1 node and the leaf of the longest prefix of length 1 to 16 covering
+that /16, with its length.
+
+Root combine
+~~~~~~~~~~~~
+
+Let D be the direct entry (empty for a compact VRF) and R the selected root entry: the entry of
+highest index whose kind is not empty and whose boundary is at or below key bits 127:112. When the
+descriptor has no root node, or no entry qualifies, R is treated as a pass entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - R kind
+     - Leaf
+     - Child
+   * - Pass
+     - D's leaf
+     - D's child
+   * - Override
+     - R's leaf (which may be invalid) when D has no leaf or D's leaf length is at or below R's scope
+       length, otherwise D's leaf
+     - Child mode pass: D's child. Replace: R's child. Clear: none.
+
+A compact root holds only override entries with scope length 16, so its entries define leaf and child
+alone. When the combined leaf is invalid and the descriptor has a default route, the best match is
+the default route with length 0. When the descriptor is not valid the lookup misses.
+
+Walk stages
+-----------
+
+A walk node holds one cluster: the prefixes whose length ends inside the stage's 8 bits, expanded over
+its 256 addresses and merged into runs. A 32-bit ``walk_entry_t`` holds an 8-bit boundary, a kind
+and a 21-bit payload. The payload is a ``walk_leaf_t`` (17-bit result and 4-bit relative length) or a
+``node_ptr_t`` (format, line, quarter).
+
+.. list-table:: Entry kinds
+   :header-rows: 1
+
+   * - Kind
+     - Meaning
+   * - Empty
+     - Unused slot. Never selected.
+   * - No match
+     - The run has no prefix of this cluster. The best match is kept and the walk ends.
+   * - Leaf
+     - The run's longest match. Best match becomes the leaf, with length base + relative length,
+       and the walk ends.
+   * - Child
+     - The run continues in the child node. When the entry just below it is attached with the same
+       boundary, that leaf becomes the best match first.
+   * - Attached
+     - The leaf of a run that also has a child. It is placed immediately below its child entry, with
+       the same boundary, in the same run line. Never selected by itself.
+   * - Header
+     - Entry 0 of a quarter, half or line node. Its leaf (the parent cluster's full-length prefix
+       over this child, relative length 0) becomes the best match before the node's runs apply.
+
+Run-memory lines are 512 bits of 16 entries, entry i in bits 32i+31:32i, stored as four 128-bit
+quarters with SECDED each. A quarter node holds entries 0 to 3 of one quarter (pointer quarter
+0 to 3). A half node holds the entries of quarters q and q+1 (q is 0 or 2), a line node all 16.
+A fence node is a fence line (``walk_fence_line_t``: 16 fence entries of valid, 8-bit boundary and
+17-bit run line, and a header) over up to 16 run lines. The fence boundary of run line j equals the
+boundary of that line's first entry.
+
+The stage selects, among the node's entries that are neither empty, attached nor header, the one of
+highest index with boundary at or below the key byte. In a fence node the fence entry is selected the
+same way first, and its run line's 16 entries are then searched. When nothing qualifies the key lies
+in the implicit leading run without a match, so the best match is kept (after the header) and the
+walk ends.
+
+A fence read uses all four quarters of the fence line. A run read uses the node's quarters: one for a
+quarter node, two for a half node, four otherwise. An uncorrectable error in a used quarter sets the
+token's ECC error, and the walk ends.
+
+Result stage
+------------
+
+When the best match is an ECMP result, the ECMP group line at the group number is read at offset 39.
+It is held in two RAMs read together: 64 member words of 16 bits and eight boundary words of 64 bits
+(``ecmp_line_t`` bits 511:0, boundary word w in bits 64w+63:64w, with the last-member field in word 7).
+The member is found from the one-hot edge of the boundary compares. The next-hop RAM (65,536 words of
+4 bits, ``next_hop_entry_t``) is read at offset 41 with the chosen index. The lookup uses all eight
+boundary words and the chosen member word of an ECMP line, and the next-hop word. An uncorrectable
+error in any of them turns the response into a punt with the ECC-error flag. The lookup's in-flight
+count is released when the next-hop data is registered (edge n + 42).
+
+Memories and the RAM wrapper
+----------------------------
+
+Every RAM is a ``kl_ram``: one port, per-word write enables and poison, a registered read after the
+bank multiplexer, and SECDED per word. Arrays over 4,096 bits are built from the platform's SRAM
+macros for synthesis.
+
+SECDED code
+~~~~~~~~~~~
+
+For K data bits, r is the smallest integer with 2^r >= K + r + 1, and the check width is C = r + 1. A
+codeword is ``{check[C-1:0], data[K-1:0]}``. Hamming positions run from 1 to K + r. Check bit j
+(j < r) sits at position 2^j, and the data bits d0, d1, ... fill the other positions in order (3, 5,
+6, 7, 9, ...). Check bit j is the XOR of the data bits whose position has bit j set. Check bit C-1 is
+the XOR of all data bits and check bits 0 to r-1. A poisoned word is written with check bits 0 and 1
+inverted, so it always decodes as uncorrectable.
+
+Simulation array
+~~~~~~~~~~~~~~~~
+
+In simulation a ``kl_ram`` of DEPTH lines, WORDS words and WORD_W data bits per word keeps its
+contents in ``mem_r[DEPTH]``, a module-scope array of ``WORDS * (WORD_W + C)`` bits per line. Word w
+occupies bits ``w * (WORD_W + C)`` upwards. Testbenches load tables and inject errors through it by
+hierarchical reference. The instances are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Instance under ``kl_lpm``
+     - Lines
+     - Words x bits
+   * - Descriptors
+     - ``u_root_stage.u_descriptor_ram``
+     - 4,096
+     - 1 x 64
+   * - Bank select
+     - ``u_root_stage.bank_select_r`` (flops)
+     - 1,024
+     - 1
+   * - Root fence lines
+     - ``u_root_stage.u_root_fence_ram``
+     - ``ROOT_FENCE_LINES``
+     - 4 x 128
+   * - Root run lines
+     - ``u_root_stage.u_root_run_ram``
+     - ``ROOT_RUN_LINES``
+     - 4 x 320
+   * - Direct root i
+     - ``u_root_stage.g_direct[i].u_direct_ram``
+     - 65,536
+     - 1 x 48
+   * - Walk stage k fence lines
+     - ``g_walk[k-1].u_walk_stage.u_fence_ram``
+     - ``STAGE_FENCE_LINES[k-1]``
+     - 4 x 128
+   * - Walk stage k run lines
+     - ``g_walk[k-1].u_walk_stage.u_run_ram``
+     - ``STAGE_RUN_LINES[k-1]``
+     - 4 x 128
+   * - ECMP members
+     - ``u_result_stage.u_ecmp_member_ram``
+     - 4,096
+     - 64 x 16
+   * - ECMP boundaries
+     - ``u_result_stage.u_ecmp_boundary_ram``
+     - 4,096
+     - 8 x 64
+   * - Next hops
+     - ``u_result_stage.u_next_hop_ram``
+     - 65,536
+     - 1 x 4
+   * - Command FIFO
+     - ``u_csr.u_command_ram``
+     - 64
+     - 8 x 32
+
+Write-slot ports
+----------------
+
+Every memory of the lookup side has a write-slot port, driven by the write-slot scheduler. An access
+on it must be presented in the memory's write-slot cycle and is sampled at the edge that ends that
+cycle. A read's data, corrected, with a per-word uncorrectable flag, is returned in the cycle after
+the next edge, together with a valid strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (prefix ``i_<memory>_slot_`` or ``o_<memory>_slot_``)
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - Access this write slot. Allowed only in the memory's write-slot cycle.
+   * - ``write``
+     - 1
+     - Write when set, read otherwise.
+   * - ``addr``
+     - line address
+     - Line.
+   * - ``wdata``
+     - line
+     - Data.
+   * - ``wmask``
+     - words
+     - Per-word write enable.
+   * - ``poison``
+     - words
+     - Per-word poison.
+   * - ``rvalid`` (out)
+     - 1
+     - Read data valid.
+   * - ``rdata`` (out)
+     - line
+     - Corrected read data.
+   * - ``rerror`` (out)
+     - words
+     - Per-word uncorrectable flag.
+
+Initialization
+--------------
+
+After reset the front end runs an index from 0 to the deepest RAM's line count minus one, one step
+per cycle, on ``o_init_active`` and ``o_init_index``. Every unit writes the empty value of each of its
+RAMs at that index while it is below the RAM's depth. The empty values are zero, except that a
+descriptor is written with miss action drop and a next hop with action drop.
+
+Publication and reclamation
+---------------------------
+
+The update side is described here as far as its rules bind the lookup side and the tests. Units that
+are not built yet are listed in the README's known issues.
+
+Versions
+~~~~~~~~
+
+Every table version of a VRF is published by one bank flip, which switches both families. A change
+writes every line it alters into free lines, from its own cluster up to the compact root or overlay,
+and the flip makes them reachable together. Reachable walk lines, compact roots and overlays are never
+rewritten. Next-hop and ECMP lines are not versioned and change by single writes. The write-slot
+scheduler releases a flip only after every line that the flip makes reachable has been written.
+
+Epochs
+~~~~~~
+
+The epoch tracker keeps four epochs and an in-flight counter for each. A lookup is counted in the
+current epoch from its admission until its next-hop read. After a flip the tracker advances to the
+next epoch as soon as that epoch's count is zero, without waiting for another flip, and flips never
+wait. Live epochs therefore form one contiguous window, and an epoch that is no longer current drains
+within the recirculated latency (about 85 cycles) because the pipeline never stalls.
+
+Free lists
+~~~~~~~~~~
+
+Each class of each memory (quarters, halves, run lines and fence lines of every stage, the same classes
+of the root node memory, and record numbers) has a FIFO free list filled behind a watermark of units
+never used. A line unlinked by a flip is appended to its list's tail. Entries are not compared with
+epoch tags when they are allocated, because a tag is reused every four epochs and a line freed long
+ago could carry the number of the current epoch and look busy while traffic keeps that epoch's count
+above zero. Instead, when an epoch closes, the tail of every list is recorded, and when that epoch
+and every older one have drained, the list's safe pointer moves to the recorded tail. Entries ahead
+of the safe pointer can be allocated. Allocated plus free plus deferred units equal the capacity of
+every class at all times.
+
+A change reserves its worst-case lines before it takes its lock. When free and deferred units together
+cannot cover the reservation, it fails with ``CAPACITY``. When only deferred units can, it waits for
+them while holding nothing.
+
+Transactions
+~~~~~~~~~~~~
+
+A begin takes effect only after every earlier change of its VRF is published, and later changes of
+the VRF wait until it has taken effect. Inside a transaction a change is built normally and staged in
+the pending descriptor, compact root or overlay, and it releases its lock and context and posts its
+completion once staged. A live node that a staged change replaces is still reachable from the live
+root until the commit flip, so it is kept on a per-transaction chain (in host memory) and counted as
+allocated. After the commit flip the chain is moved to the free lists under the epoch current at that
+flip. Changes after a commit wait until its flip.
+
+Direct roots
+~~~~~~~~~~~~
+
+A direct-root VRF changes its direct entries only through its overlay. After a flip, a background drain
+applies each overriding run to the entries under it by read-modify-write in write slots, which changes
+no lookup's result, and a later overlay rebuild drops the drained runs. A direct root stays owned by
+its VRF, with its last overlay, until every overriding run has drained and the grace period after the
+last drain write has passed. A VRF configuration that would give the root to another VRF, or change
+the VRF's root kind, before then fails with ``BUSY``.
+
+Host routes (build B)
+~~~~~~~~~~~~~~~~~~~~~
+
+A host-route entry carries the generation that added it and, once removed, the one that removed it.
+Generations are 18 bits and wrap, so an entry is not left in that form. After an add's flip and grace
+period the entry is rewritten as permanently visible, and after a removal's it is cleared. Both
+rewrites finish within 2^16 flips of the VRF, well before half the generation range has passed, and a
+VRF's flips wait for the oldest unfinished rewrite when that bound would be reached.
+
+Cluster limit
+~~~~~~~~~~~~~
+
+A cluster needs one entry per run, one more for each run that has both a child and a match from a
+shorter prefix of the same cluster, and, in a quarter, half or line node, one for the header. A fence
+node keeps its header in the fence line, so 256 runs with a header fit. A cluster that needs more
+than 256 entries is refused with ``CAPACITY``. This limit refuses some ordinary dense clusters, for
+example 255 runs of distinct /24 routes beside one address that has both a child and a /17 match.
