@@ -1,0 +1,40 @@
+SHELL := /bin/bash
+.SUFFIXES:
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_F := rtl/kl_lpm.f
+RTL := $(shell cat $(RTL_F))
+
+# simulation builds: assertions on, random initial state, lint left to the lint target
+SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
+  --x-assign unique --x-initial unique -O2 --output-split 20000 \
+  -CFLAGS -O1 -j $(JOBS)
+
+.PHONY: all lint test elab model synth clean
+
+all: lint test elab
+
+# ---------------------------------------------------------------- lint
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module kl_lpm syn/lint_waivers.vlt -f $(RTL_F)
+	$(SLANG) --top kl_lpm -Weverything --ignore-unknown-modules=false -f $(RTL_F) -q
+
+# ---------------------------------------------------------------- elab
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# ---------------------------------------------------------------- tests
+include mk/tests.mk
+
+# ---------------------------------------------------------------- model
+-include mk/model.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,22 @@
+# unit testbenches: name, top module, file list, extra verilator arguments
+define unit_tb
+UNIT_BINS += $(BUILD)/unit/$(1)/V$(2)
+$(BUILD)/unit/$(1)/V$(2): $(RTL) $(shell cat $(3)) $(3)
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(SIM_FLAGS) --top-module $(2) --Mdir $$(@D) -o V$(2) $(4) -f $(3) \
+	  >$$(@D)/build.log 2>&1 || { tail -n 40 $$(@D)/build.log; exit 1; }
+endef
+
+UNIT_BINS :=
+$(eval $(call unit_tb,front,kl_front_smoke_tb,dv/unit/front/kl_front_smoke.f,))
+$(eval $(call unit_tb,csr,tb_kl_csr,dv/unit/csr/tb_kl_csr.f,--timescale 1ns/1ps))
+
+TEST_LISTS := dv/tests/unit.list
+
+.PHONY: test test-bins
+test-bins: $(UNIT_BINS)
+
+test: test-bins
+	@mkdir -p $(BUILD)/test
+	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
+	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/logs scripts/run_tests.sh $(BUILD)/test/all.list

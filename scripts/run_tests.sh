@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# run every line of the given test lists in parallel and print one tally line
+# list line: <name> <known|-> <command ...>
+set -u
+jobs=${JOBS:-2}
+logdir=${LOGDIR:-build/test/logs}
+limit=${TEST_TIMEOUT:-900}
+mkdir -p "$logdir"
+rm -f "$logdir"/*.log "$logdir"/*.status
+
+run_one() {
+  local name=$1 known=$2
+  shift 2
+  local log="$LOGDIR/$name.log"
+  timeout "$TEST_TIMEOUT" bash -c "$*" >"$log" 2>&1
+  local rc=$?
+  local verdict=pass
+  if [ $rc -ne 0 ]; then
+    verdict=fail
+  elif grep -Eq '(^FAIL|[1-9][0-9]* failed)' "$log"; then
+    verdict=fail
+  elif ! grep -Eq '(^PASS|^[0-9]+ passed, 0 failed)' "$log"; then
+    verdict=fail
+    echo "no pass line in output" >>"$log"
+  fi
+  echo "$verdict $known rc=$rc" >"$LOGDIR/$name.status"
+  printf '%-40s %s%s\n' "$name" "$verdict" "$([ "$known" = known ] && echo ' (known issue)')"
+}
+export -f run_one
+export LOGDIR="$logdir" TEST_TIMEOUT="$limit"
+
+grep -hEv '^\s*(#|$)' "$@" | while read -r name known cmd; do
+  printf '%s\0%s\0%s\0' "$name" "$known" "$cmd"
+done | xargs -0 -n 3 -P "$jobs" bash -c 'run_one "$@"' _
+
+passed=0
+failed=0
+known_failed=0
+known_passed=""
+failures=""
+for status in "$logdir"/*.status; do
+  [ -e "$status" ] || continue
+  name=$(basename "$status" .status)
+  read -r verdict known _ <"$status"
+  if [ "$verdict" = pass ]; then
+    passed=$((passed + 1))
+    [ "$known" = known ] && known_passed="$known_passed $name"
+  elif [ "$known" = known ]; then
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+    failures="$failures $name"
+  fi
+done
+[ -n "$failures" ] && echo "failed:$failures (logs in $logdir)"
+[ -n "$known_passed" ] && echo "listed as known issues but passed:$known_passed"
+echo "known issues: $known_failed listed tests failed as expected"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
