@@ -1,0 +1,24 @@
+// synthesis reads the macro from its liberty file, so elaboration keeps this model as a black box
+(* blackbox *)
+module fakeram7_64x28 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+
+  logic [27:0] mem_r[64];
+
+  // read data is undefined after a write or an idle cycle
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem_r[addr_in] <= wd_in;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) rd_out <= mem_r[addr_in];
+    else rd_out <= 'x;
+  end
+
+endmodule
