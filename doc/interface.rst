@@ -406,7 +406,7 @@ value and are cleared by a write of any value.
      - ``ECC_CORRECTED``
      - RC-W
      - 0
-     - Corrected single-bit errors.
+     - Reads with a corrected single-bit error.
    * - 0x064
      - ``ECC_UNCORRECTABLE``
      - RC-W
@@ -460,6 +460,40 @@ value and are cleared by a write of any value.
 
 ``RC-W`` means read-only, cleared by a write. The C header ``include/kl_lpm_regs.h`` gives the same
 map for software.
+
+A write to a read-only register is ignored and answered with OKAY, and a read of ``CMD_PUSH`` or
+``CPL_POP`` returns zero. A misaligned address is treated as unmapped. When a counter is cleared in
+the cycle of an event, the event is counted after the clear, and when a ``IRQ_STATUS`` bit is written
+in the cycle that sets it, the set wins. Counters and ``ECC_LAST`` follow their events within three
+cycles. ``STATUS`` bits 1 to 3 hold until reset, and ``IRQ_STATUS`` bit 2 is set when a fatal status
+first rises, so an acknowledged fatal interrupt stays clear while the status persists. A push is
+checked against the FIFO level before the push, so a command taken by the dispatcher in the same cycle
+does not make room for it. A push written while the initialization pass is still clearing the command
+FIFO's RAM is answered once that RAM is clear (64 cycles after reset).
+
+The ECC counters and ``ECC_LAST`` count every read of every internal RAM, by lookups and by the
+update side alike, including the command FIFO's own RAM. ``ECC_CORRECTED`` counts reads in which a word
+was corrected. Memory numbers are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Memory
+   * - 0
+     - Descriptors
+   * - 1, 2
+     - Root fence lines, root run lines
+   * - 3 to 6
+     - Direct roots 0 to 3
+   * - 8 + 2(k - 1), 9 + 2(k - 1)
+     - Walk stage k fence lines, run lines
+   * - 24, 25
+     - ECMP members, ECMP boundaries
+   * - 26
+     - Next hops
+   * - 27
+     - Command FIFO
 
 Commands
 --------

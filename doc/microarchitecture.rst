@@ -51,8 +51,9 @@ The admission register is loaded at edge n. The response register is loaded at e
 response transfers at edge n + 44. The completion buffer holds a response whose turn has not come.
 
 The 128-bit key holds an IPv4 address in bits 127:96 with bits 95:0 cleared by the front end. The
-root consumes bits 127:112. Pass-1 walk stage k consumes bits 119 - 8(k - 1) down to 112 - 8(k - 1)
-and its prefix lengths start at base 16 + 8(k - 1). A recirculated IPv6 pass (not built yet) walks
+root consumes bits 127:112. Pass-1 walk stage k consumes bits 111 - 8(k - 1) down to 104 - 8(k - 1)
+and its prefix lengths start at base 16 + 8(k - 1), so the stage's key byte is always the eight bits
+below the base (bits 127 - base down to 120 - base). A recirculated IPv6 pass (not built yet) walks
 stages 1 to 6 over bits 47:0 with bases 80 to 120.
 
 Token

@@ -1,0 +1,1779 @@
+package kl_walk_stage_tb_pkg;
+  import kl_pkg::*;
+
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / QUARTERS;
+  localparam int unsigned WORD_W = 128;
+  localparam int unsigned ADDRESSES = 1 << STRIDE_BITS;
+  localparam int unsigned MAX_RUN_LINES = 16;
+  localparam int unsigned MAX_ENTRIES = 256;
+
+  // secded geometry, from the code's definition
+  function automatic int unsigned hamming_bits(int unsigned data_w);
+    int unsigned r;
+    r = 1;
+    while ((1 << r) < data_w + r + 1) r++;
+    return r;
+  endfunction
+
+  localparam int unsigned HAMMING_W = hamming_bits(WORD_W);
+  localparam int unsigned CHECK_W = HAMMING_W + 1;
+  localparam int unsigned CODE_W = WORD_W + CHECK_W;
+  localparam int unsigned IMAGE_W = QUARTERS * CODE_W;
+
+  typedef bit [RUN_LINE_W-1:0] line_t;
+  typedef bit [IMAGE_W-1:0] image_t;
+  typedef bit [QUARTERS-1:0] quarter_mask_t;
+  typedef bit [CODE_W-1:0] codeword_t;
+
+  typedef enum bit {
+    MEMORY_FENCE = 1'b0,
+    MEMORY_RUN   = 1'b1
+  } memory_e;
+
+  typedef struct {
+    memory_e memory;
+    int unsigned line;
+    line_t data;
+    quarter_mask_t mask;
+    quarter_mask_t poison;
+  } line_write_t;
+
+  typedef struct {
+    bit valid;
+    bit write;
+    int unsigned addr;
+    line_t wdata;
+    quarter_mask_t wmask;
+    quarter_mask_t poison;
+  } slot_op_t;
+
+  // expectations, keyed by the cycle in which they are observed
+  typedef enum {
+    CHECK_INVALID,
+    CHECK_EXACT,
+    CHECK_LOOKUP,
+    CHECK_ERROR
+  } token_check_e;
+
+  typedef struct {
+    token_check_e check;
+    walk_token_t  token;
+  } token_expect_t;
+
+  typedef struct {
+    bit corrected;
+    bit uncorrectable;
+    int unsigned line;
+  } event_expect_t;
+
+  typedef struct {
+    bit write;
+    int unsigned addr;
+  } port_expect_t;
+
+  typedef struct {
+    line_t data;
+    quarter_mask_t rerror;
+  } slot_read_expect_t;
+
+  function automatic port_expect_t port_access(bit write, int unsigned addr);
+    port_expect_t value;
+    value.write = write;
+    value.addr  = addr;
+    return value;
+  endfunction
+
+  // ram arrays, reached through the testbench top
+  virtual class kl_walk_backdoor;
+    pure virtual function void write(memory_e memory, int unsigned line, image_t image);
+    pure virtual function image_t read(memory_e memory, int unsigned line);
+  endclass
+
+  // reference secded encoder
+  class kl_secded_model;
+    static function codeword_t encode(bit [WORD_W-1:0] data, bit poison);
+      bit [CHECK_W-1:0] check;
+      int unsigned index;
+      int unsigned position;
+      check = '0;
+      index = 0;
+      position = 0;
+      while (index < WORD_W) begin
+        position++;
+        if ((position & (position - 1)) == 0) continue;
+        if (data[index]) check[HAMMING_W-1:0] ^= HAMMING_W'(position);
+        index++;
+      end
+      check[HAMMING_W] = ^{data, check[HAMMING_W-1:0]};
+      if (poison) check[1:0] = ~check[1:0];
+      return {check, data};
+    endfunction
+
+    static function image_t encode_line(line_t data, quarter_mask_t poison);
+      image_t image;
+      for (int unsigned q = 0; q < QUARTERS; q++) begin
+        image[q*CODE_W+:CODE_W] = encode(data[q*WORD_W+:WORD_W], poison[q]);
+      end
+      return image;
+    endfunction
+  endclass
+
+  // reference cluster: prefixes inside one stride, children and the header leaf
+  class kl_walk_cluster;
+    int unsigned stage;
+    bit second_pass;
+    bit prefix_valid[int];
+    result_t prefix_result[int];
+    bit header_valid;
+    result_t header_result;
+    bit child_valid[ADDRESSES];
+    node_ptr_t child[ADDRESSES];
+
+    function new(int unsigned stage, bit second_pass);
+      this.stage = stage;
+      this.second_pass = second_pass;
+      header_valid = 1'b0;
+      for (int unsigned a = 0; a < ADDRESSES; a++) child_valid[a] = 1'b0;
+    endfunction
+
+    function int unsigned base();
+      return ROOT_BITS + STRIDE_BITS * (stage - 1) +
+          (second_pass ? STRIDE_BITS * NUM_WALK_STAGES : 0);
+    endfunction
+
+    static function int prefix_key(int unsigned length, int unsigned value);
+      return int'(length * ADDRESSES + (value >> (STRIDE_BITS - length)));
+    endfunction
+
+    function void add_prefix(int unsigned length, int unsigned value, result_t result);
+      prefix_valid[prefix_key(length, value)]  = 1'b1;
+      prefix_result[prefix_key(length, value)] = result;
+    endfunction
+
+    function void add_child(int unsigned address, node_ptr_t pointer);
+      child_valid[address] = 1'b1;
+      child[address] = pointer;
+    endfunction
+
+    function void set_header(result_t result);
+      header_valid  = 1'b1;
+      header_result = result;
+    endfunction
+
+    // the leaf of a full-length prefix over a child address belongs to the child's header, so
+    // this stage reports the longest shorter prefix there.
+    function void predict(bit [STRIDE_BITS-1:0] key, best_match_t best_in,
+                          output best_match_t best_out, output bit walk_on, output node_ptr_t next);
+      int unsigned longest;
+      longest  = child_valid[key] ? STRIDE_BITS - 1 : STRIDE_BITS;
+      best_out = best_in;
+      if (header_valid)
+        best_out = '{valid: 1'b1, result: header_result, length: LENGTH_W'(base())};
+      for (int unsigned length = longest; length >= 1; length--) begin
+        if (prefix_valid.exists(prefix_key(length, key))) begin
+          best_out = '{
+              valid: 1'b1,
+              result: prefix_result[prefix_key(length, key)],
+              length: LENGTH_W'(base() + length)
+          };
+          break;
+        end
+      end
+      walk_on = child_valid[key];
+      next = child[key];
+    endfunction
+  endclass
+
+  // one encoded node and where it lives
+  class kl_walk_node;
+    kl_walk_cluster cluster;
+    node_ptr_t pointer;
+    walk_entry_t entries[$];
+    int unsigned run_line[$];
+    bit [STRIDE_BITS-1:0] run_first[$];
+
+    function quarter_mask_t used_quarters();
+      case (pointer.format)
+        FORMAT_QUARTER: return quarter_mask_t'(1) << pointer.quarter;
+        FORMAT_HALF: return quarter_mask_t'(3) << pointer.quarter;
+        default: return '1;
+      endcase
+    endfunction
+  endclass
+
+  function automatic result_t random_result();
+    return result_t'($urandom);
+  endfunction
+
+  function automatic image_t random_image();
+    image_t image;
+    for (int unsigned i = 0; i < IMAGE_W; i++) image[i] = 1'($urandom);
+    return image;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t line;
+    for (int unsigned i = 0; i < RUN_LINE_W / 32; i++) line[i*32+:32] = $urandom;
+    return line;
+  endfunction
+
+  function automatic node_ptr_t random_pointer();
+    node_ptr_t pointer;
+    pointer = node_ptr_t'($urandom);
+    if (pointer.format == FORMAT_HALF) pointer.quarter[0] = 1'b0;
+    return pointer;
+  endfunction
+
+  // model of both memories: data as written and the fault state of every word
+  class kl_walk_memory;
+    kl_walk_backdoor backdoor;
+    line_t data[2][int];
+    quarter_mask_t corrected[2][int];
+    quarter_mask_t uncorrectable[2][int];
+
+    function new(kl_walk_backdoor backdoor);
+      this.backdoor = backdoor;
+    endfunction
+
+    function line_t read(memory_e memory, int unsigned line);
+      return data[memory].exists(line) ? data[memory][line] : '0;
+    endfunction
+
+    function quarter_mask_t corrected_words(memory_e memory, int unsigned line);
+      return corrected[memory].exists(line) ? corrected[memory][line] : '0;
+    endfunction
+
+    function quarter_mask_t uncorrectable_words(memory_e memory, int unsigned line);
+      return uncorrectable[memory].exists(line) ? uncorrectable[memory][line] : '0;
+    endfunction
+
+    // a write as the ram sees it, per word
+    function void apply(line_write_t write);
+      line_t value;
+      quarter_mask_t good;
+      quarter_mask_t bad;
+      value = read(write.memory, write.line);
+      good  = corrected_words(write.memory, write.line);
+      bad   = uncorrectable_words(write.memory, write.line);
+      for (int unsigned q = 0; q < QUARTERS; q++) begin
+        if (write.mask[q]) begin
+          value[q*WORD_W+:WORD_W] = write.data[q*WORD_W+:WORD_W];
+          good[q] = 1'b0;
+          bad[q] = write.poison[q];
+        end
+      end
+      data[write.memory][write.line] = value;
+      corrected[write.memory][write.line] = good;
+      uncorrectable[write.memory][write.line] = bad;
+    endfunction
+
+    // model and array together, bypassing the ports
+    function void load(line_write_t write);
+      apply(write);
+      backdoor.write(write.memory, write.line, kl_secded_model::encode_line(
+                     read(write.memory, write.line), uncorrectable_words(write.memory, write.line)
+                     ));
+    endfunction
+
+    function void restore(memory_e memory, int unsigned line);
+      line_write_t write;
+      write = '{memory: memory, line: line, data: read(memory, line), mask: '1, poison: '0};
+      load(write);
+    endfunction
+
+    // flip one bit (corrected) or two bits (uncorrectable) of a clean word
+    function void inject(memory_e memory, int unsigned line, int unsigned quarter,
+                         int unsigned bits);
+      image_t image;
+      int unsigned first;
+      int unsigned second;
+      image  = backdoor.read(memory, line);
+      first  = $urandom_range(CODE_W - 1, 0);
+      second = (first + $urandom_range(CODE_W - 1, 1)) % CODE_W;
+      image[quarter*CODE_W+first] ^= 1'b1;
+      if (bits > 1) image[quarter*CODE_W+second] ^= 1'b1;
+      backdoor.write(memory, line, image);
+      if (!corrected[memory].exists(line)) corrected[memory][line] = '0;
+      if (!uncorrectable[memory].exists(line)) uncorrectable[memory][line] = '0;
+      if (bits > 1) uncorrectable[memory][line][quarter] = 1'b1;
+      else corrected[memory][line][quarter] = 1'b1;
+    endfunction
+
+    // the state an initialization pass leaves
+    function void clear();
+      data[MEMORY_FENCE].delete();
+      data[MEMORY_RUN].delete();
+      corrected[MEMORY_FENCE].delete();
+      corrected[MEMORY_RUN].delete();
+      uncorrectable[MEMORY_FENCE].delete();
+      uncorrectable[MEMORY_RUN].delete();
+    endfunction
+  endclass
+
+  // builds nodes from clusters, places them and returns the line writes
+  class kl_walk_encoder;
+    int unsigned fence_lines;
+    int unsigned run_lines;
+    int unsigned next_fence;
+    int unsigned next_run;
+    int shared_line;
+    quarter_mask_t shared_used;
+    // a header kind at the start of each fence run line, which the stage must ignore
+    bit stray_headers;
+    bit leaf_valid[ADDRESSES];
+    walk_leaf_t leaf[ADDRESSES];
+
+    function new(int unsigned fence_lines, int unsigned run_lines);
+      this.fence_lines = fence_lines;
+      this.run_lines   = run_lines;
+      restart();
+    endfunction
+
+    function void restart();
+      next_fence = 0;
+      next_run = 0;
+      shared_line = -1;
+      shared_used = '0;
+      stray_headers = 1'b0;
+    endfunction
+
+    function int unsigned free_run_lines();
+      return run_lines - next_run;
+    endfunction
+
+    function int unsigned free_fence_lines();
+      return fence_lines - next_fence;
+    endfunction
+
+    static function walk_entry_t make_entry(int unsigned boundary, entry_kind_e kind,
+                                            logic [PAYLOAD_W-1:0] payload);
+      walk_entry_t entry;
+      entry.boundary = STRIDE_BITS'(boundary);
+      entry.kind = kind;
+      entry.payload = payload;
+      return entry;
+    endfunction
+
+    static function walk_entry_t filler();
+      return make_entry($urandom_range(255, 0), ENTRY_EMPTY, PAYLOAD_W'($urandom));
+    endfunction
+
+    // entries that would be wrong to select, for the quarters a node does not own
+    static function walk_entry_t decoy();
+      entry_kind_e kinds[5];
+      int unsigned boundary;
+      kinds = '{ENTRY_LEAF, ENTRY_CHILD, ENTRY_NO_MATCH, ENTRY_HEADER, ENTRY_ATTACHED};
+      boundary = ($urandom_range(3, 0) == 0) ? $urandom_range(255, 0) : 0;
+      return make_entry(boundary, kinds[$urandom_range(4, 0)], PAYLOAD_W'($urandom));
+    endfunction
+
+    // expansion over the stride, longer prefixes painted last
+    function void expand(kl_walk_cluster cluster);
+      for (int unsigned a = 0; a < ADDRESSES; a++) leaf_valid[a] = 1'b0;
+      for (int unsigned length = 1; length <= STRIDE_BITS; length++) begin
+        for (int unsigned value = 0; value < (1 << length); value++) begin
+          int key;
+          int unsigned first;
+          key = int'(length * ADDRESSES + value);
+          if (!cluster.prefix_valid.exists(key)) continue;
+          first = value << (STRIDE_BITS - length);
+          for (int unsigned a = first; a < first + (1 << (STRIDE_BITS - length)); a++) begin
+            if (length == STRIDE_BITS && cluster.child_valid[a]) continue;
+            leaf_valid[a] = 1'b1;
+            leaf[a] = '{result: cluster.prefix_result[key], rel_length: 4'(length)};
+          end
+        end
+      end
+    endfunction
+
+    // merged runs, without the leading run that has no match
+    function void build_runs(kl_walk_cluster cluster, ref walk_entry_t entries[$]);
+      int unsigned address;
+      entries.delete();
+      expand(cluster);
+      address = 0;
+      while (address < ADDRESSES) begin
+        int unsigned start;
+        start = address;
+        address++;
+        if (cluster.child_valid[start]) begin
+          if (leaf_valid[start]) entries.push_back(make_entry(start, ENTRY_ATTACHED, leaf[start]));
+          entries.push_back(make_entry(start, ENTRY_CHILD, cluster.child[start]));
+        end else begin
+          while (address < ADDRESSES && !cluster.child_valid[address] &&
+                 leaf_valid[address] == leaf_valid[start] &&
+                 (!leaf_valid[start] || leaf[address] == leaf[start])) begin
+            address++;
+          end
+          if (leaf_valid[start]) begin
+            entries.push_back(make_entry(start, ENTRY_LEAF, leaf[start]));
+          end else if (start != 0) begin
+            entries.push_back(make_entry(start, ENTRY_NO_MATCH, PAYLOAD_W'($urandom)));
+          end
+        end
+      end
+    endfunction
+
+    function int unsigned entry_count(kl_walk_cluster cluster);
+      walk_entry_t entries[$];
+      build_runs(cluster, entries);
+      return entries.size();
+    endfunction
+
+    // run lines of a fence node, never parting an attached leaf from its child
+    static function void split(ref walk_entry_t entries[$], input int unsigned per_line,
+                               ref int unsigned starts[$]);
+      int unsigned index;
+      starts.delete();
+      index = 0;
+      while (index < entries.size()) begin
+        int unsigned stop;
+        stop = index + per_line;
+        if (stop > entries.size()) stop = entries.size();
+        if (stop < entries.size() && entries[stop-1].kind == ENTRY_ATTACHED) stop--;
+        starts.push_back(index);
+        index = stop;
+      end
+    endfunction
+
+    function bit take_quarters(int unsigned count, ref line_write_t writes[$],
+                               output int unsigned line, output int unsigned quarter);
+      int unsigned choices[$];
+      for (int unsigned q = 0; q < QUARTERS; q += count) begin
+        if (shared_line >= 0 && ((shared_used >> q) & ((1 << count) - 1)) == 0)
+          choices.push_back(q);
+      end
+      if (choices.size() == 0) begin
+        line_write_t write;
+        if (free_run_lines() == 0) return 1'b0;
+        shared_line = int'(next_run);
+        next_run++;
+        shared_used = '0;
+        write = '{memory: MEMORY_RUN, line: shared_line, data: '0, mask: '1, poison: '0};
+        // the last entry of a quarter often looks attached to a child at boundary 0 beside it
+        for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+          write.data[i*WALK_ENTRY_W+:WALK_ENTRY_W] =
+              (i % ENTRIES_PER_QUARTER == ENTRIES_PER_QUARTER - 1 && $urandom_range(1, 0) == 0) ?
+              make_entry(0, ENTRY_ATTACHED, PAYLOAD_W'($urandom)) : decoy();
+        end
+        writes.push_back(write);
+        for (int unsigned q = 0; q < QUARTERS; q += count) choices.push_back(q);
+      end
+      line = int'(shared_line);
+      quarter = choices[$urandom_range(choices.size()-1, 0)];
+      shared_used |= quarter_mask_t'(((1 << count) - 1) << quarter);
+      return 1'b1;
+    endfunction
+
+    // null when the cluster does not fit the format or the memories are full
+    function kl_walk_node encode(kl_walk_cluster cluster, node_format_e smallest,
+                                 int unsigned per_line, ref line_write_t writes[$]);
+      kl_walk_node node;
+      walk_entry_t runs[$];
+      walk_entry_t header;
+      int unsigned count;
+      node_format_e format;
+      node = new;
+      node.cluster = cluster;
+      build_runs(cluster, runs);
+      node.entries = runs;
+      count = runs.size() + (cluster.header_valid ? 1 : 0);
+      if (count <= 4) format = FORMAT_QUARTER;
+      else if (count <= 8) format = FORMAT_HALF;
+      else if (count <= ENTRIES_PER_LINE) format = FORMAT_LINE;
+      else format = FORMAT_FENCE;
+      if (smallest > format) format = smallest;
+      node.pointer.format = format;
+      node.pointer.quarter = '0;
+      header =
+          make_entry(0, ENTRY_HEADER, walk_leaf_t'{result: cluster.header_result, rel_length: 0});
+
+      if (format == FORMAT_FENCE) begin
+        int unsigned starts[$];
+        walk_fence_line_t fence;
+        line_write_t write;
+        if (runs.size() > MAX_ENTRIES || free_fence_lines() == 0) return null;
+        split(runs,
+              (stray_headers && per_line >= ENTRIES_PER_LINE) ? ENTRIES_PER_LINE - 1 : per_line,
+              starts);
+        if (starts.size() > MAX_RUN_LINES || starts.size() > free_run_lines()) return null;
+        fence = walk_fence_line_t'(random_line());
+        fence.reserved = '0;
+        fence.header.valid = cluster.header_valid;
+        fence.header.leaf = '{result: cluster.header_result, rel_length: 0};
+        for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) fence.entry[j].valid = 1'b0;
+        node.pointer.line = LINE_W'(next_fence);
+        next_fence++;
+        for (int unsigned j = 0; j < starts.size(); j++) begin
+          int unsigned stop;
+          stop  = (j + 1 < starts.size()) ? starts[j+1] : runs.size();
+          write = '{memory: MEMORY_RUN, line: next_run, data: '0, mask: '1, poison: '0};
+          next_run++;
+          for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+            write.data[i*WALK_ENTRY_W+:WALK_ENTRY_W] =
+                (starts[j] + i < stop) ? runs[starts[j]+i] : filler();
+          end
+          if (stray_headers) begin
+            write.data = write.data << WALK_ENTRY_W;
+            write.data[WALK_ENTRY_W-1:0] =
+                make_entry(runs[starts[j]].boundary, ENTRY_HEADER, PAYLOAD_W'($urandom));
+          end
+          writes.push_back(write);
+          node.run_line.push_back(write.line);
+          node.run_first.push_back(runs[starts[j]].boundary);
+          fence.entry[j] = '{
+              valid: 1'b1,
+              boundary: runs[starts[j]].boundary,
+              line: LINE_W'(write.line)
+          };
+        end
+        write = '{
+            memory: MEMORY_FENCE,
+            line: node.pointer.line,
+            data: '0,
+            mask: '1,
+            poison: '0
+        };
+        write.data = line_t'(fence);
+        writes.push_back(write);
+        return node;
+      end
+
+      begin
+        walk_entry_t image[$];
+        line_write_t write;
+        int unsigned line;
+        int unsigned quarter;
+        int unsigned slots;
+        slots = (format == FORMAT_QUARTER) ? 4 : (format == FORMAT_HALF) ? 8 : ENTRIES_PER_LINE;
+        if (count > slots) return null;
+        if (cluster.header_valid) image.push_back(header);
+        foreach (runs[i]) image.push_back(runs[i]);
+        while (image.size() < slots) image.push_back(filler());
+        if (format == FORMAT_LINE) begin
+          if (free_run_lines() == 0) return null;
+          line = next_run;
+          next_run++;
+          quarter = 0;
+        end else if (!take_quarters(slots / ENTRIES_PER_QUARTER, writes, line, quarter)) begin
+          return null;
+        end
+        write = '{memory: MEMORY_RUN, line: line, data: '0, mask: '0, poison: '0};
+        for (int unsigned i = 0; i < slots; i++) begin
+          write.data[(quarter*ENTRIES_PER_QUARTER+i)*WALK_ENTRY_W+:WALK_ENTRY_W] = image[i];
+        end
+        write.mask = quarter_mask_t'(((1 << (slots / ENTRIES_PER_QUARTER)) - 1) << quarter);
+        writes.push_back(write);
+        node.pointer.line = LINE_W'(line);
+        node.pointer.quarter = 2'(quarter);
+        node.run_line.push_back(line);
+        return node;
+      end
+    endfunction
+  endclass
+
+  // cycle-indexed expectations and their comparison with the outputs
+  class kl_walk_scoreboard;
+    token_expect_t token[longint];
+    event_expect_t fence_event[longint];
+    event_expect_t run_event[longint];
+    port_expect_t fence_port[longint];
+    port_expect_t run_port[longint];
+    slot_read_expect_t fence_read[longint];
+    slot_read_expect_t run_read[longint];
+    int unsigned fence_memory;
+    int unsigned run_memory;
+    int unsigned checks;
+    int unsigned errors;
+    int unsigned lookups;
+
+    function new(int unsigned stage);
+      fence_memory = 8 + 2 * (stage - 1);
+      run_memory   = 9 + 2 * (stage - 1);
+    endfunction
+
+    function void fail(longint cycle, string message);
+      errors++;
+      if (errors <= 20) $display("  mismatch at cycle %0d: %s", cycle, message);
+    endfunction
+
+    function void expect_event(longint cycle, memory_e memory, event_expect_t value);
+      if (memory == MEMORY_FENCE) begin
+        if (fence_event.exists(cycle)) fail(cycle, "testbench: two fence reads decoded at once");
+        fence_event[cycle] = value;
+      end else begin
+        if (run_event.exists(cycle)) fail(cycle, "testbench: two run reads decoded at once");
+        run_event[cycle] = value;
+      end
+    endfunction
+
+    function void expect_port(longint cycle, memory_e memory, port_expect_t value);
+      if (memory == MEMORY_FENCE) begin
+        if (fence_port.exists(cycle)) fail(cycle, "testbench: two fence accesses in one cycle");
+        fence_port[cycle] = value;
+      end else begin
+        if (run_port.exists(cycle)) fail(cycle, "testbench: two run accesses in one cycle");
+        run_port[cycle] = value;
+      end
+    endfunction
+
+    // a reset drops everything still in flight
+    function void drop_after(longint cycle);
+      longint keys[$];
+      foreach (token[c]) if (c > cycle) keys.push_back(c);
+      foreach (keys[i]) token.delete(keys[i]);
+      keys.delete();
+      foreach (fence_event[c]) if (c > cycle) keys.push_back(c);
+      foreach (keys[i]) fence_event.delete(keys[i]);
+      keys.delete();
+      foreach (run_event[c]) if (c > cycle) keys.push_back(c);
+      foreach (keys[i]) run_event.delete(keys[i]);
+      keys.delete();
+      foreach (run_port[c]) if (c > cycle) keys.push_back(c);
+      foreach (keys[i]) run_port.delete(keys[i]);
+      keys.delete();
+      foreach (fence_read[c]) if (c > cycle) keys.push_back(c);
+      foreach (keys[i]) fence_read.delete(keys[i]);
+      keys.delete();
+      foreach (run_read[c]) if (c > cycle) keys.push_back(c);
+      foreach (keys[i]) run_read.delete(keys[i]);
+    endfunction
+
+    static function string describe(walk_token_t token);
+      return $sformatf(
+          "valid %0d active %0d ecc %0d best %0d/%h/%0d node %h",
+          token.lookup.valid,
+          token.walk_active,
+          token.ecc_error,
+          token.best.valid,
+          token.best.result,
+          token.best.length,
+          token.node
+      );
+    endfunction
+
+    function void check_token(longint cycle, walk_token_t actual);
+      token_expect_t expected;
+      walk_token_t want;
+      bit same;
+      checks++;
+      if (!token.exists(cycle)) begin
+        if (actual.lookup.valid) fail(cycle, "token valid without a token sent");
+        return;
+      end
+      expected = token[cycle];
+      token.delete(cycle);
+      want = expected.token;
+      case (expected.check)
+        CHECK_INVALID: same = !actual.lookup.valid;
+        CHECK_EXACT:   same = actual == want;
+        CHECK_LOOKUP: begin
+          same = actual.lookup == want.lookup && actual.miss_action == want.miss_action &&
+              actual.best == want.best && actual.walk_active == want.walk_active &&
+              actual.ecc_error == want.ecc_error;
+          if (want.walk_active) same &= actual.node == want.node;
+          lookups++;
+        end
+        default: begin
+          same = actual.lookup == want.lookup && actual.miss_action == want.miss_action &&
+              actual.walk_active == want.walk_active && actual.ecc_error == want.ecc_error;
+          lookups++;
+        end
+      endcase
+      if (!same) begin
+        fail(cycle, $sformatf(
+             "token (%s) got %s, want %s", expected.check.name(), describe(actual), describe(want)
+             ));
+      end
+    endfunction
+
+    function void check_event(longint cycle, memory_e memory, ecc_event_t actual);
+      event_expect_t expected;
+      bit present;
+      int unsigned number;
+      checks++;
+      if (memory == MEMORY_FENCE) begin
+        present = fence_event.exists(cycle);
+        if (present) expected = fence_event[cycle];
+        fence_event.delete(cycle);
+        number = fence_memory;
+      end else begin
+        present = run_event.exists(cycle);
+        if (present) expected = run_event[cycle];
+        run_event.delete(cycle);
+        number = run_memory;
+      end
+      if (!present) begin
+        if (actual.corrected || actual.uncorrectable)
+          fail(cycle, $sformatf("%s ecc event without a read", memory.name()));
+        return;
+      end
+      if (actual.corrected != expected.corrected ||
+          actual.uncorrectable != expected.uncorrectable ||
+          ((expected.corrected || expected.uncorrectable) &&
+           (actual.memory != 8'(number) || actual.line != 24'(expected.line)))) begin
+        fail(cycle, $sformatf(
+             "%s ecc event got %0d/%0d memory %0d line %0d",
+             memory.name(),
+             actual.corrected,
+             actual.uncorrectable,
+             actual.memory,
+             actual.line
+             ));
+        fail(cycle, $sformatf(
+             "%s ecc event want %0d/%0d memory %0d line %0d",
+             memory.name(),
+             expected.corrected,
+             expected.uncorrectable,
+             number,
+             expected.line
+             ));
+      end
+    endfunction
+
+    function void check_slot_read(longint cycle, memory_e memory, bit rvalid, line_t rdata,
+                                  quarter_mask_t rerror);
+      slot_read_expect_t expected;
+      bit present;
+      checks++;
+      if (memory == MEMORY_FENCE) begin
+        present = fence_read.exists(cycle);
+        if (present) expected = fence_read[cycle];
+        fence_read.delete(cycle);
+      end else begin
+        present = run_read.exists(cycle);
+        if (present) expected = run_read[cycle];
+        run_read.delete(cycle);
+      end
+      if (rvalid != present) begin
+        fail(cycle, $sformatf("%s slot rvalid %0d, want %0d", memory.name(), rvalid, present));
+      end else if (present) begin
+        if (rerror != expected.rerror) begin
+          fail(cycle, $sformatf("%s slot rerror %b, want %b", memory.name(), rerror, expected.rerror
+               ));
+        end
+        for (int unsigned q = 0; q < QUARTERS; q++) begin
+          if (!expected.rerror[q] && rdata[q*WORD_W+:WORD_W] != expected.data[q*WORD_W+:WORD_W]) begin
+            fail(cycle, $sformatf("%s slot rdata quarter %0d differs", memory.name(), q));
+          end
+        end
+      end
+    endfunction
+
+    function void check_port(longint cycle, memory_e memory, bit en, bit we, int unsigned addr);
+      port_expect_t expected;
+      bit present;
+      checks++;
+      if (memory == MEMORY_FENCE) begin
+        present = fence_port.exists(cycle);
+        if (present) expected = fence_port[cycle];
+        fence_port.delete(cycle);
+      end else begin
+        present = run_port.exists(cycle);
+        if (present) expected = run_port[cycle];
+        run_port.delete(cycle);
+      end
+      if (en != present) begin
+        fail(cycle, $sformatf(
+             "%s ram enable %0d, want %0d (addr %0d)", memory.name(), en, present, addr));
+      end else if (present && (we != expected.write || addr != expected.addr)) begin
+        fail(cycle, $sformatf("%s ram access we %0d addr %0d", memory.name(), we, addr));
+        fail(cycle, $sformatf(
+             "%s ram access want we %0d addr %0d", memory.name(), expected.write, expected.addr));
+      end
+    endfunction
+
+    // expectations that should have been observed by now
+    function int unsigned overdue(longint cycle);
+      int unsigned count;
+      count = 0;
+      foreach (token[c]) if (c <= cycle) count++;
+      foreach (fence_event[c]) if (c <= cycle) count++;
+      foreach (run_event[c]) if (c <= cycle) count++;
+      foreach (fence_port[c]) if (c <= cycle) count++;
+      foreach (run_port[c]) if (c <= cycle) count++;
+      foreach (fence_read[c]) if (c <= cycle) count++;
+      foreach (run_read[c]) if (c <= cycle) count++;
+      return count;
+    endfunction
+  endclass
+
+  // drives one cycle at a time and predicts every observable effect of what it drives
+  class kl_walk_env;
+    virtual kl_walk_stage_if vif;
+    kl_walk_memory memory;
+    kl_walk_encoder encoder;
+    kl_walk_scoreboard scoreboard;
+    int unsigned stage;
+    int unsigned fence_lines;
+    int unsigned run_lines;
+    longint cycle;
+    int unsigned slot_start;
+    bit [SLOT_W-1:0] fence_write_slot;
+    bit [SLOT_W-1:0] run_write_slot;
+    bit rst_n;
+    bit init_active;
+    int unsigned init_index;
+    kl_walk_node nodes[bit [NODE_PTR_W-1:0]];
+    kl_walk_node pool[$];
+
+    function new(virtual kl_walk_stage_if vif, kl_walk_backdoor backdoor, int unsigned stage,
+                 int unsigned fence_lines, int unsigned run_lines);
+      this.vif = vif;
+      this.stage = stage;
+      this.fence_lines = fence_lines;
+      this.run_lines = run_lines;
+      memory = new(backdoor);
+      encoder = new(fence_lines, run_lines);
+      scoreboard = new(stage);
+      cycle = 0;
+      slot_start = $urandom_range(15, 0);
+      // write slot of a memory sampled d edges after admission is (15 + d) mod 16
+      fence_write_slot = SLOT_W'((15 + 3 + 4 * stage) % 16);
+      run_write_slot = SLOT_W'((15 + 5 + 4 * stage) % 16);
+      rst_n = 1'b0;
+      init_active = 1'b0;
+      init_index = 0;
+    endfunction
+
+    function bit [SLOT_W-1:0] slot_of(longint at);
+      return SLOT_W'(longint'(slot_start) + at);
+    endfunction
+
+    function bit fence_slot_next();
+      return slot_of(cycle + 1) == fence_write_slot;
+    endfunction
+
+    function bit run_slot_next();
+      return slot_of(cycle + 1) == run_write_slot;
+    endfunction
+
+    static function slot_op_t no_op();
+      return '{valid: 1'b0, write: 1'b0, addr: 0, wdata: '0, wmask: '0, poison: '0};
+    endfunction
+
+    static function slot_op_t slot_read(int unsigned line);
+      slot_op_t op;
+      op = no_op();
+      op.valid = 1'b1;
+      op.addr = line;
+      return op;
+    endfunction
+
+    static function slot_op_t slot_write(line_write_t write);
+      slot_op_t op;
+      op = slot_read(write.line);
+      op.write = 1'b1;
+      op.wdata = write.data;
+      op.wmask = write.mask;
+      op.poison = write.poison;
+      return op;
+    endfunction
+
+    static function walk_token_t random_token();
+      walk_token_t token;
+      token = walk_token_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      token.miss_action = action_e'($urandom_range(2, 0));
+      if (token.node.format == FORMAT_HALF) token.node.quarter[0] = 1'b0;
+      return token;
+    endfunction
+
+    static function walk_token_t bubble();
+      walk_token_t token;
+      token = random_token();
+      token.lookup.valid = 1'b0;
+      return token;
+    endfunction
+
+    static function int unsigned key_byte(walk_token_t token, int unsigned base);
+      return int'((token.lookup.key >> (ADDR_W - STRIDE_BITS - base)) & 8'hff);
+    endfunction
+
+    function walk_token_t lookup_token(kl_walk_node node, int unsigned key);
+      walk_token_t token;
+      int unsigned shift;
+      token = random_token();
+      shift = ADDR_W - STRIDE_BITS - node.cluster.base();
+      token.lookup.valid = 1'b1;
+      token.lookup.pass = node.cluster.second_pass;
+      token.lookup.key &= ~(ADDR_W'(8'hff) << shift);
+      token.lookup.key |= ADDR_W'(key) << shift;
+      token.best.valid = $urandom_range(1, 0);
+      token.walk_active = 1'b1;
+      token.ecc_error = 1'b0;
+      token.node = node.pointer;
+      return token;
+    endfunction
+
+    function void add_node(kl_walk_node node);
+      nodes[node.pointer] = node;
+      pool.push_back(node);
+    endfunction
+
+    function void forget_nodes();
+      nodes.delete();
+      pool.delete();
+      encoder.restart();
+    endfunction
+
+    // encode and load through the backdoor
+    function kl_walk_node place(kl_walk_cluster cluster, node_format_e smallest,
+                                int unsigned per_line);
+      line_write_t writes[$];
+      kl_walk_node node;
+      node = encoder.encode(cluster, smallest, per_line, writes);
+      if (node == null) node = encoder.encode(cluster, smallest, ENTRIES_PER_LINE, writes);
+      if (node == null) return null;
+      foreach (writes[i]) memory.load(writes[i]);
+      add_node(node);
+      return node;
+    endfunction
+
+    function event_expect_t line_event(memory_e which, int unsigned line);
+      event_expect_t value;
+      value.corrected = memory.corrected_words(which, line) != '0;
+      value.uncorrectable = memory.uncorrectable_words(which, line) != '0;
+      value.line = line;
+      return value;
+    endfunction
+
+    function void predict_token(walk_token_t token);
+      token_expect_t expected;
+      kl_walk_node node;
+      int unsigned key;
+      int run_line;
+      best_match_t best;
+      bit walk_on;
+      node_ptr_t next;
+      expected.token = token;
+      if (!token.lookup.valid) begin
+        expected.check = CHECK_INVALID;
+        scoreboard.token[cycle+4] = expected;
+        return;
+      end
+      if (!token.walk_active || token.ecc_error) begin
+        expected.check = CHECK_EXACT;
+        scoreboard.token[cycle+4] = expected;
+        return;
+      end
+      if (!nodes.exists(token.node)) begin
+        scoreboard.fail(cycle, "testbench: lookup of a node that was never placed");
+        return;
+      end
+      node = nodes[token.node];
+      key = key_byte(token, node.cluster.base());
+      expected.check = CHECK_LOOKUP;
+      expected.token.walk_active = 1'b0;
+      run_line = -1;
+      if (node.pointer.format == FORMAT_FENCE) begin
+        int unsigned fence_line;
+        fence_line = node.pointer.line;
+        scoreboard.expect_port(cycle, MEMORY_FENCE, port_access(1'b0, fence_line));
+        scoreboard.expect_event(cycle + 2, MEMORY_FENCE, line_event(MEMORY_FENCE, fence_line));
+        if (memory.uncorrectable_words(MEMORY_FENCE, fence_line) != '0) begin
+          expected.check = CHECK_ERROR;
+          expected.token.ecc_error = 1'b1;
+          scoreboard.token[cycle+4] = expected;
+          return;
+        end
+        foreach (node.run_first[j]) if (node.run_first[j] <= key) run_line = int'(node.run_line[j]);
+      end else begin
+        run_line = int'(node.pointer.line);
+      end
+      if (run_line >= 0) begin
+        scoreboard.expect_port(cycle + 2, MEMORY_RUN, port_access(1'b0, run_line));
+        scoreboard.expect_event(cycle + 4, MEMORY_RUN, line_event(MEMORY_RUN, run_line));
+        if ((memory.uncorrectable_words(MEMORY_RUN, run_line) & node.used_quarters()) != '0) begin
+          expected.check = CHECK_ERROR;
+          expected.token.ecc_error = 1'b1;
+          scoreboard.token[cycle+4] = expected;
+          return;
+        end
+      end
+      node.cluster.predict(STRIDE_BITS'(key), token.best, best, walk_on, next);
+      if (run_line < 0 && walk_on)
+        scoreboard.fail(cycle, "testbench: child below the first run line");
+      expected.token.best = best;
+      expected.token.walk_active = walk_on;
+      if (walk_on) expected.token.node = next;
+      scoreboard.token[cycle+4] = expected;
+    endfunction
+
+    function void predict_slot(memory_e which, slot_op_t op);
+      if (!op.valid) return;
+      scoreboard.expect_port(cycle, which, port_access(op.write, op.addr));
+      if (op.write) begin
+        line_write_t write;
+        write = '{
+            memory: which,
+            line: op.addr,
+            data: op.wdata,
+            mask: op.wmask,
+            poison: op.poison
+        };
+        memory.apply(write);
+      end else begin
+        slot_read_expect_t read;
+        read.data   = memory.read(which, op.addr);
+        read.rerror = memory.uncorrectable_words(which, op.addr);
+        if (which == MEMORY_FENCE) scoreboard.fence_read[cycle+2] = read;
+        else scoreboard.run_read[cycle+2] = read;
+        scoreboard.expect_event(cycle + 2, which, line_event(which, op.addr));
+      end
+    endfunction
+
+    function void check_outputs();
+      scoreboard.check_token(cycle, vif.token_out);
+      scoreboard.check_event(cycle, MEMORY_FENCE, vif.ecc[0]);
+      scoreboard.check_event(cycle, MEMORY_RUN, vif.ecc[1]);
+      scoreboard.check_slot_read(cycle, MEMORY_FENCE, vif.fence_slot_rvalid, vif.fence_slot_rdata,
+                                 vif.fence_slot_rerror);
+      scoreboard.check_slot_read(cycle, MEMORY_RUN, vif.run_slot_rvalid, vif.run_slot_rdata,
+                                 vif.run_slot_rerror);
+    endfunction
+
+    function void check_ports();
+      scoreboard.check_port(cycle, MEMORY_FENCE, vif.fence_ram_en, vif.fence_ram_we,
+                            int'(vif.fence_ram_addr));
+      scoreboard.check_port(cycle, MEMORY_RUN, vif.run_ram_en, vif.run_ram_we,
+                            int'(vif.run_ram_addr));
+    endfunction
+
+    // one cycle: check what is due, drive, predict, then check the ram ports
+    task automatic step(walk_token_t token, slot_op_t fence_op, slot_op_t run_op);
+      bit [SLOT_W-1:0] slot;
+      @(negedge vif.clk);
+      cycle++;
+      slot = slot_of(cycle);
+      check_outputs();
+      if (token.lookup.valid && slot == fence_write_slot) begin
+        scoreboard.fail(cycle, "testbench: lookup in the write slot");
+      end
+      if ((fence_op.valid && slot != fence_write_slot) ||
+          (run_op.valid && slot != run_write_slot)) begin
+        scoreboard.fail(cycle, "testbench: slot access outside the write slot");
+      end
+      vif.rst_n = rst_n;
+      vif.slot = slot;
+      vif.init_active = init_active;
+      vif.init_index = INIT_INDEX_W'(init_index);
+      vif.token_in = token;
+      vif.fence_slot_valid = fence_op.valid;
+      vif.fence_slot_write = fence_op.write;
+      vif.fence_slot_addr = LINE_W'(fence_op.addr);
+      vif.fence_slot_wdata = fence_op.wdata;
+      vif.fence_slot_wmask = fence_op.wmask;
+      vif.fence_slot_poison = fence_op.poison;
+      vif.run_slot_valid = run_op.valid;
+      vif.run_slot_write = run_op.write;
+      vif.run_slot_addr = LINE_W'(run_op.addr);
+      vif.run_slot_wdata = run_op.wdata;
+      vif.run_slot_wmask = run_op.wmask;
+      vif.run_slot_poison = run_op.poison;
+      if (init_active) begin
+        if (init_index < fence_lines) begin
+          scoreboard.expect_port(cycle, MEMORY_FENCE, port_access(1'b1, init_index));
+        end
+        if (init_index < run_lines) begin
+          scoreboard.expect_port(cycle, MEMORY_RUN, port_access(1'b1, init_index));
+        end
+      end
+      predict_token(token);
+      predict_slot(MEMORY_FENCE, fence_op);
+      predict_slot(MEMORY_RUN, run_op);
+      #1;
+      check_ports();
+    endtask
+
+    task automatic idle(int unsigned cycles);
+      repeat (cycles) step(bubble(), no_op(), no_op());
+    endtask
+
+    // a lookup in the next cycle that may carry one
+    task automatic lookup(walk_token_t token);
+      while (fence_slot_next()) step(bubble(), no_op(), no_op());
+      step(token, no_op(), no_op());
+    endtask
+
+    task automatic drain();
+      idle(8);
+    endtask
+
+    // reset sampled at the end of the next cycles, then the cycle after is a normal one
+    task automatic reset(int unsigned cycles);
+      rst_n = 1'b0;
+      step(bubble(), no_op(), no_op());
+      scoreboard.drop_after(cycle);
+      if (cycles > 1) idle(cycles - 1);
+      rst_n = 1'b1;
+    endtask
+
+    task automatic init_pass();
+      int unsigned deepest;
+      // the block's deepest memory is deeper than both of this stage's
+      deepest = ((fence_lines > run_lines) ? fence_lines : run_lines) + 5;
+      init_active = 1'b1;
+      for (int unsigned index = 0; index < deepest; index++) begin
+        init_index = index;
+        step(bubble(), no_op(), no_op());
+      end
+      init_active = 1'b0;
+      init_index  = 0;
+      step(bubble(), no_op(), no_op());
+      memory.clear();
+    endtask
+  endclass
+
+  // directed and random tests
+  class kl_walk_test;
+    kl_walk_env env;
+    kl_walk_backdoor backdoor;
+    int unsigned stage;
+    int unsigned passed;
+    int unsigned failed;
+    string name;
+    int unsigned errors_before;
+    int unsigned checks_before;
+    int unsigned lookups_before;
+
+    function new(virtual kl_walk_stage_if vif, kl_walk_backdoor backdoor, int unsigned stage,
+                 int unsigned fence_lines, int unsigned run_lines);
+      this.backdoor = backdoor;
+      this.stage = stage;
+      env = new(vif, backdoor, stage, fence_lines, run_lines);
+      passed = 0;
+      failed = 0;
+    endfunction
+
+    function void begin_test(string name);
+      this.name = name;
+      errors_before = env.scoreboard.errors;
+      checks_before = env.scoreboard.checks;
+      lookups_before = env.scoreboard.lookups;
+    endfunction
+
+    task automatic end_test();
+      int unsigned errors;
+      env.drain();
+      if (env.scoreboard.overdue(env.cycle) != 0) begin
+        env.scoreboard.fail(env.cycle, $sformatf(
+                            "%0d expectations never observed", env.scoreboard.overdue(env.cycle)));
+      end
+      errors = env.scoreboard.errors - errors_before;
+      if (errors == 0) passed++;
+      else failed++;
+      $display("%s %s: %0d lookups, %0d checks, %0d mismatches", errors == 0 ? "PASS" : "FAIL",
+               name, env.scoreboard.lookups - lookups_before,
+               env.scoreboard.checks - checks_before, errors);
+    endtask
+
+    // clusters
+    function kl_walk_cluster random_cluster(int unsigned prefixes, int unsigned children,
+                                            bit header, bit second_pass, int unsigned long_share);
+      kl_walk_cluster cluster;
+      cluster = new(stage, second_pass);
+      repeat (prefixes) begin
+        int unsigned length;
+        length = ($urandom_range(99, 0) < long_share) ? STRIDE_BITS :
+            $urandom_range(STRIDE_BITS, 1);
+        cluster.add_prefix(length, $urandom_range(255, 0), random_result());
+      end
+      repeat (children) cluster.add_child($urandom_range(255, 0), random_pointer());
+      if (header) cluster.set_header(random_result());
+      return cluster;
+    endfunction
+
+    // a random cluster whose node has between low and high entries, header included
+    function kl_walk_cluster sized_cluster(int unsigned low, int unsigned high, bit header,
+                                           bit second_pass);
+      kl_walk_cluster cluster;
+      forever begin
+        int unsigned count;
+        int unsigned items;
+        items = $urandom_range(high > 1 ? high / 2 + 1 : 1, 0);
+        cluster = random_cluster(items, $urandom_range(items / 2 + 1, 0), header, second_pass,
+                                 high > 16 ? 60 : 30);
+        count = env.encoder.entry_count(cluster) + (header ? 1 : 0);
+        if (count >= low && count <= high) return cluster;
+      end
+    endfunction
+
+    function kl_walk_node place(kl_walk_cluster cluster, node_format_e smallest);
+      kl_walk_node node;
+      node = env.place(cluster, smallest, $urandom_range(ENTRIES_PER_LINE, 2));
+      if (node == null) env.scoreboard.fail(env.cycle, "testbench: node does not fit");
+      return node;
+    endfunction
+
+    function kl_walk_node random_node(bit second_pass);
+      node_format_e smallest;
+      int unsigned size;
+      bit header;
+      kl_walk_node node;
+      header = $urandom_range(2, 0) == 0;
+      size = $urandom_range(3, 0);
+      smallest = node_format_e'($urandom_range(3, 0) == 0 ? $urandom_range(3, 0) : 0);
+      case (size)
+        0: node = place(sized_cluster(1, 4, header, second_pass), smallest);
+        1: node = place(sized_cluster(5, 8, header, second_pass), smallest);
+        2: node = place(sized_cluster(9, 16, header, second_pass), smallest);
+        default: node = place(sized_cluster(17, 160, header, second_pass), smallest);
+      endcase
+      return node;
+    endfunction
+
+    // every key of a node, with the incoming best match random
+    task automatic sweep(kl_walk_node node);
+      for (int unsigned key = 0; key < ADDRESSES; key++) env.lookup(env.lookup_token(node, key));
+    endtask
+
+    function int unsigned interesting_key(kl_walk_node node);
+      int unsigned pick;
+      pick = $urandom_range(3, 0);
+      if (pick == 0 || node.entries.size() == 0) return $urandom_range(255, 0);
+      if (pick == 1) return $urandom_range(1, 0) ? 0 : 255;
+      begin
+        int unsigned boundary;
+        boundary = node.entries[$urandom_range(node.entries.size()-1, 0)].boundary;
+        if (pick == 2 && boundary > 0) return boundary - 1;
+        return boundary;
+      end
+    endfunction
+
+    // tests
+    task automatic test_init();
+      image_t zero;
+      int unsigned dirty;
+      kl_walk_cluster empty;
+      node_ptr_t pointers[$];
+      begin_test("initialization");
+      env.init_pass();
+      zero  = kl_secded_model::encode_line('0, '0);
+      dirty = 0;
+      for (int unsigned line = 0; line < env.fence_lines; line++) begin
+        if (backdoor.read(MEMORY_FENCE, line) != zero) begin
+          dirty++;
+          $display("  fence line %0d not cleared", line);
+        end
+      end
+      for (int unsigned line = 0; line < env.run_lines; line++) begin
+        if (backdoor.read(MEMORY_RUN, line) != zero) begin
+          dirty++;
+          $display("  run line %0d not cleared", line);
+        end
+      end
+      env.scoreboard.checks++;
+      if (dirty != 0) env.scoreboard.fail(env.cycle, $sformatf("%0d lines not cleared", dirty));
+
+      // an empty memory ends every walk and keeps the best match
+      empty = new(stage, 1'b0);
+      pointers.push_back('{format: FORMAT_FENCE, line: LINE_W'(env.fence_lines - 1), quarter: 0
+                         });
+      pointers.push_back('{format: FORMAT_LINE, line: LINE_W'(env.run_lines - 1), quarter: 0});
+      pointers.push_back('{format: FORMAT_HALF, line: 0, quarter: 2});
+      pointers.push_back('{format: FORMAT_QUARTER, line: 1, quarter: 3});
+      foreach (pointers[i]) begin
+        kl_walk_node node;
+        node = new;
+        node.cluster = empty;
+        node.pointer = pointers[i];
+        if (pointers[i].format != FORMAT_FENCE) node.run_line.push_back(pointers[i].line);
+        env.add_node(node);
+        repeat (32) env.lookup(env.lookup_token(node, $urandom_range(255, 0)));
+      end
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_formats();
+      kl_walk_node node;
+      bit [QUARTERS-1:0] seen_quarter;
+      bit [1:0] seen_half;
+      begin_test("formats");
+      seen_quarter = '0;
+      seen_half = '0;
+      while (seen_quarter != '1) begin
+        node = place(sized_cluster(1, 4, 1'b0, 1'b0), FORMAT_QUARTER);
+        if (node.pointer.format != FORMAT_QUARTER || seen_quarter[node.pointer.quarter]) continue;
+        seen_quarter[node.pointer.quarter] = 1'b1;
+        sweep(node);
+      end
+      while (seen_half != '1) begin
+        node = place(sized_cluster(5, 8, 1'b0, 1'b0), FORMAT_HALF);
+        if (node.pointer.format != FORMAT_HALF || seen_half[node.pointer.quarter[1]]) continue;
+        seen_half[node.pointer.quarter[1]] = 1'b1;
+        sweep(node);
+      end
+      sweep(place(sized_cluster(9, 16, 1'b0, 1'b0), FORMAT_LINE));
+      sweep(place(sized_cluster(3, 8, 1'b0, 1'b0), FORMAT_LINE));
+      sweep(place(sized_cluster(17, 60, 1'b0, 1'b0), FORMAT_FENCE));
+      sweep(place(sized_cluster(100, 200, 1'b0, 1'b0), FORMAT_FENCE));
+      sweep(place(sized_cluster(2, 6, 1'b0, 1'b0), FORMAT_FENCE));
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_headers();
+      kl_walk_cluster cluster;
+      begin_test("header entries");
+      // header alone, then with runs, in every format
+      cluster = new(stage, 1'b0);
+      cluster.set_header(random_result());
+      sweep(place(cluster, FORMAT_QUARTER));
+      sweep(place(cluster, FORMAT_FENCE));
+      sweep(place(sized_cluster(2, 4, 1'b1, 1'b0), FORMAT_QUARTER));
+      sweep(place(sized_cluster(5, 8, 1'b1, 1'b0), FORMAT_HALF));
+      sweep(place(sized_cluster(5, 8, 1'b1, 1'b0), FORMAT_HALF));
+      sweep(place(sized_cluster(9, 16, 1'b1, 1'b0), FORMAT_LINE));
+      sweep(place(sized_cluster(17, 80, 1'b1, 1'b0), FORMAT_FENCE));
+      // a header kind inside a fence run line is not a header
+      env.encoder.stray_headers = 1'b1;
+      sweep(place(sized_cluster(17, 80, 1'b1, 1'b0), FORMAT_FENCE));
+      sweep(place(sized_cluster(17, 80, 1'b0, 1'b0), FORMAT_FENCE));
+      env.encoder.stray_headers = 1'b0;
+      // the fence header also covers keys below the first fence entry
+      cluster = new(stage, 1'b0);
+      cluster.set_header(random_result());
+      for (int unsigned a = 64; a < 256; a += 6)
+        cluster.add_prefix(STRIDE_BITS, a, random_result());
+      sweep(place(cluster, FORMAT_FENCE));
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_attached();
+      kl_walk_cluster cluster;
+      begin_test("attached leaves");
+      for (int unsigned format = 0; format < 4; format++) begin
+        cluster = new(stage, 1'b0);
+        cluster.add_prefix(2, 8'h40, random_result());
+        cluster.add_child(8'h44, random_pointer());
+        cluster.add_prefix(STRIDE_BITS, 8'h50, random_result());
+        cluster.add_child(8'h50, random_pointer());
+        if (format >= 1) cluster.add_child(8'h7f, random_pointer());
+        if (format >= 2) begin
+          cluster.add_prefix(4, 8'hc0, random_result());
+          cluster.add_child(8'hc0, random_pointer());
+          cluster.add_child(8'hcf, random_pointer());
+          cluster.add_child(8'h10, random_pointer());
+        end
+        if (format == 3) begin
+          for (int unsigned a = 8'hd0; a < 8'hf0; a += 3) begin
+            cluster.add_child(a, random_pointer());
+            if (a % 2 == 0) cluster.add_prefix(STRIDE_BITS, a, random_result());
+          end
+          cluster.add_prefix(3, 8'he0, random_result());
+        end
+        sweep(place(cluster, node_format_e'(format)));
+      end
+      // a child at boundary 0 in a quarter after another node's quarter
+      repeat (24) begin
+        cluster = new(stage, 1'b0);
+        cluster.add_child(0, random_pointer());
+        if ($urandom_range(1, 0) == 0) cluster.add_prefix(STRIDE_BITS, 8'h01, random_result());
+        sweep(place(cluster, node_format_e'($urandom_range(1, 0))));
+      end
+      // attached pairs at every position of a fence node's run lines
+      repeat (3) begin
+        cluster = random_cluster(40, 40, 1'b1, 1'b0, 20);
+        cluster.add_prefix(1, 8'h00, random_result());
+        cluster.add_prefix(1, 8'h80, random_result());
+        sweep(place(cluster, FORMAT_FENCE));
+      end
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_edges();
+      kl_walk_cluster cluster;
+      begin_test("boundaries 0 and 255, keys below the first boundary");
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(STRIDE_BITS, 0, random_result());
+      cluster.add_prefix(STRIDE_BITS, 255, random_result());
+      sweep(place(cluster, FORMAT_QUARTER));
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(1, 0, random_result());
+      cluster.add_child(0, random_pointer());
+      cluster.add_child(255, random_pointer());
+      cluster.add_prefix(1, 128, random_result());
+      sweep(place(cluster, FORMAT_HALF));
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(6, 100, random_result());
+      cluster.add_prefix(STRIDE_BITS, 254, random_result());
+      sweep(place(cluster, FORMAT_QUARTER));
+      sweep(place(cluster, FORMAT_LINE));
+      cluster = new(stage, 1'b0);
+      cluster.add_child(255, random_pointer());
+      sweep(place(cluster, FORMAT_QUARTER));
+      cluster = new(stage, 1'b0);
+      for (int unsigned a = 90; a < 256; a += 4)
+        cluster.add_prefix(STRIDE_BITS, a, random_result());
+      cluster.add_child(255, random_pointer());
+      sweep(place(cluster, FORMAT_FENCE));
+      cluster = new(stage, 1'b0);
+      for (int unsigned a = 0; a < 256; a += 2) cluster.add_prefix(STRIDE_BITS, a, random_result());
+      sweep(place(cluster, FORMAT_FENCE));
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_second_pass();
+      if (stage + 2 > NUM_WALK_STAGES) begin
+        $display("NOTE second pass: stage %0d is not walked by a recirculated pass", stage);
+        return;
+      end
+      begin_test("second pass");
+      sweep(place(sized_cluster(1, 4, 1'b1, 1'b1), FORMAT_QUARTER));
+      sweep(place(sized_cluster(5, 8, 1'b0, 1'b1), FORMAT_HALF));
+      sweep(place(sized_cluster(9, 16, 1'b1, 1'b1), FORMAT_LINE));
+      sweep(place(sized_cluster(17, 120, 1'b1, 1'b1), FORMAT_FENCE));
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_passthrough();
+      kl_walk_node node;
+      begin_test("inactive tokens");
+      repeat (6) void'(random_node(1'b0));
+      repeat (800) begin
+        walk_token_t token;
+        node  = env.pool[$urandom_range(env.pool.size()-1, 0)];
+        token = env.lookup_token(node, $urandom_range(255, 0));
+        case ($urandom_range(
+            4, 0
+        ))
+          0: token.lookup.valid = 1'b0;
+          1: token.walk_active = 1'b0;
+          2: token.ecc_error = 1'b1;
+          3: begin
+            token.walk_active = 1'b0;
+            token.ecc_error   = 1'b1;
+          end
+          default: ;
+        endcase
+        env.lookup(token);
+      end
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic test_random(int unsigned tokens);
+      int unsigned sent;
+      begin_test($sformatf("random traffic, %0d tokens", tokens));
+      repeat (48) void'(random_node(stage + 2 <= NUM_WALK_STAGES && $urandom_range(3, 0) == 0));
+      begin
+        int unsigned formats  [4];
+        int unsigned attached;
+        formats  = '{0, 0, 0, 0};
+        attached = 0;
+        foreach (env.pool[i]) begin
+          formats[env.pool[i].pointer.format]++;
+          foreach (env.pool[i].entries[j])
+          attached += env.pool[i].entries[j].kind == ENTRY_ATTACHED;
+        end
+        $display("  nodes: %0d quarter, %0d half, %0d line, %0d fence, %0d attached leaves",
+                 formats[0], formats[1], formats[2], formats[3], attached);
+      end
+      sent = 0;
+      while (sent < tokens) begin
+        walk_token_t token;
+        kl_walk_node node;
+        if (env.fence_slot_next() || $urandom_range(9, 0) == 0) begin
+          env.step(env.bubble(), env.no_op(), env.no_op());
+          continue;
+        end
+        node  = env.pool[$urandom_range(env.pool.size()-1, 0)];
+        token = env.lookup_token(node, interesting_key(node));
+        if ($urandom_range(19, 0) == 0) token.walk_active = 1'b0;
+        env.step(token, env.no_op(), env.no_op());
+        sent++;
+      end
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic sample (kl_walk_node node, int unsigned count);
+      repeat (count) env.lookup(env.lookup_token(node, $urandom_range(255, 0)));
+    endtask
+
+    task automatic test_ecc();
+      kl_walk_node quarter_node;
+      kl_walk_node half_node;
+      kl_walk_node line_node;
+      kl_walk_node fence_node;
+      int unsigned line;
+      int unsigned other;
+      begin_test("ecc errors");
+      quarter_node = place(sized_cluster(2, 4, 1'b1, 1'b0), FORMAT_QUARTER);
+      half_node = place(sized_cluster(5, 8, 1'b1, 1'b0), FORMAT_HALF);
+      line_node = place(sized_cluster(9, 16, 1'b0, 1'b0), FORMAT_LINE);
+      fence_node = place(sized_cluster(40, 120, 1'b1, 1'b0), FORMAT_FENCE);
+
+      // quarter node: corrected and uncorrectable in its quarter, uncorrectable beside it
+      line = quarter_node.pointer.line;
+      other = (quarter_node.pointer.quarter + 1) % QUARTERS;
+      env.memory.inject(MEMORY_RUN, line, quarter_node.pointer.quarter, 1);
+      sample (quarter_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+      env.memory.inject(MEMORY_RUN, line, quarter_node.pointer.quarter, 2);
+      sample (quarter_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+      env.memory.inject(MEMORY_RUN, line, other, 2);
+      sample (quarter_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+
+      // half node: its second quarter, then a quarter outside it
+      line = half_node.pointer.line;
+      env.memory.inject(MEMORY_RUN, line, half_node.pointer.quarter + 1, 2);
+      sample (half_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+      env.memory.inject(MEMORY_RUN, line, (half_node.pointer.quarter + 2) % QUARTERS, 2);
+      env.memory.inject(MEMORY_RUN, line, (half_node.pointer.quarter + 3) % QUARTERS, 1);
+      sample (half_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+
+      // line node
+      line = line_node.pointer.line;
+      env.memory.inject(MEMORY_RUN, line, $urandom_range(3, 0), 1);
+      sample (line_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+      env.memory.inject(MEMORY_RUN, line, $urandom_range(3, 0), 2);
+      sample (line_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+
+      // fence node: fence line corrected and uncorrectable, then one of its run lines
+      line = fence_node.pointer.line;
+      env.memory.inject(MEMORY_FENCE, line, $urandom_range(3, 0), 1);
+      sweep(fence_node);
+      env.drain();
+      env.memory.restore(MEMORY_FENCE, line);
+      env.memory.inject(MEMORY_FENCE, line, $urandom_range(3, 0), 2);
+      sample (fence_node, 64);
+      env.drain();
+      env.memory.restore(MEMORY_FENCE, line);
+      line = fence_node.run_line[$urandom_range(fence_node.run_line.size()-1, 0)];
+      env.memory.inject(MEMORY_RUN, line, $urandom_range(3, 0), 2);
+      sweep(fence_node);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+      line = fence_node.run_line[$urandom_range(fence_node.run_line.size()-1, 0)];
+      env.memory.inject(MEMORY_RUN, line, $urandom_range(3, 0), 1);
+      sweep(fence_node);
+      env.drain();
+      env.memory.restore(MEMORY_RUN, line);
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    function slot_op_t scratch_op(int unsigned scratch[$], int unsigned lines[$]);
+      slot_op_t op;
+      op = env.no_op();
+      op.valid = 1'b1;
+      if ($urandom_range(1, 0) == 0) begin
+        op.write  = 1'b1;
+        op.addr   = scratch[$urandom_range(scratch.size()-1, 0)];
+        op.wdata  = random_line();
+        op.wmask  = quarter_mask_t'($urandom_range(15, 1));
+        op.poison = ($urandom_range(3, 0) == 0) ? quarter_mask_t'($urandom) : '0;
+      end else begin
+        op.write = 1'b0;
+        op.addr = ($urandom_range(1, 0) == 0 || lines.size() == 0) ?
+            scratch[$urandom_range(scratch.size()-1, 0)] : lines[$urandom_range(lines.size()-1, 0)];
+      end
+      return op;
+    endfunction
+
+    task automatic test_slot_traffic(int unsigned frames);
+      kl_walk_node pending[$];
+      line_write_t fence_queue[$];
+      line_write_t run_queue[$];
+      int unsigned owner_fence[$];
+      int unsigned owner_run[$];
+      int unsigned writes_left[$];
+      int unsigned fence_scratch[$];
+      int unsigned run_scratch[$];
+      int unsigned fence_used[$];
+      int unsigned run_used[$];
+      int unsigned published;
+      begin_test("slot accesses under full-rate lookups");
+      repeat (12) void'(random_node(1'b0));
+      foreach (env.pool[i]) begin
+        kl_walk_node node;
+        node = env.pool[i];
+        if (node.pointer.format == FORMAT_FENCE) fence_used.push_back(node.pointer.line);
+        foreach (node.run_line[j]) run_used.push_back(node.run_line[j]);
+      end
+      env.memory.inject(MEMORY_RUN, run_used[0], 0, 1);
+
+      // new nodes go out through the slot ports and are looked up once written
+      repeat (16) begin
+        line_write_t writes[$];
+        kl_walk_cluster cluster;
+        kl_walk_node node;
+        int unsigned size;
+        size = $urandom_range(3, 0);
+        cluster = (size == 3) ? sized_cluster(17, 80, 1'b1, 1'b0) :
+            sized_cluster(1, 4 << size, 1'b1, 1'b0);
+        node = env.encoder.encode(cluster, FORMAT_QUARTER, ENTRIES_PER_LINE, writes);
+        if (node == null) break;
+        writes_left.push_back(writes.size());
+        foreach (writes[i]) begin
+          if (writes[i].memory == MEMORY_FENCE) begin
+            fence_queue.push_back(writes[i]);
+            owner_fence.push_back(pending.size());
+          end else begin
+            run_queue.push_back(writes[i]);
+            owner_run.push_back(pending.size());
+          end
+        end
+        pending.push_back(node);
+      end
+      repeat (4) fence_scratch.push_back(env.encoder.next_fence++);
+      repeat (8) run_scratch.push_back(env.encoder.next_run++);
+
+      published = 0;
+      for (int unsigned c = 0; c < frames * 16; c++) begin
+        walk_token_t token;
+        slot_op_t fence_op;
+        slot_op_t run_op;
+        int unsigned owner;
+        bit done;
+        token = env.bubble();
+        fence_op = env.no_op();
+        run_op = env.no_op();
+        done = 1'b0;
+        if (env.fence_slot_next()) begin
+          // the fence line goes out only after its run lines
+          if (fence_queue.size() != 0 && writes_left[owner_fence[0]] == 1) begin
+            line_write_t write;
+            write = fence_queue.pop_front();
+            owner = owner_fence.pop_front();
+            fence_op = env.slot_write(write);
+            writes_left[owner]--;
+            done = 1'b1;
+          end else begin
+            fence_op = scratch_op(fence_scratch, fence_used);
+          end
+        end else begin
+          kl_walk_node node;
+          node  = env.pool[$urandom_range(env.pool.size()-1, 0)];
+          token = env.lookup_token(node, interesting_key(node));
+        end
+        if (env.run_slot_next()) begin
+          if (run_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+            line_write_t write;
+            write  = run_queue.pop_front();
+            owner  = owner_run.pop_front();
+            run_op = env.slot_write(write);
+            writes_left[owner]--;
+            done = writes_left[owner] == 0;
+          end else begin
+            run_op = scratch_op(run_scratch, run_used);
+          end
+        end
+        env.step(token, fence_op, run_op);
+        if (done && writes_left[owner] == 0) begin
+          kl_walk_node node;
+          node = pending[owner];
+          env.add_node(node);
+          published++;
+          if (node.pointer.format == FORMAT_FENCE) fence_used.push_back(node.pointer.line);
+          foreach (node.run_line[j]) run_used.push_back(node.run_line[j]);
+        end
+      end
+      env.scoreboard.checks++;
+      if (published != pending.size()) begin
+        env.scoreboard.fail(env.cycle, $sformatf(
+                            "only %0d of %0d nodes published", published, pending.size()));
+      end
+      env.drain();
+      for (int unsigned i = env.pool.size() - published; i < env.pool.size(); i++)
+        sweep(env.pool[i]);
+      end_test();
+      env.memory.restore(MEMORY_RUN, run_used[0]);
+      env.forget_nodes();
+    endtask
+
+    task automatic test_reset();
+      begin_test("reset under traffic");
+      repeat (8) void'(random_node(1'b0));
+      for (int unsigned round = 0; round < 4; round++) begin
+        int unsigned burst;
+        burst = $urandom_range(40, 10);
+        repeat (burst) begin
+          kl_walk_node node;
+          slot_op_t fence_op;
+          slot_op_t run_op;
+          fence_op = env.no_op();
+          run_op = env.no_op();
+          node = env.pool[$urandom_range(env.pool.size()-1, 0)];
+          if (env.fence_slot_next()) begin
+            fence_op = env.slot_read(node.pointer.line % env.fence_lines);
+            env.step(env.bubble(), fence_op, run_op);
+          end else begin
+            if (env.run_slot_next()) begin
+              run_op = env.slot_read(node.run_line[0]);
+            end
+            env.step(env.lookup_token(node, $urandom_range(255, 0)), env.no_op(), run_op);
+          end
+        end
+        // odd rounds end the reset just before the fence write slot, so the first access is a
+        // slot read
+        if (round % 2 == 0) begin
+          env.reset($urandom_range(4, 1));
+          env.lookup(env.lookup_token(env.pool[0], $urandom_range(255, 0)));
+        end else begin
+          env.rst_n = 1'b0;
+          env.step(env.bubble(), env.no_op(), env.no_op());
+          env.scoreboard.drop_after(env.cycle);
+          while (!env.fence_slot_next() || $urandom_range(1, 0) == 0) env.idle(1);
+          env.rst_n = 1'b1;
+          env.step(env.bubble(), env.slot_read(0), env.no_op());
+        end
+      end
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    task automatic run(int unsigned random_tokens);
+      // random contents before the first reset, cleared by the initialization pass
+      for (int unsigned line = 0; line < env.fence_lines; line++) begin
+        backdoor.write(MEMORY_FENCE, line, random_image());
+      end
+      for (int unsigned line = 0; line < env.run_lines; line++) begin
+        backdoor.write(MEMORY_RUN, line, random_image());
+      end
+      env.vif.rst_n = 1'b0;
+      env.vif.slot = '0;
+      env.vif.init_active = 1'b0;
+      env.vif.init_index = '0;
+      env.vif.token_in = env.bubble();
+      env.vif.fence_slot_valid = 1'b0;
+      env.vif.run_slot_valid = 1'b0;
+      env.reset(4);
+
+      test_init();
+      test_formats();
+      test_headers();
+      test_attached();
+      test_edges();
+      test_second_pass();
+      test_passthrough();
+      test_random(random_tokens);
+      test_ecc();
+      test_slot_traffic(300);
+      test_reset();
+      $display("stage %0d: %0d cycles", stage, env.cycle);
+      $display("%0d passed, %0d failed", passed, failed);
+    endtask
+  endclass
+
+endpackage
