@@ -10,6 +10,9 @@ YOSYS ?= yosys
 RTL_F := rtl/kl_lpm.f
 RTL := $(shell cat $(RTL_F))
 
+# size casts stay because they keep widths right when the memory size parameters change
+SLANG_WARNINGS := -Wextra -Wno-useless-cast -Werror
+
 # simulation builds: assertions on, random initial state, lint left to the lint target
 SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
   --x-assign unique --x-initial unique -O2 --output-split 20000 \
@@ -22,7 +25,7 @@ all: lint test elab
 # ---------------------------------------------------------------- lint
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module kl_lpm syn/lint_waivers.vlt -f $(RTL_F)
-	$(SLANG) --top kl_lpm -Weverything --ignore-unknown-modules=false -f $(RTL_F) -q
+	$(SLANG) --top kl_lpm $(SLANG_WARNINGS) -f $(RTL_F) -q
 
 # ---------------------------------------------------------------- elab
 elab:

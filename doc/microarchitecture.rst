@@ -169,7 +169,7 @@ The member is found from the one-hot edge of the boundary compares. The next-hop
 4 bits, ``next_hop_entry_t``) is read at offset 41 with the chosen index. The lookup uses all eight
 boundary words and the chosen member word of an ECMP line, and the next-hop word. An uncorrectable
 error in any of them turns the response into a punt with the ECC-error flag. The lookup's in-flight
-count is released when the next-hop data is registered (edge n + 42).
+count is released at edge n + 43, after its next-hop read.
 
 Memories and the RAM wrapper
 ----------------------------

@@ -13,6 +13,7 @@ $(eval $(call unit_tb,csr,tb_kl_csr,dv/unit/csr/tb_kl_csr.f,--timescale 1ns/1ps)
 $(eval $(call unit_tb,ram,kl_ram_tb,dv/unit/ram/kl_ram_tb.f,))
 $(eval $(call unit_tb,root,kl_root_stage_tb,dv/unit/root/kl_root_stage_tb.f,))
 $(eval $(call unit_tb,walk1,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=1))
+$(eval $(call unit_tb,result,kl_result_stage_tb,dv/unit/result/kl_result_stage_tb.f,))
 $(eval $(call unit_tb,walk2,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=2))
 
 TEST_LISTS := dv/tests/unit.list
