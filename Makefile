@@ -13,8 +13,9 @@ RTL := $(shell cat $(RTL_F))
 # size casts stay because they keep widths right when the memory size parameters change
 SLANG_WARNINGS := -Wextra -Wno-useless-cast -Werror
 
-# simulation builds: assertions on, random initial state, lint left to the lint target
-SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal \
+# simulation builds: assertions on, random initial state, lint left to the lint target; an
+# elaboration-time $error still stops the build
+SIM_FLAGS := --binary --timing --assert -Wno-lint -Wno-style -Wno-fatal -Werror-USERERROR \
   --x-assign unique --x-initial unique -O2 --output-split 20000 \
   -CFLAGS -O1 -j $(JOBS)
 
@@ -41,3 +42,11 @@ include mk/tests.mk
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- mutants
+# deliberate one-line faults, each applied to a copy of the repository
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD)/test
+	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
+	python3 scripts/mutants.py run --parallel $(JOBS) --jobs 1

@@ -11,6 +11,8 @@ UNIT_BINS :=
 $(eval $(call unit_tb,front,kl_front_smoke_tb,dv/unit/front/kl_front_smoke.f,))
 $(eval $(call unit_tb,csr,tb_kl_csr,dv/unit/csr/tb_kl_csr.f,--timescale 1ns/1ps))
 $(eval $(call unit_tb,ram,kl_ram_tb,dv/unit/ram/kl_ram_tb.f,))
+$(eval $(call unit_tb,ram_nibble,kl_ram_tb,dv/unit/ram/kl_ram_tb.f,-GDEPTH=100 -GWORDS=5 -GWORD_W=4))
+$(eval $(call unit_tb,cluster_builder,kl_cluster_builder_tb,dv/unit/cluster_builder/kl_cluster_builder_tb.f,))
 $(eval $(call unit_tb,root,kl_root_stage_tb,dv/unit/root/kl_root_stage_tb.f,))
 $(eval $(call unit_tb,walk1,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=1))
 $(eval $(call unit_tb,result,kl_result_stage_tb,dv/unit/result/kl_result_stage_tb.f,))

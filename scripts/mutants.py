@@ -4,6 +4,7 @@
 These are deliberate test bugs. Each is applied to a copy of the repository, never to rtl/.
 """
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -31,6 +32,9 @@ OPERATORS = [
     ("bitand-bitor", r"(?<=\s)&(?=\s)", "|"),
     ("if-invert", r"\bif \((.*)\)", r"if (!(\1))"),
 ]
+
+# rows kept in the table for the record but not run
+RETIRED = ("does not build", "line gone")
 
 CONTROL = re.compile(
     r"valid|ready|state|count|head|tail|full|empty|pending|active|done|slot|init|"
@@ -141,42 +145,41 @@ def test_command(name):
     raise SystemExit(f"mutants: test {name} is not in the test lists")
 
 
+def run_row(row, args):
+    copy = os.path.join("build", "mutants", row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    if not apply(row, copy):
+        return "line gone"
+    command = test_command(row["test"])
+    log = os.path.join(copy, "mutant.log")
+    with open(log, "w") as handle:
+        built = subprocess.run(["make", "-s", command.split()[0], f"JOBS={args.jobs}"],
+                               cwd=copy, stdout=handle, stderr=subprocess.STDOUT)
+        if built.returncode != 0:
+            return "build error"
+        try:
+            proc = subprocess.run(["bash", "-c", command], cwd=copy, stdout=handle,
+                                  stderr=subprocess.STDOUT, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+    with open(log) as handle:
+        text = handle.read()
+    if proc.returncode != 0 or re.search(r"^FAIL|[1-9][0-9]* failed", text, re.M):
+        return "killed"
+    return "survived"
+
+
 def run(args):
     rows = read_table()
-    selected = [row for row in rows if row["test"] and (not args.ids or row["id"] in args.ids)]
-    results = []
-    for row in selected:
-        copy = os.path.join("build", "mutants", row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
-        if not apply(row, copy):
-            results.append((row["id"], "line gone"))
-            continue
-        command = test_command(row["test"])
-        log = os.path.join(copy, "mutant.log")
-        with open(log, "w") as handle:
-            built = subprocess.run(["make", "-s", command.split()[0], f"JOBS={args.jobs}"],
-                                   cwd=copy, stdout=handle, stderr=subprocess.STDOUT)
-            if built.returncode != 0:
-                results.append((row["id"], "build error"))
-                print(f"{row['id']} {row['file']}:{row['line']} build error", flush=True)
-                continue
-            try:
-                proc = subprocess.run(["bash", "-c", command], cwd=copy, stdout=handle,
-                                      stderr=subprocess.STDOUT, timeout=args.timeout)
-                returncode = proc.returncode
-            except subprocess.TimeoutExpired:
-                returncode = None
-        with open(log) as handle:
-            text = handle.read()
-        if returncode is None:
-            verdict = "timeout"
-        elif returncode != 0 or re.search(r"^FAIL|[1-9][0-9]* failed", text, re.M):
-            verdict = "killed"
-        else:
-            verdict = "survived"
-        results.append((row["id"], verdict))
-        print(f"{row['id']} {row['file']}:{row['line']} {verdict}", flush=True)
+    selected = [row for row in rows
+                if row["test"] and row["status"] not in RETIRED
+                and (not args.ids or row["id"] in args.ids)]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
+        verdicts = list(pool.map(lambda row: run_row(row, args), selected))
+    for row, verdict in zip(selected, verdicts):
+        print(f"{row['id']} {row['file']}:{row['line']} {verdict}")
+    results = [(row["id"], verdict) for row, verdict in zip(selected, verdicts)]
     killed = sum(1 for _, verdict in results if verdict == "killed")
     survived = [rid for rid, verdict in results if verdict == "survived"]
     waived = {row["id"] for row in rows if row["status"] == "waived"}
@@ -186,6 +189,8 @@ def run(args):
     unexplained = [rid for rid in survived if rid not in waived]
     if broken:
         print("not run: " + " ".join(broken))
+    if unexplained:
+        print("survived without a waiver: " + " ".join(unexplained))
     if unexplained or broken:
         sys.exit(1)
 
@@ -201,6 +206,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--parallel", type=int, default=2)
     run_parser.add_argument("ids", nargs="*")
     run_parser.set_defaults(func=run)
     args = parser.parse_args()
