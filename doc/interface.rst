@@ -734,7 +734,7 @@ Limits
      - Value
    * - Entries of one cluster (one 8-bit stride node)
      - 256, where a run with both a child and a match from a shorter prefix of its cluster takes two
-       entries
+       entries that must share one run line of 16. Every cluster of up to 241 entries fits.
    * - Runs of one compact root or overlay
      - 256
    * - Direct roots

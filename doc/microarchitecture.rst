@@ -375,5 +375,8 @@ Cluster limit
 A cluster needs one entry per run, one more for each run that has both a child and a match from a
 shorter prefix of the same cluster, and, in a quarter, half or line node, one for the header. A fence
 node keeps its header in the fence line, so 256 runs with a header fit. A cluster that needs more
-than 256 entries is refused with ``CAPACITY``. This limit refuses some ordinary dense clusters, for
-example 255 runs of distinct /24 routes beside one address that has both a child and a /17 match.
+than 256 entries is refused with ``CAPACITY``. An attached entry and its child never straddle two run
+lines, so a fence node can lose up to one slot at the end of each of its 16 lines, and a cluster of
+more than 241 entries that does not pack is refused too. These limits refuse some ordinary dense
+clusters, for example 255 runs of distinct /24 routes beside one address that has both a child and a
+/17 match.

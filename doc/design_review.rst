@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed against the requirements by working concrete cases through it. Each row gives
+the failing case, its severity, the fix taken into the design, and the test or run that covers it.
+"Planned" means that the covering test needs the update side, which is not built yet (README, known
+issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Four epochs wrap inside one grace period: a recirculating lookup tagged epoch 0 still reads a
+       line that was unlinked under epoch 1 and reallocated after four quick flips.
+     - High
+     - The epoch advances only into an epoch whose count is zero, and flips never wait, so live
+       epochs stay one contiguous window.
+     - ``front_smoke`` (advance rule and live window). Planned: top-level flips in every write slot
+       with recirculating lookups, the protocol models (``make model``), and a proof of epoch-safe
+       reclamation.
+   * - 2
+     - An overlay run could not express a delete under a shorter prefix (0/4 over 10/8 over
+       10.16/12), nor remove an emptied stage-1 child.
+     - High
+     - Overriding runs carry a scope length, a replacement leaf with its own length and a child mode
+       (pass, replace, clear). Root entries are 80 bits.
+     - ``root_stage`` (scope below, at and above the stored length, all child modes),
+       ``direct_root``. Planned: nested short prefixes deleted inner then outer, before and after the
+       drain, and the last route under a /16.
+   * - 3
+     - Host records diverge from the published trie after a failed write-back or a reset: a dropped
+       dirty record is reread stale, or old top records are read after reset.
+     - High
+     - Dirty records are never dropped, failed write-backs are retried and then stop changes with a
+       fatal status, and nothing is read after reset before it is written (present bits for top
+       records).
+     - Planned: SLVERR and DECERR on record reads and writes during churn, reset in mid-churn.
+   * - 4
+     - A read-modify-write re-encodes an uncorrectable word, so flows that punted are forwarded to a
+       garbage next hop.
+     - High
+     - Readers other than lookups get a per-word uncorrectable flag, and a rewrite carries such a
+       word poisoned or rebuilds it from the records.
+     - ``ram_default`` (poison always decodes as uncorrectable), ``root_stage``, ``result_stage``
+       and ``walk_stage`` (per-word flags on slot reads), ``ecc_punt``. Planned: ECMP member replace
+       over a bad word, drain over a bad direct entry, scrubber write-back.
+   * - 5
+     - A next-hop rewrite released before lookups that matched the old route had passed it.
+     - High
+     - The in-flight count drops after the next-hop read, and a next-hop or ECMP write waits for the
+       epoch current at the last earlier flip to drain.
+     - ``result_stage`` (release after the next-hop read). Planned: route modify followed at once by
+       a rewrite of its old next hop and ECMP group under full-rate traffic.
+   * - 6
+     - Changes inside a transaction deadlock on their own /16 lock until commit.
+     - High
+     - A staged change releases its lock and context and completes once staged. The commit completes
+       after its flip.
+     - Planned: a transaction with several changes in one /16 and a next-hop and ECMP write between
+       begin and commit.
+   * - 7
+     - A run with both a child and a match took two entries, so 128 sites of a /24 and a /32 each
+       overflowed one node.
+     - High
+     - The exact full-length leaf over a child moves into a header of the child node. The limit of
+       256 entries is the specification's.
+     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``. Planned: all 256
+       addresses of one /16 with a /24 and a /32 each.
+   * - 8
+     - Fixed 44-cycle latency conflicts with in-order responses behind a recirculated lookup.
+     - Medium
+     - A single-pass lookup responds 44 cycles after admission unless an earlier response is still
+       waiting, and then in the cycle after it (interface specification, Latency).
+     - ``front_smoke``, ``ipv4_full_rate`` and ``ipv4_backpressure`` measure every response.
+       Planned: mixed IPv4 and IPv6 traffic once recirculation exists.
+   * - 9
+     - The first memory sizes did not hold the stated route counts.
+     - High
+     - Sizes are parameters, and the defaults grew, with half-line nodes added.
+     - Planned: the capacity model checked against measured bits per route.
+   * - 10
+     - 128 bits per route was missed with the first node formats.
+     - High
+     - Half-line nodes, the implicit leading no-match run, and a stated way of counting.
+     - Planned: the 64K-route bits-per-route measurement.
+   * - 11
+     - Deep IPv6 changes read and wrote whole records along their path.
+     - High
+     - Ancestors are fetched one child entry at a time, ancestor nodes are copied from node memory
+       with one pointer replaced, and only dirty beats are written back.
+     - Planned: the 2,000-change burst with the host memory at 50 to 400 cycles.
+   * - 12
+     - The ECMP member select and the root combine did not fit one cycle.
+     - Medium
+     - SECDED per ECMP member and per eight boundaries with a one-hot member select, and the root
+       combine's length compares in parallel with the boundary compares.
+     - ``make synth`` timing at the slow corner.
+   * - 13
+     - With four epochs a line freed many flips ago carries the number of the current epoch, so a
+       tag comparison keeps it busy while traffic continues, and updates stop.
+     - High
+     - Free lists record their tails when an epoch closes and move a safe pointer when it drains.
+       Entries ahead of the safe pointer are allocated without tags.
+     - The protocol models (``make model``). Planned: allocator unit test and a top-level update
+       stream under full-rate lookups.
+   * - 14
+     - A direct root handed to another VRF while its overlay still holds the old VRF's routes during
+       the drain.
+     - High
+     - A direct root stays owned until its last overriding run has drained and the grace period has
+       passed. Reassignment before then fails with ``BUSY``.
+     - Planned: delete the last route of a direct-root VRF and reassign its root at once.
+   * - 15
+     - A live node replaced inside a transaction is neither recorded nor freed until commit, so it
+       leaks or is rewritten while reachable.
+     - High
+     - A chain of replaced live nodes per open transaction, freed after the commit flip.
+     - Planned: a transaction replacing live nodes, with lookups checking the old version until
+       commit.
+   * - 16
+     - Host-route generations of 18 bits wrap after about a second of flips, hiding long-lived host
+       routes.
+     - High
+     - After an add's or removal's flip and grace period the entry is rewritten as permanently
+       visible or cleared, within 2^16 flips.
+     - Planned with build B.
+   * - 17
+     - A begin captures an earlier change still waiting for host memory, which then stays hidden
+       until commit.
+     - High
+     - Begin waits until every earlier change of the VRF is published, and later changes wait for the
+       begin.
+     - Planned: add, begin, add on one VRF with the first add delayed in host memory.
+   * - 18
+     - Dense ordinary clusters need 257 entries and are refused: 255 distinct /24s beside one address
+       with a child and a /17 match, or 256 /32 runs under a /24 header.
+     - Medium
+     - The header of a fence node is kept in the fence line, so 256 runs with a header fit. A run
+       with a child and a shorter match still takes two entries, so the first case is still
+       refused. A companion leaf bank read with the run line would hold it.
+     - ``walk_stage`` (fence header with a full line set). The refusal of the first case is a known
+       issue.
