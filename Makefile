@@ -39,6 +39,7 @@ include mk/tests.mk
 
 # ---------------------------------------------------------------- model
 -include mk/model.mk
+include mk/bits.mk
 
 clean:
 	rm -rf $(BUILD)
@@ -46,7 +47,7 @@ clean:
 # ---------------------------------------------------------------- mutants
 # deliberate one-line faults, each applied to a copy of the repository
 .PHONY: mutants
-mutants:
+mutants: $(BUILD)/test/top.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	python3 scripts/mutants.py run --parallel $(JOBS) --jobs 1

@@ -18,12 +18,25 @@ $(eval $(call unit_tb,walk1,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb
 $(eval $(call unit_tb,result,kl_result_stage_tb,dv/unit/result/kl_result_stage_tb.f,))
 $(eval $(call unit_tb,walk2,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=2))
 
-TEST_LISTS := dv/tests/unit.list
+# top-level testbench: one build, one run per line of dv/tests/top.list (name seed [known])
+TOP_BIN := $(BUILD)/top/Vkl_tb_top
+$(TOP_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -f dv/tb/tb.f \
+	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(BUILD)/test/top.list: dv/tests/top.list
+	@mkdir -p $(@D)
+	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
+	  printf "top_%s_%s %s $(TOP_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
+	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
+
+TEST_LISTS := dv/tests/unit.list $(BUILD)/test/top.list
 
 .PHONY: test test-bins
-test-bins: $(UNIT_BINS)
+test-bins: $(UNIT_BINS) $(TOP_BIN)
 
-test: test-bins
+test: test-bins $(BUILD)/test/top.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/logs scripts/run_tests.sh $(BUILD)/test/all.list
