@@ -1,0 +1,148 @@
+interface kl_tb_backdoor_if;
+  import kl_pkg::*;
+
+  localparam int unsigned RAW_W = 1408;
+
+  // codeword line widths
+  localparam int unsigned DESCRIPTOR_RAW_W = 1 * (64 + secded_check_w(64));
+  localparam int unsigned ROOT_FENCE_RAW_W = 4 * (128 + secded_check_w(128));
+  localparam int unsigned ROOT_RUN_RAW_W = 4 * (320 + secded_check_w(320));
+  localparam int unsigned DIRECT_RAW_W = 1 * (48 + secded_check_w(48));
+  localparam int unsigned WALK_FENCE_RAW_W = 4 * (128 + secded_check_w(128));
+  localparam int unsigned WALK_RUN_RAW_W = 4 * (128 + secded_check_w(128));
+  localparam int unsigned ECMP_MEMBER_RAW_W = 64 * (16 + secded_check_w(16));
+  localparam int unsigned ECMP_BOUNDARY_RAW_W = 8 * (64 + secded_check_w(64));
+  localparam int unsigned NEXT_HOP_RAW_W = 1 * (4 + secded_check_w(4));
+  localparam int unsigned COMMAND_RAW_W = 8 * (32 + secded_check_w(32));
+
+  function automatic logic [RAW_W-1:0] read_raw(int memory, int unit, int line);
+    logic [RAW_W-1:0] value;
+    value = '0;
+    case (memory)
+      0: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.u_descriptor_ram.mem_r[line]);
+      1: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.u_root_fence_ram.mem_r[line]);
+      2: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.u_root_run_ram.mem_r[line]);
+      6: value = RAW_W'(kl_tb_top.u_dut.u_result_stage.u_ecmp_member_ram.mem_r[line]);
+      7: value = RAW_W'(kl_tb_top.u_dut.u_result_stage.u_ecmp_boundary_ram.mem_r[line]);
+      8: value = RAW_W'(kl_tb_top.u_dut.u_result_stage.u_next_hop_ram.mem_r[line]);
+      9: value = RAW_W'(kl_tb_top.u_dut.u_csr.u_command_ram.mem_r[line]);
+      3: begin
+        case (unit)
+          0: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.g_direct[0].u_direct_ram.mem_r[line]);
+          1: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.g_direct[1].u_direct_ram.mem_r[line]);
+          2: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.g_direct[2].u_direct_ram.mem_r[line]);
+          3: value = RAW_W'(kl_tb_top.u_dut.u_root_stage.g_direct[3].u_direct_ram.mem_r[line]);
+          default: ;
+        endcase
+      end
+      4: begin
+        case (unit)
+          1: value = RAW_W'(kl_tb_top.u_dut.g_walk[0].u_walk_stage.u_fence_ram.mem_r[line]);
+          2: value = RAW_W'(kl_tb_top.u_dut.g_walk[1].u_walk_stage.u_fence_ram.mem_r[line]);
+          3: value = RAW_W'(kl_tb_top.u_dut.g_walk[2].u_walk_stage.u_fence_ram.mem_r[line]);
+          4: value = RAW_W'(kl_tb_top.u_dut.g_walk[3].u_walk_stage.u_fence_ram.mem_r[line]);
+          5: value = RAW_W'(kl_tb_top.u_dut.g_walk[4].u_walk_stage.u_fence_ram.mem_r[line]);
+          6: value = RAW_W'(kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_fence_ram.mem_r[line]);
+          7: value = RAW_W'(kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_fence_ram.mem_r[line]);
+          8: value = RAW_W'(kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_fence_ram.mem_r[line]);
+          default: ;
+        endcase
+      end
+      5: begin
+        case (unit)
+          1: value = RAW_W'(kl_tb_top.u_dut.g_walk[0].u_walk_stage.u_run_ram.mem_r[line]);
+          2: value = RAW_W'(kl_tb_top.u_dut.g_walk[1].u_walk_stage.u_run_ram.mem_r[line]);
+          3: value = RAW_W'(kl_tb_top.u_dut.g_walk[2].u_walk_stage.u_run_ram.mem_r[line]);
+          4: value = RAW_W'(kl_tb_top.u_dut.g_walk[3].u_walk_stage.u_run_ram.mem_r[line]);
+          5: value = RAW_W'(kl_tb_top.u_dut.g_walk[4].u_walk_stage.u_run_ram.mem_r[line]);
+          6: value = RAW_W'(kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_run_ram.mem_r[line]);
+          7: value = RAW_W'(kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_run_ram.mem_r[line]);
+          8: value = RAW_W'(kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_run_ram.mem_r[line]);
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  function automatic void write_raw(int memory, int unit, int line, logic [RAW_W-1:0] value);
+    case (memory)
+      0: kl_tb_top.u_dut.u_root_stage.u_descriptor_ram.mem_r[line] = value[DESCRIPTOR_RAW_W-1:0];
+      1: kl_tb_top.u_dut.u_root_stage.u_root_fence_ram.mem_r[line] = value[ROOT_FENCE_RAW_W-1:0];
+      2: kl_tb_top.u_dut.u_root_stage.u_root_run_ram.mem_r[line] = value[ROOT_RUN_RAW_W-1:0];
+      6:
+      kl_tb_top.u_dut.u_result_stage.u_ecmp_member_ram.mem_r[line] = value[ECMP_MEMBER_RAW_W-1:0];
+      7:
+      kl_tb_top.u_dut.u_result_stage.u_ecmp_boundary_ram.mem_r[line] = value[ECMP_BOUNDARY_RAW_W-1:0];
+      8: kl_tb_top.u_dut.u_result_stage.u_next_hop_ram.mem_r[line] = value[NEXT_HOP_RAW_W-1:0];
+      9: kl_tb_top.u_dut.u_csr.u_command_ram.mem_r[line] = value[COMMAND_RAW_W-1:0];
+      3: begin
+        case (unit)
+          0:
+          kl_tb_top.u_dut.u_root_stage.g_direct[0].u_direct_ram.mem_r[line] = value[DIRECT_RAW_W-1:0];
+          1:
+          kl_tb_top.u_dut.u_root_stage.g_direct[1].u_direct_ram.mem_r[line] = value[DIRECT_RAW_W-1:0];
+          2:
+          kl_tb_top.u_dut.u_root_stage.g_direct[2].u_direct_ram.mem_r[line] = value[DIRECT_RAW_W-1:0];
+          3:
+          kl_tb_top.u_dut.u_root_stage.g_direct[3].u_direct_ram.mem_r[line] = value[DIRECT_RAW_W-1:0];
+          default: ;
+        endcase
+      end
+      4: begin
+        case (unit)
+          1:
+          kl_tb_top.u_dut.g_walk[0].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          2:
+          kl_tb_top.u_dut.g_walk[1].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          3:
+          kl_tb_top.u_dut.g_walk[2].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          4:
+          kl_tb_top.u_dut.g_walk[3].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          5:
+          kl_tb_top.u_dut.g_walk[4].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          6:
+          kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          7:
+          kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          8:
+          kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_fence_ram.mem_r[line] = value[WALK_FENCE_RAW_W-1:0];
+          default: ;
+        endcase
+      end
+      5: begin
+        case (unit)
+          1:
+          kl_tb_top.u_dut.g_walk[0].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          2:
+          kl_tb_top.u_dut.g_walk[1].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          3:
+          kl_tb_top.u_dut.g_walk[2].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          4:
+          kl_tb_top.u_dut.g_walk[3].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          5:
+          kl_tb_top.u_dut.g_walk[4].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          6:
+          kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          7:
+          kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          8:
+          kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit bank(int vrf);
+    return kl_tb_top.u_dut.u_root_stage.bank_select_r[vrf];
+  endfunction
+
+  // the flip lands in this time step, between two clock edges
+  function automatic void flip(int vrf);
+    kl_tb_top.u_dut.u_root_stage.bank_select_r[vrf] <= !kl_tb_top.u_dut.u_root_stage.bank_select_r[vrf];
+  endfunction
+
+endinterface

@@ -1,0 +1,274 @@
+// lookup driver, request and response monitors, latency and admission checks
+class kl_tb_lookup_agent;
+
+  virtual kl_tb_lookup_if vif;
+  kl_tb_model model;
+  kl_tb_lookup_generator generator;
+
+  // driver settings
+  kl_tb_lookup_request directed[$];
+  int unsigned random_left;
+  int unsigned valid_percent = 100;
+  int unsigned ready_percent = 100;
+  int unsigned hold_percent = 0;
+  int unsigned hold_max = 0;
+
+  kl_tb_lookup_request current;
+  bit presenting;
+  int hold_left;
+
+  // in flight, in admission order
+  kl_tb_lookup_request in_flight[$];
+  longint last_transfer;
+  int unsigned occupancy;
+
+  // admission pattern
+  bit ready_seen;
+  longint first_ready;
+  int phase;
+  bit [15:0] window_valid;
+  bit [15:0] window_admit;
+  bit [15:0] window_open;
+  int unsigned windows_checked;
+
+  // figures
+  int unsigned admitted;
+  int unsigned responded;
+  int unsigned exact_latency;
+  int unsigned latency_min;
+  int unsigned latency_max;
+  int unsigned max_occupancy;
+  int unsigned full_cycles;
+  int unsigned held_cycles;
+
+  function new(virtual kl_tb_lookup_if vif, kl_tb_model model);
+    this.vif   = vif;
+    this.model = model;
+    generator  = new();
+    clear_figures();
+    reset();
+  endfunction
+
+  function void clear_figures();
+    admitted = 0;
+    responded = 0;
+    exact_latency = 0;
+    latency_min = '1;
+    latency_max = 0;
+    max_occupancy = 0;
+    full_cycles = 0;
+    held_cycles = 0;
+    windows_checked = 0;
+  endfunction
+
+  // a reset drops every lookup in flight and the request being presented
+  function void reset();
+    current = null;
+    presenting = 0;
+    hold_left = 0;
+    in_flight.delete();
+    last_transfer = -1000;
+    occupancy = 0;
+    ready_seen = 0;
+    first_ready = 0;
+    phase = -1;
+    window_valid = '0;
+    window_admit = '0;
+    window_open = '0;
+  endfunction
+
+  function bit idle();
+    return current == null && directed.size() == 0 && random_left == 0 && in_flight.size() == 0;
+  endfunction
+
+  function void push(int unsigned vrf, bit family, bit [ADDR_W-1:0] address, bit [HASH_W-1:0] hash);
+    kl_tb_lookup_request request;
+    request = new();
+    request.vrf = VRF_W'(vrf);
+    request.family = family;
+    request.address = address;
+    request.hash = hash;
+    directed.push_back(request);
+  endfunction
+
+  // values the next edge samples
+  function void sample (longint at);
+    kl_tb_lookup_response got;
+    kl_tb_lookup_request head;
+    longint due;
+    int unsigned latency;
+    bit admit;
+    string reason;
+
+    // ready: low only in the write slot and when the completion buffer is full
+    if (vif.req_ready && !ready_seen) begin
+      ready_seen  = 1;
+      first_ready = at;
+    end
+    if (ready_seen) begin
+      if (phase < 0) begin
+        if (!vif.req_ready && occupancy < CB_DEPTH) phase = int'(at % 16);
+      end else if (vif.req_ready != ((at % 16) != longint'(phase) && occupancy < CB_DEPTH)) begin
+        kl_tb_report::fail($sformatf(
+                           "o_req_ready=%0d at edge %0d, slot %0d of 16 after the write slot, %0d in flight",
+                           vif.req_ready,
+                           at,
+                           (at - phase + 16) % 16,
+                           occupancy
+                           ));
+      end
+      if (occupancy >= CB_DEPTH) full_cycles++;
+    end
+
+    // admission
+    admit = vif.req_valid && vif.req_ready;
+    if (admit) begin
+      if (current == null || !presenting) kl_tb_report::fail("admission with no request presented");
+      current.admitted  = at;
+      current.presented = -1;
+      in_flight.push_back(current);
+      current = null;
+      presenting = 0;
+      admitted++;
+    end
+
+    // 15 admissions in every 16 cycles of continuous requests
+    if (ready_seen && phase >= 0) begin
+      window_valid = {window_valid[14:0], vif.req_valid};
+      window_admit = {window_admit[14:0], admit};
+      window_open  = {window_open[14:0], occupancy < CB_DEPTH};
+      if (&window_valid && &window_open) begin
+        windows_checked++;
+        if ($countones(window_admit) != 15)
+          kl_tb_report::fail(
+              $sformatf(
+              "%0d admissions in the 16 cycles ending at edge %0d", $countones(window_admit), at));
+      end
+    end
+
+    // response: exactly at its due edge, then held until taken
+    if (in_flight.size() == 0) begin
+      if (vif.rsp_valid)
+        kl_tb_report::fail($sformatf("o_rsp_valid at edge %0d with no lookup in flight", at));
+    end else begin
+      head = in_flight[0];
+      due  = head.admitted + LOOKUP_LATENCY;
+      if (last_transfer + 1 > due) due = last_transfer + 1;
+      if (vif.rsp_valid) begin
+        if (head.presented < 0) begin
+          if (at != due)
+            kl_tb_report::fail($sformatf(
+                               "response of %s admitted at %0d presented at edge %0d, due %0d",
+                               head.show(),
+                               head.admitted,
+                               at,
+                               due
+                               ));
+          head.presented = at;
+        end
+        if (vif.rsp_ready) begin
+          got = kl_tb_lookup_response::make(
+              action_e'(vif.rsp_action),
+              vif.rsp_next_hop,
+              vif.rsp_match,
+              vif.rsp_length,
+              vif.rsp_ecc_error
+          );
+          latency = int'(at - head.admitted);
+          if (latency == LOOKUP_LATENCY) exact_latency++;
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+          responded++;
+          last_transfer = at;
+          void'(in_flight.pop_front());
+          reason = model.check(head, got, at);
+          if (reason != "") kl_tb_report::fail($sformatf("edge %0d: %s", at, reason));
+          count_response(got);
+        end else begin
+          held_cycles++;
+        end
+      end else if (head.presented >= 0) begin
+        kl_tb_report::fail($sformatf("o_rsp_valid dropped at edge %0d before transfer", at));
+      end else if (at >= due) begin
+        kl_tb_report::fail(
+            $sformatf(
+            "response of %s admitted at %0d missing at edge %0d", head.show(), head.admitted, at));
+      end
+    end
+
+    occupancy = in_flight.size();
+    if (occupancy > CB_DEPTH)
+      kl_tb_report::fail($sformatf("%0d lookups in flight at edge %0d", occupancy, at));
+    if (occupancy > max_occupancy) max_occupancy = occupancy;
+  endfunction
+
+  local function void count_response(kl_tb_lookup_response got);
+    if (got.ecc_error) kl_tb_coverage::hit("response.ecc_punt");
+    else if (!got.match) kl_tb_coverage::hit($sformatf("response.miss_%s", got.action.name()));
+    else begin
+      kl_tb_coverage::hit($sformatf("response.%s", got.action.name()));
+      if (got.length == 0) kl_tb_coverage::hit("response.default_route");
+    end
+  endfunction
+
+  function void drive(bit in_reset);
+    if (in_reset) begin
+      vif.req_valid = 0;
+      vif.rsp_ready = 0;
+      drive_idle_payload();
+      return;
+    end
+
+    // request
+    if (current == null) begin
+      if (directed.size() > 0) current = directed.pop_front();
+      else if (random_left > 0) begin
+        current = generator.next();
+        random_left--;
+      end
+      presenting = 0;
+    end
+    if (current != null && !presenting) presenting = kl_tb_random::chance(valid_percent);
+    vif.req_valid = presenting;
+    if (presenting) begin
+      vif.req_vrf = current.vrf;
+      vif.req_family = current.family;
+      vif.req_addr = current.address;
+      vif.req_hash = current.hash;
+    end else begin
+      drive_idle_payload();
+    end
+
+    // response back-pressure
+    if (hold_left > 0) begin
+      hold_left--;
+      vif.rsp_ready = 0;
+    end else if (hold_max > 0 && kl_tb_random::chance(hold_percent)) begin
+      hold_left = kl_tb_random::range(1, int'(hold_max));
+      vif.rsp_ready = 0;
+    end else begin
+      vif.rsp_ready = kl_tb_random::chance(ready_percent);
+    end
+  endfunction
+
+  local function void drive_idle_payload();
+    vif.req_vrf = VRF_W'(kl_tb_random::next());
+    vif.req_family = 1'(kl_tb_random::next());
+    vif.req_addr = kl_tb_random::bits128();
+    vif.req_hash = HASH_W'(kl_tb_random::next());
+  endfunction
+
+  function string figures();
+    return $sformatf(
+        "lookups=%0d responses=%0d latency min=%0d max=%0d exact44=%0d admission windows=%0d max in flight=%0d",
+        admitted,
+        responded,
+        responded > 0 ? latency_min : 0,
+        latency_max,
+        exact_latency,
+        windows_checked,
+        max_occupancy
+    );
+  endfunction
+
+endclass

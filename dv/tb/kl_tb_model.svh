@@ -1,0 +1,156 @@
+class kl_tb_version;
+  int unsigned number;
+  longint opened;
+  longint certain;
+  kl_tb_route_table route_set;
+endclass
+
+// versioned scoreboard: a response must equal the longest match in some version of its VRF's
+// route_set open between admission and response, never older than one an earlier lookup saw
+class kl_tb_model;
+
+  kl_tb_version versions[int unsigned][$];
+  int unsigned floor_number[int unsigned];
+  int unsigned next_number[int unsigned];
+  kl_tb_result_tables results;
+  kl_tb_walker walker;
+
+  int unsigned checked;
+  int unsigned only_older;
+  int unsigned only_newer;
+  int unsigned ecc_punts;
+
+  function new(kl_tb_walker walker);
+    this.walker = walker;
+    results = new();
+  endfunction
+
+  function void clear();
+    versions.delete();
+    floor_number.delete();
+    next_number.delete();
+    results.clear();
+  endfunction
+
+  local function void ensure(int unsigned vrf);
+    kl_tb_version first;
+    if (versions.exists(vrf)) return;
+    first = new();
+    first.number = 0;
+    first.opened = 0;
+    first.certain = 0;
+    first.route_set = new();
+    versions[vrf].push_back(first);
+    floor_number[vrf] = 0;
+    next_number[vrf]  = 1;
+  endfunction
+
+  function kl_tb_route_table latest(int unsigned vrf);
+    ensure(vrf);
+    return versions[vrf][$].route_set;
+  endfunction
+
+  function void publish(int unsigned vrf, kl_tb_route_table route_set, longint opened,
+                        longint certain);
+    kl_tb_version version;
+    ensure(vrf);
+    version = new();
+    version.number = next_number[vrf];
+    next_number[vrf]++;
+    version.opened = opened;
+    version.certain = certain;
+    version.route_set = route_set.copy();
+    versions[vrf].push_back(version);
+  endfunction
+
+  // the group line is read before the next hop, each at an edge of its own
+  function kl_tb_lookup_response evaluate(kl_tb_route_table route_set, kl_tb_lookup_request request,
+                                          longint at, longint next_hop_at = -1);
+    kl_tb_result_t result;
+    int unsigned length;
+    int unsigned next_hop;
+    kl_tb_ecmp_group group;
+    if (!route_set.enabled) return kl_tb_lookup_response::miss(route_set.miss_action);
+    if (!route_set.lookup(request.family, request.address, result, length))
+      return kl_tb_lookup_response::miss(route_set.miss_action);
+    next_hop = result[NEXT_HOP_W-1:0];
+    if (result[RESULT_W-1]) begin
+      group = results.group_at(result[ECMP_GROUP_W-1:0], at);
+      next_hop = group.next_hop[group.member(request.hash)];
+    end
+    if (next_hop_at < at) next_hop_at = at;
+    return kl_tb_lookup_response::make(
+        results.action_at(next_hop, next_hop_at), next_hop, 1, length, 0
+    );
+  endfunction
+
+  // "" when the response fits some open version, otherwise the reason
+  function string check(kl_tb_lookup_request request, kl_tb_lookup_response got, longint responded);
+    kl_tb_version list[$];
+    longint points[$];
+    kl_tb_lookup_response expected;
+    int unsigned matched[$];
+    int unsigned eligible[$];
+    string wanted;
+    bit ecc_hit;
+    bit found;
+    int unsigned vrf;
+
+    vrf = request.vrf;
+    ensure(vrf);
+    checked++;
+
+    // drop versions no later lookup can see
+    while (versions[vrf].size() > 1 && versions[vrf][1].certain <= request.admitted)
+    void'(versions[vrf].pop_front());
+    results.prune(request.admitted);
+    list = versions[vrf];
+
+    ecc_hit = 0;
+    if (walker.image.has_uncorrectable())
+      ecc_hit = walker.lookup(vrf, request.family, request.address, request.hash).ecc_error;
+
+    results.change_points(request.admitted, responded, points);
+    wanted = "";
+    foreach (list[i]) begin
+      if (list[i].number < floor_number[vrf]) continue;
+      if (list[i].opened > responded) continue;
+      eligible.push_back(list[i].number);
+      found = 0;
+      foreach (points[p]) begin
+        foreach (points[q]) begin
+          if (found || points[q] < points[p]) continue;
+          expected = ecc_hit ? kl_tb_lookup_response::ecc_punt() :
+              evaluate(list[i].route_set, request, points[p], points[q]);
+          if (expected.same(got)) found = 1;
+          else if (p == q) wanted = {wanted, $sformatf(" v%0d%s", list[i].number, expected.show())};
+        end
+      end
+      if (found) matched.push_back(list[i].number);
+    end
+    if (matched.size() == 0) begin
+      if (floor_number[vrf] > list[0].number)
+        wanted = {
+          wanted,
+          $sformatf(" (older versions ruled out: an earlier lookup saw v%0d)", floor_number[vrf])
+        };
+      return $sformatf(
+          "%s admitted at %0d: got %s, expected%s",
+          request.show(),
+          request.admitted,
+          got.show(),
+          wanted
+      );
+    end
+
+    if (got.ecc_error) ecc_punts++;
+    if (eligible.size() > 1) kl_tb_coverage::hit("scoreboard.open_window");
+    if (matched[0] > floor_number[vrf]) floor_number[vrf] = matched[0];
+    if (matched.size() == 1 && eligible.size() > 1) begin
+      if (matched[0] == eligible[$]) only_newer++;
+      else only_older++;
+    end
+    return "";
+  endfunction
+
+endclass
