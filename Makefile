@@ -40,6 +40,7 @@ include mk/tests.mk
 # ---------------------------------------------------------------- model
 -include mk/model.mk
 include mk/bits.mk
+include mk/syn.mk
 
 clean:
 	rm -rf $(BUILD)

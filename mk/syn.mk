@@ -1,0 +1,147 @@
+FLOW_HOME ?= $(error FLOW_HOME must name the OpenROAD flow scripts' flow directory)
+BUILD ?= build
+SYN_DIR := $(BUILD)/syn
+SYN_CORES ?= 2
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)) NUM_CORES=$(SYN_CORES)
+
+# report sections that a timing run must write
+# The synthesized netlist has no fanout buffers, so its timing is reported again after
+# pre-placement buffering. The buffers stay in memory and the netlist is not changed.
+SYN_SECTIONS := cells macros netlist_worst_setup_slack netlist_worst_path buffered_worst_setup_slack \
+  buffered_tns path_groups group_worst_paths root_combine ecmp_member_select top_paths end
+
+define SYN_TIMING_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report $$::env(WORK_HOME)/timing-$$::env(FLOW_VARIANT).rpt
+file delete -force $$report
+
+proc section {name} {
+  upvar report report
+  set channel [open $$report a]
+  puts $$channel "\n== $$name"
+  close $$channel
+}
+
+proc line {text} {
+  upvar report report
+  set channel [open $$report a]
+  puts $$channel $$text
+  close $$channel
+}
+
+proc paths_from {patterns} {
+  set cells {}
+  foreach pattern $$patterns {
+    set matched [get_cells -quiet $$pattern]
+    if {[llength $$matched] == 0} {
+      error "no cells match $$pattern"
+    }
+    lappend cells {*}$$matched
+  }
+  return $$cells
+}
+
+# cells and macros
+set cells 0
+array set macros {}
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$$inst getMaster]
+  if {[$$master isBlock]} {
+    incr macros([$$master getName])
+  } else {
+    incr cells
+  }
+}
+section cells
+line "standard cells $$cells"
+section macros
+foreach name [lsort [array names macros]] {
+  line "$$name $$macros($$name)"
+}
+
+# as synthesized
+section netlist_worst_setup_slack
+report_worst_slack -max -digits 1 >> $$report
+section netlist_worst_path
+report_checks -path_delay max -format full -fields {fanout cap} -digits 1 >> $$report
+
+# buffered
+set_dont_use $$::env(DONT_USE_CELLS)
+repair_design -pre_placement
+
+section buffered_worst_setup_slack
+report_worst_slack -max -digits 1 >> $$report
+section buffered_tns
+report_tns -max -digits 1 >> $$report
+section top_paths
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
+  -format full -fields {fanout} -digits 1 >> $$report
+
+# path groups by capturing unit
+group_path -name input -from [all_inputs -no_clocks]
+group_path -name output -to [all_outputs]
+foreach {name pattern} {
+  front_end u_front_end.*
+  completion_buffer u_completion_buffer.*
+  epoch_tracker u_epoch_tracker.*
+  root_stage u_root_stage.*
+  walk_stage g_walk*
+  result_stage u_result_stage.*
+  csr u_csr.*
+} {
+  set cells [get_cells -quiet $$pattern]
+  if {[llength $$cells] > 0} {
+    group_path -name $$name -to $$cells
+  }
+}
+
+section path_groups
+report_checks -path_delay max -format slack_only -digits 1 >> $$report
+section group_worst_paths
+report_checks -path_delay max -group_path_count 1 -format full -fields {fanout} -digits 1 >> $$report
+
+section root_combine
+report_checks -path_delay max \
+  -from [paths_from {u_root_stage.u_root_run_ram.line_r* u_root_stage.*_6_r*}] \
+  -format full -fields {fanout} -digits 1 >> $$report
+section ecmp_member_select
+report_checks -path_delay max \
+  -from [paths_from {u_result_stage.u_ecmp_*_ram.line_r* u_result_stage.select_*_r*}] \
+  -format full -fields {fanout} -digits 1 >> $$report
+
+section end
+endef
+
+$(SYN_DIR)/timing.tcl: mk/syn.mk | $(SYN_DIR)
+	$(file >$@,$(SYN_TIMING_TCL))
+
+$(SYN_DIR):
+	mkdir -p $@
+
+# $(1) is the size variant
+define syn_run
+	@start=$$(date +%s); \
+	$(SYN_FLOW) FLOW_VARIANT=$(1) synth && \
+	echo "synth-$(1): flow synthesis took $$(( $$(date +%s) - start )) s"
+	rm -f $(SYN_DIR)/timing-$(1).rpt
+	$(SYN_FLOW) FLOW_VARIANT=$(1) CORNERS=WC run RUN_SCRIPT=$(abspath $(SYN_DIR))/timing.tcl \
+	  RUN_LOG_NAME_STEM=timing
+	@for section in $(SYN_SECTIONS); do \
+	  grep -q "^== $$section$$" $(SYN_DIR)/timing-$(1).rpt || \
+	    { echo "synth-$(1): section $$section missing from $(SYN_DIR)/timing-$(1).rpt"; exit 1; }; \
+	done
+	@test $$(grep -c "^Startpoint:" $(SYN_DIR)/timing-$(1).rpt) -ge 32 || \
+	  { echo "synth-$(1): fewer timing paths than required in $(SYN_DIR)/timing-$(1).rpt"; exit 1; }
+	@awk '/^== .*_worst_setup_slack$$/ { name = $$2; getline; print "synth-$(1): " name ", " $$0 }' \
+	  $(SYN_DIR)/timing-$(1).rpt
+endef
+
+.PHONY: synth synth-small
+synth: $(SYN_DIR)/timing.tcl
+	$(call syn_run,full)
+
+synth-small: $(SYN_DIR)/timing.tcl
+	$(call syn_run,small)
