@@ -494,6 +494,8 @@ was corrected. Memory numbers are the following.
      - Next hops
    * - 27
      - Command FIFO
+   * - 28
+     - Record cache
 
 Commands
 --------

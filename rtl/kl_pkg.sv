@@ -346,7 +346,8 @@ package kl_pkg;
     MEM_ECMP_MEMBER   = 8'd24,
     MEM_ECMP_BOUNDARY = 8'd25,
     MEM_NEXT_HOP      = 8'd26,
-    MEM_COMMAND       = 8'd27
+    MEM_COMMAND       = 8'd27,
+    MEM_RECORD_CACHE  = 8'd28
   } memory_id_e;
 
   // walk stage k fence is 8 + 2(k - 1), its run memory 9 + 2(k - 1); direct root i is 3 + i
