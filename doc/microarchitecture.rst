@@ -355,7 +355,17 @@ Direct roots
 
 A direct-root VRF changes its direct entries only through its overlay. After a flip, a background drain
 applies each overriding run to the entries under it by read-modify-write in write slots, which changes
-no lookup's result, and a later overlay rebuild drops the drained runs. A direct root stays owned by
+no lookup's result, and a later overlay rebuild drops the drained runs.
+
+A change of a prefix P of length L becomes an override over P's range with scope L, and a leaf that
+is P's own for an add or modify and the next shorter covering prefix's (possibly none) for a delete.
+A stage-1 pointer change of one /16 becomes an override with scope 0, no leaf and child mode replace
+or clear. When a newer override N lands on an older run O, the two compose into one run: the scope is
+the larger of the two, the leaf is N's where O has no leaf or O's leaf length is at or below N's
+scope and O's otherwise, and the child is N's unless N's mode is pass. A pass run composes as an
+override with scope 0, no leaf and child mode pass. Equal neighbouring runs are merged, and an edit
+that would leave more than 256 runs is refused without a change. A compact root is the same list
+with every run at scope 16. A direct root stays owned by
 its VRF, with its last overlay, until every overriding run has drained and the grace period after the
 last drain write has passed. A VRF configuration that would give the root to another VRF, or change
 the VRF's root kind, before then fails with ``BUSY``.
