@@ -462,7 +462,9 @@ value and are cleared by a write of any value.
 map for software.
 
 A write to a read-only register is ignored and answered with OKAY, and a read of ``CMD_PUSH`` or
-``CPL_POP`` returns zero. A misaligned address is treated as unmapped. When a counter is cleared in
+``CPL_POP`` returns zero. Reserved bits read as zero and ignore writes. ``FREE_SELECT`` has eight
+bits. ``FREE_COUNT`` and ``DEFERRED_COUNT`` read zero until the node allocator is present (README,
+known issues). A misaligned address is treated as unmapped. When a counter is cleared in
 the cycle of an event, the event is counted after the clear, and when a ``IRQ_STATUS`` bit is written
 in the cycle that sets it, the set wins. Counters and ``ECC_LAST`` follow their events within three
 cycles. ``STATUS`` bits 1 to 3 hold until reset, and ``IRQ_STATUS`` bit 2 is set when a fatal status
@@ -582,7 +584,8 @@ range fails with ``BAD_COMMAND`` and has no effect.
    * - 0x7
      - ``VRF_CONFIGURE``
      - VRF, operand bit 0 enable, bit 1 direct, bits 3:2 direct root, bits 5:4 miss action
-     - Enables or disables the VRF and sets its root kind and miss action (drop or punt only).
+     - Enables or disables the VRF's table of the family in word 1 and sets its root kind and miss
+       action (drop or punt only). Each family of a VRF is configured by its own command.
        The root kind can change only while both families' tables of the VRF are empty, and a
        direct root can be given only while no other VRF holds it and its last drain and grace
        period have ended. Otherwise the command fails with ``BUSY``.

@@ -108,8 +108,9 @@ descriptor has no root node, or no entry qualifies, R is treated as a pass entry
        length, otherwise D's leaf
      - Child mode pass: D's child. Replace: R's child. Clear: none.
 
-A compact root holds only override entries with scope length 16, so its entries define leaf and child
-alone. When the combined leaf is invalid and the descriptor has a default route, the best match is
+A root fence read uses all four quarters of the fence line, and a root run read uses the node's
+quarters, as in the walk stages. A compact root holds only override entries with scope length 16, so
+its entries define leaf and child alone. When the combined leaf is invalid and the descriptor has a default route, the best match is
 the default route with length 0. When the descriptor is not valid the lookup misses.
 
 Walk stages
@@ -162,8 +163,10 @@ token's ECC error, and the walk ends.
 Result stage
 ------------
 
-When the best match is an ECMP result, the ECMP group line at the group number is read at offset 39.
-It is held in two RAMs read together: 64 member words of 16 bits and eight boundary words of 64 bits
+A lookup without a match, or with an ECC error, reads neither the ECMP nor the next-hop memory. When
+the best match is an ECMP result, the ECMP group line at the group number is read at offset 39.
+It is held in two RAMs read together: 64 member words of 16 bits (word m is member m's next hop) and
+eight boundary words of 64 bits
 (``ecmp_line_t`` bits 511:0, boundary word w in bits 64w+63:64w, with the last-member field in word 7).
 The member is found from the one-hot edge of the boundary compares. The next-hop RAM (65,536 words of
 4 bits, ``next_hop_entry_t``) is read at offset 41 with the chosen index. The lookup uses all eight
@@ -353,9 +356,9 @@ flip. Changes after a commit wait until its flip.
 Direct roots
 ~~~~~~~~~~~~
 
-A direct-root VRF changes its direct entries only through its overlay. After a flip, a background drain
-applies each overriding run to the entries under it by read-modify-write in write slots, which changes
-no lookup's result, and a later overlay rebuild drops the drained runs.
+A direct-root VRF changes its direct entries only through its overlay. Once a flip's grace period has passed, a background
+drain applies each overriding run to the entries under it by read-modify-write in write slots, which
+changes no lookup's result, and a later overlay rebuild drops the drained runs.
 
 A change of a prefix P of length L becomes an override over P's range with scope L, and a leaf that
 is P's own for an add or modify and the next shorter covering prefix's (possibly none) for a delete.

@@ -157,7 +157,7 @@ Checks
      - Never more than 96 lookups. No response appears with no lookup in flight.
    * - Reset
      - No port accepts a transfer while ``i_rst_n`` is low. No lookup dropped by a reset is
-       answered. ``o_req_ready`` rises no earlier than 65,536 edges after reset, and only once
+       answered. ``o_req_ready`` rises no earlier than 65,536 edges after reset and is high once
        ``STATUS`` bit 0 reads 1.
    * - AXI4-Lite
      - The slave's B and R channels hold until taken and never answer a request that was not made.
@@ -222,7 +222,7 @@ Every test below passes on seeds 1 to 15.
    * - ``direct_root``
      - Direct-root VRFs with overlays: nested short prefixes (0/4, 10/8, 10.16/12) deleted inner
        first and outer next, before and after a drain, a child appearing, the last route under a
-       /16 deleted, then 40 random versions with drains. Override runs of every child mode, scope
+       /16 deleted, then 100 random versions with drains. Override runs of every child mode, scope
        lengths below 16 and invalid replacement leaves. A second VRF alternates direct loads and
        overlays.
    * - ``default_and_miss``
@@ -240,11 +240,11 @@ Every test below passes on seeds 1 to 15.
        (descriptor, root fence, root run, direct entry, walk fence, walk run at stages 1 and 2,
        ECMP member, ECMP boundary, next hop): every lookup through it punts with the ECC flag, the
        others answer normally, and ``ECC_UNCORRECTABLE``, ``ECC_LAST``, ``IRQ_STATUS`` bit 1 and
-       ``o_irq`` follow. A double-bit error in an unused quarter beside a node gives correct
-       answers. A single-bit error in each kind gives correct answers and counts in
+       ``o_irq`` follow. A double-bit error in an unused quarter beside a node, or in a descriptor
+       of the pending bank, gives correct answers. A single-bit error in each kind gives correct answers and counts in
        ``ECC_CORRECTED``.
    * - ``version_flip``
-     - Two compact VRFs and a direct-root VRF changed by 160 backdoor versions under full-rate
+     - Two compact VRFs and a direct-root VRF changed by 460 backdoor versions under full-rate
        traffic, at random spacing and then with a flip in every write slot, lookups aimed at the
        changed prefixes. Every response within its version window and in version order.
    * - ``reset_mid_traffic``
