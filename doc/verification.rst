@@ -298,6 +298,28 @@ memory model on the AXI4 master port.
    * - ``change_burst``
      - 2,000 changes with the host memory at 50 to 400 cycles of latency, reporting cycles per
        change and any lookup slot lost beyond the write slot.
+   * - ``epoch_tag_reuse``
+     - One change at a time under full-rate lookups, each taking one root run line and freeing one,
+       with the never-used units of that class exhausted and 64 entries on its free list, for more
+       than 64 flips: every change completes (a line freed long ago must not look busy because its
+       epoch number came round again).
+   * - ``direct_root_handover``
+     - Delete the last route of a direct-root VRF, make that VRF compact and give its direct root to
+       an empty VRF at once: ``BUSY`` until the drain and grace period end, and the new VRF's lookups
+       never see the old VRF's routes.
+   * - ``txn_replaced_nodes``
+     - A transaction that replaces live stage-1 nodes, with lookups before the commit checked against
+       the old version and the allocator counts checked after the commit.
+   * - ``txn_begin_order``
+     - Add 10.1.1.0/24, begin, add 10.2.1.0/24 on one VRF with the first add delayed in host
+       memory: the first add is visible once completed, the second only after the commit.
+   * - ``host_route_generations``
+     - Build B: a host route added and never removed stays visible over more than 2^18 flips of its
+       VRF, run with a shortened generation width in the testbench.
+   * - ``dense_cluster``
+     - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
+       256 alternating /32 routes under a /24: the second fits, the first is refused with
+       ``CAPACITY`` as the specification's limit says (a listed known issue).
 
 Cover points
 ------------

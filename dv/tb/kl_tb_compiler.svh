@@ -201,12 +201,14 @@ class kl_tb_compiler;
     bit [63:0] descriptors[2];
     int unsigned pending;
     vrf_state = state(vrf);
-    for (int f = 0; f < 2; f++)
-    descriptors[f] = compile_family(vrf, 1'(f), route_set, vrf_state, direct_load);
+    for (int f = 0; f < 2; f++) begin
+      descriptors[f] = compile_family(vrf, 1'(f), route_set, vrf_state, direct_load);
+    end
     pending = image.pending_bank(vrf);
-    for (int f = 0; f < 2; f++)
-    image.write(TB_DESCRIPTOR, 0, kl_tb_image::descriptor_line(pending, vrf, 1'(f)),
-                kl_tb_data_t'(descriptors[f]));
+    for (int f = 0; f < 2; f++) begin
+      image.write(TB_DESCRIPTOR, 0, kl_tb_image::descriptor_line(pending, vrf, 1'(f)),
+                  kl_tb_data_t'(descriptors[f]));
+    end
   endfunction
 
   local function bit [63:0] compile_family(int unsigned vrf, bit family,
@@ -391,8 +393,7 @@ class kl_tb_compiler;
     foreach (cluster.children[c]) begin
       child_path = cluster.path | (ADDR_W'(cluster.children[c]) << (ADDR_W - base - STRIDE_BITS));
       address_child[cluster.children[c]] = 1;
-      address_pointer[cluster.children[c]] =
-          fresh[node_name(cluster.stage + 1, child_path)].pointer;
+      address_pointer[cluster.children[c]] = fresh[node_name(cluster.stage+1, child_path)].pointer;
     end
 
     // header: the parent cluster's full-length prefix over this node
@@ -559,8 +560,9 @@ class kl_tb_compiler;
     foreach (starts[j]) begin
       take(run_space[stage], FORMAT_LINE, {what, " run lines"}, run_line, quarter);
       data = '0;
-      for (int unsigned i = 0; i < counts[j]; i++)
-      data[i*WALK_ENTRY_W+:WALK_ENTRY_W] = entries[starts[j]+i];
+      for (int unsigned i = 0; i < counts[j]; i++) begin
+        data[i*WALK_ENTRY_W+:WALK_ENTRY_W] = entries[starts[j]+i];
+      end
       image.write(TB_WALK_RUN, stage, run_line, data, 64'hf);
       node.pieces.push_back(make_unit(TB_WALK_RUN, stage, run_line, 4'hf));
       fence.entry[j].valid = 1;
@@ -611,8 +613,9 @@ class kl_tb_compiler;
     foreach (starts[j]) begin
       take(run_space[0], FORMAT_LINE, "root run lines", run_line, quarter);
       data = '0;
-      for (int unsigned i = 0; i < counts[j]; i++)
-      data[i*ROOT_ENTRY_W+:ROOT_ENTRY_W] = entries[starts[j]+i];
+      for (int unsigned i = 0; i < counts[j]; i++) begin
+        data[i*ROOT_ENTRY_W+:ROOT_ENTRY_W] = entries[starts[j]+i];
+      end
       image.write(TB_ROOT_RUN, 0, run_line, data, 64'hf);
       node.pieces.push_back(make_unit(TB_ROOT_RUN, 0, run_line, 4'hf));
       fence.entry[j].valid = 1;

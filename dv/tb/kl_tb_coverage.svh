@@ -21,8 +21,10 @@ class kl_tb_coverage;
 
   // a test fails when a cover point it exists for was not reached
   static function void require(string names[$]);
-    foreach (names[i])
-    if (count(names[i]) == 0) kl_tb_report::fail($sformatf("cover point %s not reached", names[i]));
+    foreach (names[i]) begin
+      if (count(names[i]) == 0)
+        kl_tb_report::fail($sformatf("cover point %s not reached", names[i]));
+    end
   endfunction
 
 endclass

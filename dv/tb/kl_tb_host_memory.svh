@@ -122,8 +122,9 @@ class kl_tb_host_memory;
     // bursts return whole, the earliest due first
     if (read_active == null) begin
       chosen = -1;
-      foreach (reads[i])
-      if (reads[i].due <= now && (chosen < 0 || reads[i].due < reads[chosen].due)) chosen = i;
+      foreach (reads[i]) begin
+        if (reads[i].due <= now && (chosen < 0 || reads[i].due < reads[chosen].due)) chosen = i;
+      end
       if (chosen >= 0) begin
         read_active = reads[chosen];
         reads.delete(chosen);

@@ -6,7 +6,7 @@ class kl_tb_version;
 endclass
 
 // versioned scoreboard: a response must equal the longest match in some version of its VRF's
-// route_set open between admission and response, never older than one an earlier lookup saw
+// table open between admission and response, never older than one an earlier lookup saw
 class kl_tb_model;
 
   kl_tb_version versions[int unsigned][$];
@@ -101,8 +101,9 @@ class kl_tb_model;
     checked++;
 
     // drop versions no later lookup can see
-    while (versions[vrf].size() > 1 && versions[vrf][1].certain <= request.admitted)
-    void'(versions[vrf].pop_front());
+    while (versions[vrf].size() > 1 && versions[vrf][1].certain <= request.admitted) begin
+      void'(versions[vrf].pop_front());
+    end
     results.prune(request.admitted);
     list = versions[vrf];
 

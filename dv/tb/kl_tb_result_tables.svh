@@ -22,8 +22,9 @@ class kl_tb_ecmp_group;
     bit [7:0] h;
     h = fold(hash);
     chosen = 0;
-    for (int unsigned i = 0; i < ECMP_BOUNDARIES; i++)
-    if (i < last_member && boundary[i] <= h) chosen++;
+    for (int unsigned i = 0; i < ECMP_BOUNDARIES; i++) begin
+      if (i < last_member && boundary[i] <= h) chosen++;
+    end
     return chosen;
   endfunction
 
@@ -92,16 +93,18 @@ class kl_tb_result_tables;
   function action_e action_at(int unsigned index, longint at);
     action_e value;
     value = current_action(index);
-    for (int i = log.size() - 1; i >= 0; i--)
-    if (log[i].at > at && !log[i].is_group && log[i].index == index) value = log[i].old_action;
+    for (int i = log.size() - 1; i >= 0; i--) begin
+      if (log[i].at > at && !log[i].is_group && log[i].index == index) value = log[i].old_action;
+    end
     return value;
   endfunction
 
   function kl_tb_ecmp_group group_at(int unsigned index, longint at);
     kl_tb_ecmp_group value;
     value = current_group(index);
-    for (int i = log.size() - 1; i >= 0; i--)
-    if (log[i].at > at && log[i].is_group && log[i].index == index) value = log[i].old_group;
+    for (int i = log.size() - 1; i >= 0; i--) begin
+      if (log[i].at > at && log[i].is_group && log[i].index == index) value = log[i].old_group;
+    end
     return value;
   endfunction
 
@@ -109,8 +112,9 @@ class kl_tb_result_tables;
   function void change_points(longint admitted, longint responded, ref longint points[$]);
     points.delete();
     points.push_back(admitted);
-    foreach (log[i])
-    if (log[i].at > admitted && log[i].at <= responded) points.push_back(log[i].at);
+    foreach (log[i]) begin
+      if (log[i].at > admitted && log[i].at <= responded) points.push_back(log[i].at);
+    end
   endfunction
 
   function void prune(longint oldest);

@@ -87,7 +87,7 @@ class kl_tb_route_generator;
 
 endclass
 
-// lookup keys, mostly inside installed prefixes of the newest route_set
+// lookup keys, mostly inside installed prefixes of the newest table
 class kl_tb_lookup_generator;
 
   int unsigned vrfs[$];

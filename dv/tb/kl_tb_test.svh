@@ -81,15 +81,17 @@ virtual class kl_tb_test;
         group.boundary[i] = 8'(kl_tb_random::next());
       end
     end
-    foreach (group.next_hop[m])
-    group.next_hop[m] = NEXT_HOP_W'(kl_tb_random::range(int'(next_hop_low), int'(next_hop_high)));
+    foreach (group.next_hop[m]) begin
+      group.next_hop[m] = NEXT_HOP_W'(kl_tb_random::range(int'(next_hop_low), int'(next_hop_high)));
+    end
     return group;
   endfunction
 
   function void random_groups(int unsigned low, int unsigned high, int unsigned next_hop_low,
                               int unsigned next_hop_high);
-    for (int unsigned g = low; g <= high; g++)
-    env.write_group(g, random_group(kl_tb_random::below(64), next_hop_low, next_hop_high));
+    for (int unsigned g = low; g <= high; g++) begin
+      env.write_group(g, random_group(kl_tb_random::below(64), next_hop_low, next_hop_high));
+    end
   endfunction
 
   task random_lookups(int unsigned vrfs[$], int unsigned count, int unsigned valid_percent = 100,

@@ -39,7 +39,7 @@ class kl_tb_test_reset_mid_traffic extends kl_tb_test;
         default: address = REG_IRQ_ENABLE;
       endcase
       value = 32'(kl_tb_random::next());
-      if (address == REG_IRQ_ENABLE) value &= 32'h0;
+      if (address == REG_IRQ_ENABLE) value = 0;
       earlier = resets;
       env.csr_write(address, value, response);
       env.csr_read(address, data, response);

@@ -181,12 +181,15 @@ class kl_tb_test_ipv4_formats extends kl_tb_test;
     route(vrf, ipv4(10, 2, 60, 64), 26, 12);
 
     // a full fence at stage 1 and stage 2
-    for (int unsigned b = 0; b < 256; b += 2)
-    route(vrf, ipv4(10, 3, b, 0), 24, RESULT_W'(20 + b % 7));
-    for (int unsigned b = 1; b < 256; b += 4)
-    route(vrf, ipv4(10, 3, b, 0), 25, RESULT_W'(30 + b % 5));
-    for (int unsigned b = 3; b < 256; b += 2)
-    route(vrf, ipv4(10, 5, 5, b), 32, RESULT_W'(40 + b % 9));
+    for (int unsigned b = 0; b < 256; b += 2) begin
+      route(vrf, ipv4(10, 3, b, 0), 24, RESULT_W'(20 + b % 7));
+    end
+    for (int unsigned b = 1; b < 256; b += 4) begin
+      route(vrf, ipv4(10, 3, b, 0), 25, RESULT_W'(30 + b % 5));
+    end
+    for (int unsigned b = 3; b < 256; b += 2) begin
+      route(vrf, ipv4(10, 5, 5, b), 32, RESULT_W'(40 + b % 9));
+    end
     route(vrf, ipv4(10, 5, 5, 0), 24, 50);
     route(vrf, ipv4(10, 5, 6, 0), 25, 51);
     route(vrf, ipv4(10, 5, 6, 128), 25, 52);
@@ -197,8 +200,9 @@ class kl_tb_test_ipv4_formats extends kl_tb_test;
     kl_tb_route_table working;
     kl_tb_route_key_t keys[$];
     working = route_set(vrf);
-    foreach (working.routes[FAMILY_IPV4][key])
-    if (kl_tb_random::chance(percent)) keys.push_back(key);
+    foreach (working.routes[FAMILY_IPV4][key]) begin
+      if (kl_tb_random::chance(percent)) keys.push_back(key);
+    end
     foreach (keys[i]) working.routes[FAMILY_IPV4].delete(keys[i]);
   endfunction
 
@@ -206,9 +210,10 @@ class kl_tb_test_ipv4_formats extends kl_tb_test;
     bit [ADDR_W-1:0] path;
     for (int unsigned c = 0; c < count; c++) begin
       path = ipv4(11 + c / 200, c % 200, 0, 0);
-      for (int unsigned r = kl_tb_random::range(1, 24); r > 0; r--)
-      route(vrf, path | (kl_tb_random::bits128() & ~tb_mask(16)), kl_tb_random::range(17, 32),
-            routes.result());
+      for (int unsigned r = kl_tb_random::range(1, 24); r > 0; r--) begin
+        route(vrf, path | (kl_tb_random::bits128() & ~tb_mask(16)), kl_tb_random::range(17, 32),
+              routes.result());
+      end
       if (kl_tb_random::chance(30)) route(vrf, path, 16, routes.result());
     end
   endfunction
@@ -322,7 +327,7 @@ class kl_tb_test_direct_root extends kl_tb_test;
     routes.group_high = 8;
     routes.group_percent = 5;
 
-    // nested short prefixes over a random base route_set
+    // nested short prefixes over a random base table
     configure(40, 1, ACTION_PUNT, 1, 2);
     routes.ipv4_routes(route_set(40), 600, pool);
     route(40, ipv4(0, 0, 0, 0), 4, 101);
@@ -362,7 +367,7 @@ class kl_tb_test_direct_root extends kl_tb_test;
     env.wait_cycles(200);
 
     // random versions with a drain every fourth
-    for (int unsigned version = 0; version < 40; version++) begin
+    for (int unsigned version = 0; version < 100; version++) begin
       for (int unsigned c = kl_tb_random::range(1, 6); c > 0; c--) random_change(40);
       for (int unsigned c = kl_tb_random::range(0, 3); c > 0; c--) random_change(41);
       publish(40, version % 4 == 3);
@@ -557,9 +562,10 @@ class kl_tb_test_version_flip extends kl_tb_test;
         working.routes[FAMILY_IPV4][key] = routes.result();
       end
     endcase
-    for (int unsigned i = 0; i < 4; i++)
-    env.lookup.push(vrf, FAMILY_IPV4, key[ADDR_W-1:0] | (kl_tb_random::bits128() & ~tb_mask(
-                    key[ADDR_W+:LENGTH_W])), HASH_W'(kl_tb_random::next()));
+    for (int unsigned i = 0; i < 4; i++) begin
+      env.lookup.push(vrf, FAMILY_IPV4, key[ADDR_W-1:0] | (kl_tb_random::bits128() & ~tb_mask(
+                      key[ADDR_W+:LENGTH_W])), HASH_W'(kl_tb_random::next()));
+    end
   endfunction
 
   virtual task body();
@@ -588,7 +594,7 @@ class kl_tb_test_version_flip extends kl_tb_test;
     env.wait_cycles(200);
 
     // random versions of random VRFs at random spacing
-    for (int unsigned version = 0; version < 120; version++) begin
+    for (int unsigned version = 0; version < 400; version++) begin
       vrf = 90 + kl_tb_random::below(3);
       for (int unsigned c = kl_tb_random::range(1, 8); c > 0; c--) begin
         if (vrf == 92) change(vrf, none);
@@ -600,7 +606,7 @@ class kl_tb_test_version_flip extends kl_tb_test;
     end
 
     // a flip in every write slot, the two compact VRFs in turn
-    for (int unsigned version = 0; version < 40; version++) begin
+    for (int unsigned version = 0; version < 60; version++) begin
       vrf = 90 + version % 2;
       change(vrf, pools[vrf]);
       publish(vrf);
@@ -688,6 +694,17 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
     env.image.repair(word);
   endtask
 
+  // the pending bank is not read, so its descriptors may be broken without effect
+  local task pending_descriptor();
+    kl_tb_word_ref_t word;
+    word = tb_word_ref(TB_DESCRIPTOR, 0,
+                       kl_tb_image::descriptor_line(env.image.pending_bank(80), 80, FAMILY_IPV4), 0);
+    env.image.inject(word, 2);
+    random_lookups('{80}, 300, 100, 100);
+    env.image.repair(word);
+    kl_tb_coverage::hit("ecc.pending_descriptor");
+  endtask
+
   // a quarter of a line that no node uses, beside a quarter or half node that lookups read
   local task unused_quarter();
     kl_tb_node nodes[string];
@@ -705,9 +722,10 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
       spare = tb_word_ref(TB_WALK_RUN, 1, node.pointer.line, 0);
       for (int unsigned q = 0; q < 4; q++) if (!used[q]) spare.word = 7'(q);
       env.image.inject(spare, 2);
-      for (int unsigned i = 0; i < 64; i++)
-      env.lookup.push(80, FAMILY_IPV4, node.path | (kl_tb_random::bits128() & ~tb_mask(16)),
-                      HASH_W'(kl_tb_random::next()));
+      for (int unsigned i = 0; i < 64; i++) begin
+        env.lookup.push(80, FAMILY_IPV4, node.path | (kl_tb_random::bits128() & ~tb_mask(16)),
+                        HASH_W'(kl_tb_random::next()));
+      end
       env.wait_lookups_done();
       env.image.repair(spare);
       kl_tb_coverage::hit("ecc.unused_quarter");
@@ -767,6 +785,7 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
     try_word(TB_WALK_RUN, 2, 2);
     try_word(TB_WALK_RUN, 2, 1);
     unused_quarter();
+    pending_descriptor();
     env.write_ok(REG_IRQ_STATUS, 32'h2);
     env.wait_cycles(4);
     env.read_ok(REG_IRQ_STATUS, value);

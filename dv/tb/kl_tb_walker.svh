@@ -1,5 +1,5 @@
 // reads the testbench's own images the way the microarchitecture describes; it tells which
-// words a lookup uses and checks the route_set compiler against the route model
+// words a lookup uses and checks the table compiler against the route model
 class kl_tb_walker;
 
   kl_tb_image image;
@@ -50,8 +50,9 @@ class kl_tb_walker;
       fence = root_fence_line_t'(image.root_fence[line]);
       for (int unsigned w = 0; w < 4; w++) use_word(TB_ROOT_FENCE, 0, line, w);
       selected = -1;
-      for (int j = 0; j < ENTRIES_PER_LINE; j++)
-      if (fence.entry[j].valid && fence.entry[j].boundary <= x) selected = j;
+      for (int j = 0; j < ENTRIES_PER_LINE; j++) begin
+        if (fence.entry[j].valid && fence.entry[j].boundary <= x) selected = j;
+      end
       if (selected < 0) return 0;
       line = fence.entry[selected].line;
       for (int unsigned w = 0; w < 4; w++) use_word(TB_ROOT_RUN, 0, line, w);
@@ -154,8 +155,9 @@ class kl_tb_walker;
     h = kl_tb_ecmp_group::fold(hash);
     last_member = image.ecmp_boundary[group][509:504];
     member = 0;
-    for (int unsigned i = 0; i < ECMP_BOUNDARIES; i++)
-    if (i < last_member && image.ecmp_boundary[group][8*i+:8] <= h) member++;
+    for (int unsigned i = 0; i < ECMP_BOUNDARIES; i++) begin
+      if (i < last_member && image.ecmp_boundary[group][8*i+:8] <= h) member++;
+    end
     for (int unsigned w = 0; w < ECMP_BOUNDARY_WORDS; w++) use_word(TB_ECMP_BOUNDARY, 0, group, w);
     use_word(TB_ECMP_MEMBER, 0, group, member);
     return image.ecmp_member[group][NEXT_HOP_W*member+:NEXT_HOP_W];
@@ -192,8 +194,9 @@ class kl_tb_walker;
         best_length = base + fence.header.leaf.rel_length;
       end
       selected = -1;
-      for (int j = 0; j < ENTRIES_PER_LINE; j++)
-      if (fence.entry[j].valid && fence.entry[j].boundary <= byte_value) selected = j;
+      for (int j = 0; j < ENTRIES_PER_LINE; j++) begin
+        if (fence.entry[j].valid && fence.entry[j].boundary <= byte_value) selected = j;
+      end
       if (selected < 0) return;
       line = fence.entry[selected].line;
       for (int unsigned w = 0; w < 4; w++) use_word(TB_WALK_RUN, stage, line, w);
@@ -202,8 +205,9 @@ class kl_tb_walker;
     end
 
     // run read
-    for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++)
-    entries[i] = walk_entry_t'(image.walk_run[stage][line][i*WALK_ENTRY_W+:WALK_ENTRY_W]);
+    for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+      entries[i] = walk_entry_t'(image.walk_run[stage][line][i*WALK_ENTRY_W+:WALK_ENTRY_W]);
+    end
     if (node.format != FORMAT_FENCE && entries[first].kind == ENTRY_HEADER) begin
       leaf = walk_leaf_t'(entries[first].payload);
       best_valid = 1;
