@@ -498,6 +498,8 @@ was corrected. Memory numbers are the following.
      - Command FIFO
    * - 28
      - Record cache
+   * - 29 to 33
+     - Write-slot scheduler payload queues, lanes 0 to 4
 
 Commands
 --------

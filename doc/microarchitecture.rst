@@ -293,6 +293,23 @@ the next edge, together with a valid strobe.
      - words
      - Per-word uncorrectable flag.
 
+Write-slot scheduler
+--------------------
+
+The scheduler keeps a queue of four requests for every memory and issues the head of each queue in
+that memory's write slot. Request ports are ranked: node writes, ancestor-copy reads, the drain,
+ECMP and next-hop traffic, and the scrubber, which enters only an empty queue. Memories whose slots
+differ share a payload RAM (a lane), so one read of the lane's RAM per slot is enough. A request
+issues at the earliest four cycles after it is accepted, and a read returns three cycles after its
+slot cycle. All reads of one slot cycle return together, so a port gets at most one read per slot
+cycle and the lane that goes first rotates every frame. A scrubber write-back is dropped unless the
+scrubber's last read of that memory was the same line and nothing else wrote the line since.
+
+Every write carries the group of the next flip. A flip leaves in the descriptor slot once every write
+of its group has issued, so a flip never overtakes a write accepted before it, writes accepted at the
+same edge count as earlier, and flips can follow each other every 16 cycles. The flip pulse drives
+both the root stage's bank select and the epoch tracker.
+
 Initialization
 --------------
 
