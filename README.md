@@ -1,0 +1,101 @@
+# Koratla-LPM
+
+Koratla-LPM is an SRAM-based longest-prefix-match route lookup engine for a provider-edge router's
+forwarding ASIC. It is sized for 512K IPv4 and 128K IPv6 routes across 1,024 VRFs and answers one
+lookup per slot (15 of every 16 cycles) at a fixed latency of 44 cycles, in one 360 MHz clock domain.
+
+```
+                 +-----------+   +------------+   +--------------+        +--------------+
+ lookup req ---->| front end |-->| root stage |-->| walk stage 1 |- ... ->| walk stage 8 |
+ (valid/ready)   | slots,key |   | descriptors|   | fence + run  |        | fence + run  |
+                 +-----------+   | direct/    |   +--------------+        +--------------+
+                      |          | compact    |                                  |
+                      v          +------------+                                  v
+                 +-----------+        ^                                  +--------------+
+ lookup rsp <----| completion|<-------|----------------------------------| result stage |
+ (in order)      | buffer 96 |        |  write slots (one cycle in 16)   | ECMP, next   |
+                 +-----------+        |                                  | hop, action  |
+                                      |                                  +--------------+
+ AXI4-Lite ----->+-----+   +----------+--------------------------------------+
+ irq <-----------| csr |-->| update side: dispatch, record agent, builders,  |<----> AXI4 master
+                 +-----+   | allocator, publisher, slot scheduler, epochs    |       (host records)
+                           +--------------------------------------------------+
+```
+
+The specification is in `doc/interface.rst` (ports, registers, commands, ordering, reset) and
+`doc/microarchitecture.rst` (pipeline, formats, publication). `include/kl_lpm_regs.h` is the register
+header for software.
+
+## Building and testing
+
+The test command is `make test`. CI runs `bash .ci/run`, which installs what is missing and runs
+`make lint`, `make elab`, `make test` and `make mutants`.
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on build A, with the waivers in `syn/lint_waivers.vlt` |
+| `make elab` | Yosys (read_slang) elaborates build A at full size and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make test` | Unit testbenches and top-level tests from `dv/tests/*.list`, ending with a line `N passed, N failed` |
+| `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs) |
+| `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
+| `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`) |
+| `make synth`, `make synth-small` | OpenROAD flow synthesis for asap7 at full size or with 1K-line stage memories, and a timing report at the slow corner (outside CI) |
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow scripts with the
+asap7 platform for synthesis.
+
+## Features that work
+
+- Admission in 15 of every 16 cycles, gated only by a free completion-buffer entry, with key
+  formation, epoch tags and a 96-entry completion buffer that returns responses in request order
+  under back-pressure.
+- The IPv4 lookup pipeline: descriptor banks with per-VRF bank select, compact roots and direct
+  roots with overlays (scope length, replacement leaf, child modes), eight walk stages with quarter,
+  half, line and fence nodes, header and attached entries, and the result stage with ECMP member
+  choice by folded flow hash and next-hop actions.
+- IPv6 lookups whose longest match ends within the first pass (prefixes up to /80).
+- SECDED on every RAM, punt with the ECC-error flag on an uncorrectable word a lookup uses, and
+  poison writes. Error counters and the last uncorrectable location in the CSRs.
+- The initialization pass after reset, the CSR map, the command FIFO (commands are held there, see
+  known issues), the completion FIFO and the interrupt.
+- Standalone units of the update side, each with its own testbench, not yet wired into the top
+  level: the cluster builder (`kl_cluster_builder`), the root builder (`kl_root_builder`), the
+  shadow record agent with its AXI4 master and record cache (`kl_record_agent`), and the write-slot
+  scheduler (`kl_slot_scheduler`).
+
+## Measured results
+
+| Figure | Target | Measured | Target that measured it |
+| --- | --- | --- | --- |
+| Single-pass latency, response port ready | 44 cycles | 44 on every response (30,000 lookups at full rate) | `make test` (`top_ipv4_full_rate_1`) |
+| Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
+| Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 66.8 (worst of three tables), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
+| Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
+| Cycles per change over a 2,000-change burst | at most 1,440 | not measured (update path not built) | |
+| Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make mutants` |
+
+## Known issues
+
+- The update side is not built. Route changes, next-hop and ECMP writes, VRF configuration and
+  transactions stay in the command FIFO and never complete, the host-memory master issues nothing, and
+  every write-slot port is idle. The top-level tests install tables through the testbench's backdoor
+  into the RAM models instead of through commands.
+- The command dispatcher, change contexts and root publisher are not built, and the update-side
+  units that are built are not wired into the top level. The tests of the requirements' corner
+  cases that need route changes (default-route delete under traffic, a cluster crossing 16 runs
+  under updates, ECMP member swap mid-flow, an error in a line being replaced, add and delete within
+  one grace period, a VRF commit with the response port held) are planned in
+  `doc/verification.rst` and not written.
+- IPv6 recirculation is not built. An IPv6 lookup that still holds a child pointer after walk stage 8
+  is answered with its best match so far.
+- The scrubber and build B (host-route table) are not built.
+- A cluster that needs more than 256 entries is refused, which includes some ordinary dense clusters
+  (255 distinct /24 runs beside one address with both a child and a /17 match). A fence node can also
+  lose a slot at the end of each run line, so only clusters of up to 241 entries are sure to fit.
+- `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
+  loaded machine, so full-size timing is not measured.
+- `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
+  for one layout, largely because the four direct roots keep 65,536 entries at every size.
+- `o_req_ready` and `o_rsp_valid` are gated by `i_rst_n` without a register, so a path runs from
+  that input to those outputs.
+- Coverage and formal targets are not in CI yet.
