@@ -178,7 +178,8 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         verdicts = list(pool.map(lambda row: run_row(row, args), selected))
     for row, verdict in zip(selected, verdicts):
-        print(f"{row['id']} {row['file']}:{row['line']} {verdict}")
+        waiver = " (waived)" if verdict == "survived" and row["status"] == "waived" else ""
+        print(f"{row['id']} {row['file']}:{row['line']} {verdict}{waiver}")
     results = [(row["id"], verdict) for row, verdict in zip(selected, verdicts)]
     killed = sum(1 for _, verdict in results if verdict == "killed")
     survived = [rid for rid, verdict in results if verdict == "survived"]
