@@ -52,3 +52,21 @@ mutants: $(BUILD)/test/top.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	python3 scripts/mutants.py run --parallel $(JOBS) --jobs 1
+
+# ---------------------------------------------------------------- formal
+# node allocator: conservation, no unit allocated twice, no reuse before its grace period
+# (k-induction, so the proof is unbounded); the cover task shows the assumptions leave the
+# interesting cases reachable
+FORMAL_TASKS := prove cover
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@status=0; for task in $(FORMAL_TASKS); do \
+	  sby -f -d $(BUILD)/formal/node_alloc_$$task dv/formal/node_alloc/kl_node_alloc.sby $$task \
+	    >$(BUILD)/formal/node_alloc_$$task.log 2>&1; \
+	  if grep -q "DONE (PASS" $(BUILD)/formal/node_alloc_$$task.log; then \
+	    echo "formal node_alloc $$task: pass"; \
+	  else \
+	    echo "formal node_alloc $$task: FAILED, see $(BUILD)/formal/node_alloc_$$task.log"; status=1; \
+	  fi; \
+	done; exit $$status

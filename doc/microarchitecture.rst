@@ -356,8 +356,13 @@ of the safe pointer can be allocated. Allocated plus free plus deferred units eq
 every class at all times.
 
 A change reserves its worst-case lines before it takes its lock. When free and deferred units together
-cannot cover the reservation, it fails with ``CAPACITY``. When only deferred units can, it waits for
-them while holding nothing.
+cannot cover the reservation, it fails with ``CAPACITY``. When they can but the free units that no
+other change has reserved cannot, it waits while holding nothing. A deferred free is presented no
+earlier than the edge that writes the flip which unlinked the unit. A unit that was never reachable
+(from a failed change) is free at once when its class has no deferred units, and otherwise joins the
+open epoch's deferred units, so each class stays one FIFO. ``FREE_COUNT`` includes reserved and
+never-used units. Conservation, single allocation and reuse only after the grace period are proved
+for the allocator at a small size (``make formal``).
 
 Transactions
 ~~~~~~~~~~~~

@@ -1,0 +1,31 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL --top kl_node_alloc_formal kl_pkg.sv kl_secded_enc.sv kl_secded_dec.sv kl_ram.sv kl_epoch_tracker.sv kl_free_list.sv kl_node_alloc.sv kl_node_alloc_props.sv kl_node_alloc_formal.sv
+prep -top kl_node_alloc_formal
+flatten
+memory_map
+opt -fast
+
+[files]
+rtl/kl_pkg.sv
+rtl/kl_secded_enc.sv
+rtl/kl_secded_dec.sv
+rtl/kl_ram.sv
+rtl/kl_epoch_tracker.sv
+rtl/kl_free_list.sv
+rtl/kl_node_alloc.sv
+dv/formal/node_alloc/kl_node_alloc_props.sv
+dv/formal/node_alloc/kl_node_alloc_formal.sv
