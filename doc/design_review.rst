@@ -21,9 +21,9 @@ issues).
      - High
      - The epoch advances only into an epoch whose count is zero, and flips never wait, so live
        epochs stay one contiguous window.
-     - ``front_smoke`` (advance rule and live window). Planned: top-level flips in every write slot
-       with recirculating lookups, the protocol models (``make model``), and a proof of epoch-safe
-       reclamation.
+     - ``front_smoke`` (advance rule and live window), ``make formal`` (no reuse while a lookup in
+       flight at the free can still read the unit), the protocol models (``make model``). Planned:
+       top-level flips in every write slot with recirculating lookups.
    * - 2
      - An overlay run could not express a delete under a shorter prefix (0/4 over 10/8 over
        10.16/12), nor remove an emptied stage-1 child.
@@ -107,8 +107,9 @@ issues).
      - High
      - Free lists record their tails when an epoch closes and move a safe pointer when it drains.
        Entries ahead of the safe pointer are allocated without tags.
-     - The protocol models (``make model``). Planned: allocator unit test and a top-level update
-       stream under full-rate lookups.
+     - ``node_alloc`` (a unit freed many flips ago is reallocated while the current epoch carries
+       its old number), ``make formal``, the protocol models (``make model``). Planned: a top-level
+       update stream under full-rate lookups.
    * - 14
      - A direct root handed to another VRF while its overlay still holds the old VRF's routes during
        the drain.

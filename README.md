@@ -29,13 +29,14 @@ header for software.
 ## Building and testing
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what is missing and runs
-`make lint`, `make elab`, `make test` and `make mutants`.
+`make lint`, `make elab`, `make formal`, `make test` and `make mutants`.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on build A, with the waivers in `syn/lint_waivers.vlt` |
 | `make elab` | Yosys (read_slang) elaborates build A at full size and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches and top-level tests from `dv/tests/*.list`, ending with a line `N passed, N failed` |
+| `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs) |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
 | `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`) |
@@ -60,8 +61,9 @@ asap7 platform for synthesis.
   known issues), the completion FIFO and the interrupt.
 - Standalone units of the update side, each with its own testbench, not yet wired into the top
   level: the cluster builder (`kl_cluster_builder`), the root builder (`kl_root_builder`), the
-  shadow record agent with its AXI4 master and record cache (`kl_record_agent`), and the write-slot
-  scheduler (`kl_slot_scheduler`).
+  shadow record agent with its AXI4 master and record cache (`kl_record_agent`), the write-slot
+  scheduler (`kl_slot_scheduler`) and the node allocator (`kl_node_alloc`), whose conservation,
+  single allocation and reuse after the grace period are proved at a small size.
 
 ## Measured results
 
@@ -72,7 +74,8 @@ asap7 platform for synthesis.
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 66.8 (worst of three tables), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
 | Cycles per change over a 2,000-change burst | at most 1,440 | not measured (update path not built) | |
-| Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
+| `make mutants` |
 
 ## Known issues
 
@@ -98,4 +101,4 @@ asap7 platform for synthesis.
   for one layout, largely because the four direct roots keep 65,536 entries at every size.
 - `o_req_ready` and `o_rsp_valid` are gated by `i_rst_n` without a register, so a path runs from
   that input to those outputs.
-- Coverage and formal targets are not in CI yet.
+- There is no coverage target yet, and the formal target covers only the node allocator.
