@@ -364,6 +364,17 @@ open epoch's deferred units, so each class stays one FIFO. ``FREE_COUNT`` includ
 never-used units. Conservation, single allocation and reuse only after the grace period are proved
 for the allocator at a small size (``make formal``).
 
+Decisions from the protocol models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. The /16 lock
+is granted in command order, including to changes still reserving lines and to changes that end in a
+capacity error, because otherwise a later delete can overtake an earlier add. The allocator never
+hands out a line whose previous write is still queued. The drained state used by the next-hop
+barrier and by a released direct root is a flag set when that epoch retires, never a later comparison
+of epoch numbers. Nodes built and then replaced inside one transaction also go on the transaction's
+chain.
+
 Transactions
 ~~~~~~~~~~~~
 

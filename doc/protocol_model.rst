@@ -1,0 +1,457 @@
+Protocol models
+===============
+
+The publication and reclamation protocol is checked in two Murphi models, written before the RTL of
+the root publisher, the write-slot scheduler, the epoch tracker and the node allocator. The message
+model treats the command front end, the change contexts, the root publisher, the write-slot
+scheduler, the epoch tracker, the allocator and the lookups as units that exchange messages, with no
+notion of time. The pipeline model runs the lookup pipeline and the write-slot scheduler edge by edge
+with the slot counter, the write slots, back-to-back flips and a recirculating lookup. Both are
+checked with rumur, the explicit-state Murphi checker of the Debian package of that name.
+
+Every run of the design passes. Each rule that the models check was then removed in turn, and every
+removal gives a counterexample. These counterexamples, and the rules they led to, are listed under
+`Findings`_, and each one is written as a directed test under `Cases for the testbench`_.
+
+Running the models
+------------------
+
+``make model`` generates each run from its source with the run's constants, translates it with
+rumur, compiles the verifier with ``cc -O2 -mcx16`` and executes the verifiers one after another,
+each on two threads. The target fails when a run reports an error, a deadlock or a liveness
+violation, or does not finish within 300 seconds. ``make model-variants`` builds each variant, which
+is a run with one rule of the design removed, and fails unless every variant reports the check given
+for it below. Both targets work in ``build/model`` and run outside CI. The last ``make model`` took
+5 minutes 3 seconds, of which about two minutes were translation and compilation.
+
+.. list-table:: Runs of the design, two threads each
+   :header-rows: 1
+
+   * - Run
+     - Host commands
+     - Size
+     - Lookup traffic
+     - States
+     - Time
+   * - ``messages_reclaim``
+     - IPv6 route changes, next-hop writes, without limit
+     - 1 VRF, 4 lines
+     - may stop, or never stops
+     - 417,726
+     - 35 s
+   * - ``messages_families``
+     - IPv4 and IPv6 route changes, without limit
+     - 1 VRF, 3 lines, 1 command outstanding
+     - never stops
+     - 328,045
+     - 30 s
+   * - ``messages_transactions``
+     - IPv6 route changes, next-hop writes, begin and commit, up to 8 commands
+     - 1 VRF, 3 lines
+     - never stops
+     - 959,000
+     - 60 s
+   * - ``messages_direct``
+     - IPv4 route changes and root configuration, without limit
+     - 2 VRFs, 1 direct root
+     - never stops
+     - 435,338
+     - 40 s
+   * - ``pipeline``
+     - route changes at every level, descriptor-only changes
+     - 2 lines per memory, 1 recirculating lookup
+     - full rate
+     - 256,071
+     - 16 s
+
+Message model
+-------------
+
+Contents
+~~~~~~~~
+
+The host pushes commands into the command FIFO. The dispatcher takes them in order and hands an IPv6
+route change to a change context, and a root-level change, begin, commit or root configuration to
+the root publisher of its VRF. A next-hop write is applied by the dispatcher itself. A context
+reserves a node line, takes its /16 lock, reads its record (a step that may be delayed without
+bound, standing for host-memory latency), queues the node write at the scheduler and sends the
+pointer update to the publisher. The publisher applies the update to its own copy of the pending
+version. Outside a transaction it writes both families of the pending descriptor bank, requests the
+flip and answers the context after the flip report. Inside a transaction it stages the change and
+answers at once. The scheduler performs queued node writes in any order and releases a flip when
+every line that the flip makes reachable has been written. At the flip the lines it unlinks go to
+the tail of the free list, and the epoch tracker advances when the next epoch is free. A lookup is
+admitted with the current epoch, reads the active descriptor and, for a direct root, the direct
+entry in the same step, then reads its node line and its next hop, and leaves its epoch count.
+
+A message that its receiver does not expect in its present state is an error: a pointer update from
+a context that is not waiting for one, a second pointer update under one /16, a second flip request
+for one VRF, a flip report to a publisher that is not flipping, a change answer to a context that is
+not waiting, a node write to a line with a write already queued, and a completion without an
+outstanding command.
+
+Each VRF has two tables. The IPv4 table holds one root-level prefix, kept as the leaf of the compact
+root or, on a direct-root VRF, in the direct entry under an overriding run of the overlay. The IPv6
+table holds one prefix in one stage-1 node line under one /16. A route is absent or points at next
+hop A or B, so an add, a modify and a delete are the three changes of a table. The compact root and
+the overlay are part of the descriptor in the model, and node lines form one class with one free
+list.
+
+.. list-table:: Sizes of the message model
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - VRFs
+     - 1, or 2 in ``messages_direct``
+   * - Node lines
+     - 1 to 4
+   * - Lookups in flight
+     - 2
+   * - Change contexts
+     - 2
+   * - Epochs
+     - 4
+   * - Command FIFO
+     - 1 entry, at most 2 commands outstanding
+   * - Direct roots
+     - 1
+
+Two kinds of lookup traffic are modelled. Traffic that may stop admits and retires lookups
+independently, so every epoch count can fall to zero. Traffic that never stops admits a new lookup in
+the same step as each retirement, so two lookups are always in flight and the current epoch's count
+stays above zero. A model with only the first kind cannot show a reclamation rule that waits for the
+current epoch to drain, because the count eventually falls to zero.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is checked
+   * - No line is rewritten while reachable
+     - A node write asserts that no active descriptor and no lookup that has read its descriptor but
+       not yet its node points at the line. Every line is either in the free list or held by a
+       context, a publisher copy, an active descriptor, a flip's unlink list or a transaction chain,
+       and never both.
+   * - A lookup sees exactly one version
+     - Every descriptor carries the value of its version. The lookup's node line and, for a direct
+       root, the direct entry must give that value.
+   * - Never a newer version and then an older one
+     - When a lookup reads the bank that was written last for its family, the other bank of that
+       family is marked stale until it is rewritten. Reading a stale bank is an error.
+   * - Order under one /16
+     - Changes of one /16 complete in command order, failures included.
+   * - Barrier
+     - A next-hop write finds no earlier command outstanding, and no lookup in flight whose route has
+       changed since its descriptor read and uses the rewritten next hop.
+   * - Transactions
+     - A change outside a transaction completes only after its flip, and a change inside one is
+       never published before its commit.
+   * - Direct roots
+     - A drain never writes a direct root owned by another VRF, and lookups of the new owner see
+       only its own routes.
+   * - Epochs
+     - Counts match the lookups in flight, only live epochs have lookups, and the tracker never
+       advances into an epoch with lookups.
+   * - Deadlock and progress
+     - From every reachable state a state with no command outstanding is reachable (rumur's
+       ``liveness``), under both kinds of traffic. A state with no enabled rule is an error too.
+
+Cover properties confirm that the runs reach the cases that matter: a change waiting for a deferred
+line, a capacity failure, a lookup reading a line that waits in the free list, four live epochs, a
+staged change that replaced a live node, a direct root held for its drain, a reassignment meeting a
+held direct root, and a next-hop write waiting for a drain.
+
+Pipeline model
+--------------
+
+The pipeline model is one rule per clock edge. At each edge the memories sample the lookups at their
+offsets, the scheduler writes each memory in its write slot, the flip is performed in the
+descriptor memory's write slot, a new change may reserve its lines, the lookup at the next-hop
+offset leaves its count or recirculates, a lookup is admitted, and the epoch tracker retires drained
+epochs and advances after a flip. The choices at each edge are the kind of the admitted lookup and
+the change that the updater starts.
+
+Timing
+~~~~~~
+
+A frame is 4 edges in the model instead of 16, with the admission bubble in slot 3, and the pipeline
+keeps five memories.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Offset in the design
+     - Offset in the model
+     - Write slot in the model
+   * - Descriptor (flip)
+     - 1
+     - 1
+     - 0
+   * - Root (fence, direct entry and run)
+     - 3 and 5
+     - 3
+     - 2
+   * - Walk stage 1 (fence and run)
+     - 7 and 9
+     - 5
+     - 0
+   * - Walk stage 2 (fence and run)
+     - 11 and 13
+     - 7
+     - 2
+   * - Next hop
+     - 41
+     - 9
+     - 0
+
+The write slot of the memory at offset d is the slot (F - 1 + d) mod F, F being the frame length.
+The abstraction keeps the interleaving of slot writes and lookup reads for these reasons.
+
+* For any F and d that slot is the edge at which the memory would sample the bubble, so a write never
+  meets a read of the same memory, and it falls between the reads of the lookups admitted just before
+  and just after a bubble. The model asserts this at every read.
+* The flip is a write of the descriptor memory, so the lookups that read the old bank are exactly
+  those admitted before a bubble and those that read the new bank are those admitted after it, at
+  any F.
+* For every memory, the first read by a lookup of the new version comes one edge after that memory's
+  first write slot following the flip, at any F.
+* A recirculated lookup re-enters in an admission slot and reads its walk stages at the same offsets,
+  so the three properties above hold for its second pass.
+* What stresses the epochs is the number of flips within one lookup's life, since flips come at most
+  once per frame. A single-pass lookup lives 2.25 frames in the model against 2.6 in the design, and a
+  recirculated one about 4.5 frames against 5.3. That is enough to fill the four-epoch window while a
+  recirculated lookup is in flight, which a cover property confirms.
+
+What the abstraction loses is the spread of the memories' write slots over sixteen phases, here
+two. A change writes each memory at most once and its flip waits for all of its writes, so the
+order of the write slots moves the edge at which a flip is released, not whether it is safe.
+
+A version is one chain of lines, one in each of the root and the two walk memories, reached through
+the descriptor. A change at one level writes new lines from that level up to the root, a
+descriptor-only change (a default route) writes none, and the lines it replaces go to the tail of
+their memory's free list at the flip. A recirculated lookup reads the walk lines of its version
+again in its second pass. Each memory has a free list with a safe pointer, so the model checks the
+reclamation rule of the design.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is checked
+   * - A lookup reads exactly one version
+     - A lookup keeps the lines of the version it selected at its descriptor read, and every later
+       read asserts that the line has not been reallocated since.
+   * - No line written while a lookup of a version containing it can still read it
+     - A write asserts that neither the active version nor any lookup with a read of that memory
+       still ahead holds the line.
+   * - The flip follows every write it makes reachable
+     - The flip is released only when no write of its change is queued. A write at the same edge as
+       the flip counts as done.
+   * - No memory read in its write slot
+     - Asserted at every read.
+   * - Epochs
+     - Four epochs, counts equal to the lookups in flight, lookups only in live epochs, and an
+       advance only into an epoch with no lookups. The flip has no epoch term in its condition, so
+       flips never wait.
+   * - Progress
+     - From every state a state is reachable in which the updater is idle and every deferred line
+       of every memory has become allocatable.
+
+Findings
+--------
+
+The table gives the counterexample that each variant produces and the rule of
+the design that prevents it. The variants of the message model run on ``messages_reclaim`` unless
+stated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Check that fails
+     - Counterexample
+     - Rule
+   * - ``messages_tag_compare``
+     - ``every command completes``
+     - With free-list entries compared against epoch tags, a line freed four epochs earlier comes
+       to the head with the number of the current epoch. Under traffic that never stops the count of
+       that epoch never falls to zero and the next add waits for ever.
+     - Safe pointer per free list, moved to the tail recorded at an epoch's close once it drains.
+   * - ``messages_tag_compare_stopping``
+     - none (passes)
+     - The same rule raises no error when lookups may stop.
+     - The progress check needs traffic that never stops.
+   * - ``messages_barrier_early``
+     - ``next hop rewritten before a lookup of its old route read it``
+     - Add P via A, then delete P and write next hop A. A lookup that read the version with P is
+       still in flight after the delete's flip when the write lands.
+     - A next-hop write waits for the epoch current at the last earlier flip to drain.
+   * - ``messages_release_early``
+     - ``flip published a node line before it was written``
+     - The first add of a prefix flips while its node write is still queued.
+     - The scheduler releases a flip only after its lines are written.
+   * - ``messages_lock_unordered``
+     - ``changes under one /16 completed out of command order``
+     - An add is still reserving its node line when a later delete under the same /16, which needs no
+       line, takes the lock and completes first.
+     - The /16 lock is granted in command order, to changes that still reserve lines and to changes
+       that failed.
+   * - ``messages_one_family``
+     - ``a lookup read an older version after a newer one``
+     - On ``messages_families``, an IPv6 add flips with only the IPv6 descriptor written. An IPv4 add
+       then writes only the IPv4 descriptor into the other bank and flips, and IPv6 lookups see the
+       IPv6 table without the add.
+     - Every publication writes the pending descriptors of both families.
+   * - ``messages_begin_early``
+     - ``a change outside a transaction completed before it was published``
+     - On ``messages_transactions``, add A waits for its record, begin takes effect, and A is then
+       staged and completed although it was pushed before the begin.
+     - A begin waits until every earlier change of its VRF is published. Later changes of the VRF
+       wait until it has taken effect, and until a commit has flipped.
+   * - ``messages_chain_none``
+     - ``allocated plus free plus deferred equals capacity``
+     - On ``messages_transactions``, a staged delete frees the live node of the prefix while the live
+       root still points at it, so the node can be reused before the commit.
+     - Replaced nodes stay on a per-transaction chain and are freed under the epoch current at the
+       commit flip.
+   * - ``messages_direct_early``
+     - ``drain wrote a direct root owned by another vrf``
+     - On ``messages_direct``, VRF 0 deletes its route and gives up the direct root, VRF 1 takes it,
+       and VRF 0's pending drain then writes the entry under VRF 1.
+     - A direct root stays owned until its drains are done and the grace period has passed, and a
+       reassignment before then fails with ``BUSY``.
+   * - ``pipeline_wrap``
+     - ``lookup read a line of another version``
+     - A recirculating lookup selects a version just before a change that rewrites all three lines.
+       Three descriptor-only flips follow in consecutive frames, the epoch number returns to the
+       lookup's, and the next change reuses the stage-2 line before the lookup's second pass reads
+       it.
+     - The epoch advances only into an epoch whose count is zero.
+   * - ``pipeline_recirculation``
+     - ``line rewritten while a lookup or the live root can read it``
+     - A recirculating lookup leaves its count at the end of its first pass. Its epoch drains and a
+       change rewrites the stage-1 line that its second pass still reads.
+     - A recirculated lookup keeps its epoch tag and stays counted until its next-hop read.
+   * - ``pipeline_release``
+     - ``line rewritten while a lookup or the live root can read it``
+     - A root change flips in the descriptor slot before its root line's write slot, so the line is
+       written while the live root points at it.
+     - The scheduler releases a flip only after its lines are written.
+
+Decisions
+---------
+
+Writing the models required the following decisions, which the RTL must follow.
+
+* The /16 lock is granted in command order. A change that is still reserving lines keeps its place,
+  and a change that fails for capacity posts its completion only when its turn at the lock comes.
+* A change reserves its line before it takes the lock. It fails with ``CAPACITY`` when no line is
+  free or deferred, and otherwise waits while holding nothing.
+* The allocator does not hand out a line whose previous write is still queued. This can happen only
+  to a line that a transaction built and replaced before its commit.
+* Every publication writes both families of the pending bank from the publisher's copy, and a
+  publisher requests its next flip only after the report of the previous one.
+* The epoch tracker advances after a flip as soon as the next epoch has no lookups (in the pipeline
+  model from the edge after the flip), and it retires the oldest epoch as soon as its count is zero. Free-list tails are recorded when an
+  epoch closes, including lines freed by a flip at the same edge, and a safe pointer moves when the
+  epoch retires. Entries ahead of the safe pointer are allocated without any tag comparison.
+* A lookup admitted at the edge of a flip is tagged with the epoch current at that edge and reads
+  the new bank. A retirement may use the counts after the next-hop reads of the same edge.
+* The drained state of the epoch recorded for the next-hop barrier, and of the one recorded when a
+  direct root is given up, is kept as a flag set when that epoch retires. Comparing the recorded
+  number later would meet the same reuse of numbers as the free lists.
+* A begin takes effect once no context holds a change of its VRF and no pointer update of the VRF
+  waits at the publisher. The dispatcher stops at a change of a VRF whose begin has not taken effect
+  or whose commit has not flipped, and the commands behind it wait too.
+* A commit waits until every earlier change of its VRF is staged. Every node that a staged change
+  replaces goes on the chain, including one that was built inside the same transaction and never
+  published. That keeps the chain simple at the cost of capacity until the commit.
+* A next-hop write inside a transaction is applied at once, after every earlier command completed
+  and after the epoch current at the last flip has drained.
+* A direct root given up by a VRF is held until that VRF's drains are done and the epoch current at
+  the releasing flip has drained.
+
+What the models leave out
+-------------------------
+
+The message model has one prefix per table, one /16 per VRF and one class of node lines, and it
+puts the compact root and the overlay in the descriptor. Changes under different /16s of one VRF are
+not modelled, and the publisher publishes one change per flip instead of several. Records, host
+memory errors, SECDED, the scrubber, reset and initialization, the cluster builder and the node
+formats are left out, and the host issues only commands that are valid for its own view of the
+tables, so statuses other than ``CAPACITY`` and ``BUSY`` do not occur. ECMP writes are the same as
+next-hop writes. A root-level lookup reads its descriptor and its direct entry in one step. In the
+design the direct entry is read two edges after the descriptor, and a drain writes only after its
+flip's grace period, so a lookup of the old version has read the entry before the drain writes it.
+The model takes the grace period of a given-up direct root from the releasing flip, while the design
+takes it from the last drain write, which comes later. The transaction run stops after eight
+commands, and only ``messages_reclaim`` includes traffic that may stop. Two VRFs with node lines,
+and a transaction run without a command limit, did not finish within five minutes.
+
+The pipeline model has one line per memory in a version, so a second pass rereads the lines of the
+first, and it has two lines per memory, one change at a time, at most one IPv6 lookup in flight and
+admission at full rate. Idle admission slots only remove lookups, and the message model covers
+epochs that drain for lack of traffic. The root fence and run, the other walk stages, the ECMP
+memory, the direct roots and their drain, the completion buffer and the scrubber are left out. Three
+lines per memory or two recirculating lookups make the run about twelve times larger, close to the
+five-minute limit, and idle admission slots take it past the limit.
+
+Cases for the testbench
+-----------------------
+
+Each case below comes from one counterexample. Unless stated, lookups run at full rate throughout,
+the reference model checks every response, and a watchdog fails the test when a command has no
+completion within 20,000 cycles. Cases 1, 9 and 10 need small stage memories (a few lines per class)
+so that freed lines come back to the head of their free list quickly.
+
+1. **Free-list head with the current epoch's number.** On one IPv6 prefix under one /16, push add
+   (next hop A), modify (B), delete, add (A), modify (B), delete, add (A), delete and add (B), each
+   after the previous completion, with lookups of the prefix that recirculate kept in flight all the
+   time. Every command must complete while the traffic goes on, and the free and deferred counts of
+   the node classes must return to their values before the sequence.
+2. **Next-hop write after a delete.** Add P via next hop A under lookups of P. Then push delete P and
+   a next-hop write of A back to back. Every response that matched P must carry A's old action.
+3. **Flip before the node write.** Add prefixes under new /16s, each creating a stage-1 node, in a
+   burst, with lookups of each prefix issued in the first cycles after its completion. Every
+   response must match a version of the table.
+4. **Lock order under one /16.** Exhaust the free units of the node class so that only deferred
+   units remain. Push add P and then delete P under the same /16. The add waits for a grace period
+   and the delete needs no line, yet the completions must come in command order and the final table
+   must not hold P. Repeat with the add failing with ``CAPACITY`` behind an earlier change of the
+   /16 whose record read is held by the host-memory model. The failure's completion must come after
+   the earlier change's.
+5. **Two families in one flip.** In one VRF add an IPv6 prefix P6 and then a root-level IPv4 prefix
+   P4. IPv6 lookups of P6 admitted after the second completion must still match P6, and IPv4
+   lookups of P4 must match after it.
+6. **Begin behind an earlier change.** With the host-memory model at 400 cycles for one record, push
+   add A, begin and add B for one VRF, with A and B under different /16s. A's completion must come
+   before the begin's, a lookup admitted after it must see A, and B must stay invisible until the
+   commit that follows. Repeat with a change pushed right after the commit, which must not complete
+   before the commit's flip.
+7. **Live node replaced in a transaction.** With P installed, begin, modify P, and keep the
+   transaction open for many grace periods while other VRFs churn enough to reuse free lines. Lookups
+   of P must see the old result until the commit's completion and the new one after it, and the
+   allocated, free and deferred counts must add up to the capacity throughout.
+8. **Direct root passed on during its drain.** VRF 1 on direct root 0 adds 10.0.0.0/8 via A and
+   deletes it, and is then configured compact. VRF 2 is configured with direct root 0 at once and
+   again until the configuration succeeds. Every attempt before the drain and its grace period end
+   must fail with ``BUSY``, and after success VRF 2's lookups of 10.1.2.3 must miss.
+9. **Epoch wrap under a recirculating lookup.** Admit an IPv6 lookup that recirculates, and publish
+   a change that rewrites its root, stage-1 and stage-2 nodes just after its descriptor read. Publish
+   three flips in the next three descriptor write slots (changes of other VRFs, or backdoor
+   publications) and then a change that needs a stage-2 line of the same class. The IPv6 lookup's response must come from the version it
+   selected.
+10. **Recirculation keeps the count.** As in case 9, but with only the first change before the
+    recirculation and a change needing a stage-1 line of the same class published while the lookup
+    is in its second pass. The response must come from the version it selected.
+11. **Flip in the slot before a root write.** Push a root-level change whose new root line is
+    written in a slot after the descriptor slot of its frame, with lookups admitted in the cycles
+    right after the descriptor slot. Every response must match a version of the table.
