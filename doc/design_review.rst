@@ -55,15 +55,16 @@ issues).
      - High
      - The in-flight count drops after the next-hop read, and a next-hop or ECMP write waits for the
        epoch current at the last earlier flip to drain.
-     - ``result_stage`` (release after the next-hop read). Planned: route modify followed at once by
-       a rewrite of its old next hop and ECMP group under full-rate traffic.
+     - ``result_stage`` (release after the next-hop read), ``make model`` and
+       ``make model-variants`` (the barrier without the drain wait fails). Planned: route modify
+       followed at once by a rewrite of its old next hop and ECMP group under full-rate traffic.
    * - 6
      - Changes inside a transaction deadlock on their own /16 lock until commit.
      - High
      - A staged change releases its lock and context and completes once staged. The commit completes
        after its flip.
-     - Planned: a transaction with several changes in one /16 and a next-hop and ECMP write between
-       begin and commit.
+     - ``make model`` (transaction configuration). Planned: a transaction with several changes in one
+       /16 and a next-hop and ECMP write between begin and commit.
    * - 7
      - A run with both a child and a match took two entries, so 128 sites of a /24 and a /32 each
        overflowed one node.
@@ -116,14 +117,15 @@ issues).
      - High
      - A direct root stays owned until its last overriding run has drained and the grace period has
        passed. Reassignment before then fails with ``BUSY``.
-     - Planned: delete the last route of a direct-root VRF and reassign its root at once.
+     - ``make model-variants`` (releasing the root early fails). Planned: delete the last route of a
+       direct-root VRF and reassign its root at once.
    * - 15
      - A live node replaced inside a transaction is neither recorded nor freed until commit, so it
        leaks or is rewritten while reachable.
      - High
      - A chain of replaced live nodes per open transaction, freed after the commit flip.
-     - Planned: a transaction replacing live nodes, with lookups checking the old version until
-       commit.
+     - ``make model-variants`` (no chain breaks conservation). Planned: a transaction replacing live
+       nodes, with lookups checking the old version until commit.
    * - 16
      - Host-route generations of 18 bits wrap after about a second of flips, hiding long-lived host
        routes.
@@ -137,7 +139,8 @@ issues).
      - High
      - Begin waits until every earlier change of the VRF is published, and later changes wait for the
        begin.
-     - Planned: add, begin, add on one VRF with the first add delayed in host memory.
+     - ``make model-variants`` (a begin that does not wait fails). Planned: add, begin, add on one
+       VRF with the first add delayed in host memory.
    * - 18
      - Dense ordinary clusters need 257 entries and are refused: 255 distinct /24s beside one address
        with a child and a /17 match, or 256 /32 runs under a /24 header.

@@ -59,6 +59,8 @@ asap7 platform for synthesis.
   poison writes. Error counters and the last uncorrectable location in the CSRs.
 - The initialization pass after reset, the CSR map, the command FIFO (commands are held there, see
   known issues), the completion FIFO and the interrupt.
+- Murphi models of the publication and reclamation protocol: every design configuration passes
+  `make model`, and `make model-variants` shows each removed rule failing.
 - Standalone units of the update side, each with its own testbench, not yet wired into the top
   level: the cluster builder (`kl_cluster_builder`), the root builder (`kl_root_builder`), the
   shadow record agent with its AXI4 master and record cache (`kl_record_agent`), the write-slot
