@@ -37,6 +37,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make elab` | Yosys (read_slang) elaborates build A at full size and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches and top-level tests from `dv/tests/*.list`, ending with a line `N passed, N failed` |
 | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
+| `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs) |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
 | `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`) |
@@ -76,8 +77,7 @@ asap7 platform for synthesis.
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 66.8 (worst of three tables), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
 | Cycles per change over a 2,000-change burst | at most 1,440 | not measured (update path not built) | |
-| Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
-| `make mutants` |
+| Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make mutants` |
 
 ## Known issues
 
