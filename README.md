@@ -37,10 +37,9 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make elab` | Yosys (read_slang) elaborates build A at full size and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches and top-level tests from `dv/tests/*.list`, ending with a line `N passed, N failed` |
 | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
-| `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs) |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
-| `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`) |
+| `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
 | `make synth`, `make synth-small` | OpenROAD flow synthesis for asap7 at full size or with 1K-line stage memories, and a timing report at the slow corner (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow scripts with the
