@@ -165,7 +165,7 @@ module kl_free_list
       .WORD_W(POINTER_W)
   ) u_ram (
       .i_clk          (i_clk),
-      .i_en           (i_free || read_issue),
+      .i_en           (i_rst_n && (i_free || read_issue)),
       .i_we           (i_free),
       .i_addr         (i_free ? tail_r : head_r),
       .i_wdata        (i_free_unit),

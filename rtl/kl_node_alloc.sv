@@ -48,6 +48,7 @@ module kl_node_alloc
   localparam int unsigned COUNT_W = UNIT_W + 1;
 
   logic active_r;
+  logic active;
   epoch_t epoch_r;
   logic epoch_seen_r;
   logic close;
@@ -124,12 +125,15 @@ module kl_node_alloc
     end
   end
 
-  assign o_unit_valid = active_r ? unit_valid : '0;
+  // Gate with the reset so that no transfer is offered in the first cycle of a reset, before the
+  // registers have cleared.
+  assign active = active_r && i_rst_n;
+  assign o_unit_valid = active ? unit_valid : '0;
 
   // A class whose list has units but whose buffer is empty takes the ram port for one read, so a
   // stream of frees cannot starve its allocations.
-  assign o_free_ready = active_r && !(|hungry);
-  assign o_reserve_ready = active_r;
+  assign o_free_ready = active && !(|hungry);
+  assign o_reserve_ready = active;
 
   // counts for the register file
   always_comb begin

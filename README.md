@@ -100,10 +100,7 @@ asap7 platform for synthesis.
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
   for one layout, largely because the four direct roots keep 65,536 entries at every size.
-- `o_req_ready` and `o_rsp_valid` are gated by `i_rst_n` without a register, so a path runs from
-  that input to those outputs.
-- `node_alloc_1` fails from random initial state: in the first cycle of reset the allocator's free
-  list can enable its RAM with an unknown address and its outputs show pre-reset values, which a
-  RAM assertion and the testbench's reset check catch. Its outputs and RAM enable are not gated by
-  the reset as the lookup-side units' are.
+- `o_req_ready` and `o_rsp_valid` (and the allocator's and CSR unit's readies) are gated by
+  `i_rst_n` without a register, so that nothing transfers in the first cycle of a reset, and a path
+  runs from that input to those outputs.
 - There is no coverage target yet, and the formal target covers only the node allocator.
