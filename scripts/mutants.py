@@ -13,6 +13,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+TEST_LIST = "build/test/all.list"
 FIELDS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "status", "note"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -136,13 +137,12 @@ def apply(row, root):
 
 
 def test_command(name):
-    for list_file in ("build/test/all.list",):
-        with open(list_file) as handle:
-            for line in handle:
-                fields = line.split(None, 2)
-                if len(fields) == 3 and fields[0] == name:
-                    return fields[2].strip()
-    raise SystemExit(f"mutants: test {name} is not in the test lists")
+    with open(TEST_LIST) as handle:
+        for line in handle:
+            fields = line.split(None, 2)
+            if len(fields) == 3 and fields[0] == name:
+                return fields[2].strip()
+    raise SystemExit(f"mutants: test {name} is not in {TEST_LIST}")
 
 
 def run_row(row, args):
