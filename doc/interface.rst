@@ -37,6 +37,9 @@ use smaller stage memories, which changes only how many routes fit.
    * - ``STAGE_RUN_LINES[8]``
      - 96K, 32K, 32K, 32K, 8K, 8K, 8K, 8K
      - Run lines (512 bits) of walk stages 1 to 8
+   * - ``STAGE_LEAF_LINES[8]``
+     - one eighth of ``STAGE_RUN_LINES``
+     - Leaf lines of walk stages 1 to 8, which back the first run lines of each stage
    * - ``BUILD_B``
      - 0
      - 1 adds the host-route table (build B)
@@ -500,6 +503,8 @@ was corrected. Memory numbers are the following.
      - Record cache
    * - 29 to 33
      - Write-slot scheduler payload queues, lanes 0 to 4
+   * - 34 + (k - 1)
+     - Walk stage k leaf lines
 
 Commands
 --------
@@ -647,8 +652,8 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - Modify or delete of a missing prefix.
    * - 0x4
      - ``CAPACITY``
-     - No room: a cluster would need more than 256 entries, a compact root or overlay more than
-       256 runs, or a memory class has too few free and deferred lines.
+     - No room: a compact root or overlay would need more than 256 runs, or a memory class has too
+       few free and deferred lines.
    * - 0x5
      - ``TXN_ORDER``
      - Begin while a transaction is open, or commit without one.
@@ -739,9 +744,8 @@ Limits
 
    * - Limit
      - Value
-   * - Entries of one cluster (one 8-bit stride node)
-     - 256, where a run with both a child and a match from a shorter prefix of its cluster takes two
-       entries that must share one run line of 16. Every cluster of up to 241 entries fits.
+   * - Runs of one cluster (one 8-bit stride node)
+     - 256, so every cluster fits
    * - Runs of one compact root or overlay
      - 256
    * - Direct roots

@@ -137,8 +137,12 @@ and a 21-bit payload. The payload is a ``walk_leaf_t`` (17-bit result and 4-bit 
      - The run continues in the child node. When the entry just below it is attached with the same
        boundary, that leaf becomes the best match first.
    * - Attached
-     - The leaf of a run that also has a child. It is placed immediately below its child entry, with
-       the same boundary, in the same run line. Never selected by itself.
+     - The leaf of a run that also has a child, in a quarter, half or line node. It is placed
+       immediately below its child entry, with the same boundary. Never selected by itself.
+   * - Child with leaf
+     - Fence nodes only. The run continues in the child node, and its own match, from a shorter
+       prefix of the cluster, is the leaf at the same entry index of the leaf line at the run line's
+       address. That leaf becomes the best match before the walk continues.
    * - Header
      - Entry 0 of a quarter, half or line node. Its leaf (the parent cluster's full-length prefix
        over this child, relative length 0) becomes the best match before the node's runs apply.
@@ -234,6 +238,10 @@ hierarchical reference. The instances are the following.
      - ``g_walk[k-1].u_walk_stage.u_run_ram``
      - ``STAGE_RUN_LINES[k-1]``
      - 4 x 128
+   * - Walk stage k leaf lines
+     - ``g_walk[k-1].u_walk_stage.u_leaf_ram``
+     - ``STAGE_LEAF_LINES[k-1]``
+     - 4 x 84
    * - ECMP members
      - ``u_result_stage.u_ecmp_member_ram``
      - 4,096
@@ -317,6 +325,120 @@ After reset the front end runs an index from 0 to the deepest RAM's line count m
 per cycle, on ``o_init_active`` and ``o_init_index``. Every unit writes the empty value of each of its
 RAMs at that index while it is below the RAM's depth. The empty values are zero, except that a
 descriptor is written with miss action drop and a next hop with action drop.
+
+Update path
+-----------
+
+Commands leave the command FIFO through ``kl_cmd_dispatch``, which decodes and checks them, keeps
+their order, and hands each to the unit that carries it out. Route changes go to one of eight change
+contexts in ``kl_change_engine``. VRF configuration and transaction begin and commit go to
+``kl_root_publisher``. Next-hop and ECMP writes go to ``kl_result_writer``. Every unit reports back
+to the dispatcher, which posts the completion. Types shared by these units are in ``kl_update_pkg``.
+
+Dispatch and ordering
+~~~~~~~~~~~~~~~~~~~~~
+
+The dispatcher takes commands in FIFO order and never reorders them. A route change is issued to an
+idle context together with its lock key, which is the VRF, the family and the first 16 address bits
+for a length above 16, and the VRF, the family and a root flag for a length of 16 or less. A change
+whose key is held by a busy context waits at the head of the FIFO, and so does every later command,
+because the lock is granted in command order. Changes with different keys run in parallel in up to
+eight contexts. A route change to a VRF and family that is not enabled fails with ``BAD_COMMAND``
+at the dispatcher. VRF configuration, begin, commit, and next-hop and ECMP writes wait until every
+earlier command has completed, run alone, and complete before any later command is issued. A
+next-hop or ECMP write also waits for the drained flag, which is cleared by every flip and set when
+the epoch that was current at the last flip retires.
+
+A change of a VRF with an open transaction is issued with its staged flag set. The dispatcher keeps
+the enable bit of every VRF and family and the open-transaction bit of every VRF, updated from the
+completions of configuration, begin and commit.
+
+Shadow records
+~~~~~~~~~~~~~~
+
+A record is 4 KB, 1,024 words of 32 bits, with word w in bits 32(w mod 4) + 31 down to 32(w mod 4)
+of beat w / 4. Every record has the same layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - 0
+     - Node word (``node_word_t``): the walk node that holds this cluster.
+   * - 1
+     - Parent record (``record_word_t``). In a top record, the default route (``position_word_t``).
+   * - 2 to 511
+     - Position words (``position_word_t``). The prefix of relative length l (1 to 8) with value v
+       (the first l bits of the key byte) is at word 2^l + v.
+   * - 512 to 767
+     - Child node words (``node_word_t``), one per key byte.
+   * - 768 to 1,023
+     - Child record words (``record_word_t``), one per key byte.
+
+Record numbers 0 to 2,047 are the top records, one per ``{vrf, family}``, which hold the default route
+and the prefixes of lengths 1 to 8 and point at the /8 sub-records.
+A /8 sub-record holds lengths 9 to 16 and points at the stage-1 cluster records of its /16s. A
+stage-k cluster record holds the lengths of walk stage k and points at the stage-(k + 1) records.
+Record numbers 2,048 to 4,095 are the run-list records of the root publisher, one per ``{vrf,
+family}``, holding the current compact root or overlay as run r (``root_entry_t``) in bits 79:0 of
+beat r. Record numbers from 4,096 up are allocated from the record class. A new record is opened
+empty in the cache and is not read from host memory.
+
+Change contexts
+~~~~~~~~~~~~~~~
+
+A context first reserves the worst case of lines its change can need, then walks the records from
+the top record down, reading one child record word per level, to the record of the target cluster.
+On the way it opens a missing /8 sub-record or cluster record for an add, taking a new record number.
+Creating a sub-record reads and writes the top record's child record word under one mutex shared by
+all contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the
+change.
+
+For a length above 16 the context loads the target cluster into the cluster builder from its
+position words (with the changed word substituted) and child node words, and the header from the
+parent record's full-length position word at the cluster's address (none at stage 1). It emits the
+new node into allocated lines through the node port of the write-slot scheduler. When the changed
+prefix has the cluster's full length and its address has a child, the child is rebuilt instead,
+because the leaf is its header. Every ancestor between the rebuilt node and stage 1 is copied from
+node memory with one child pointer replaced, and the new stage-1 pointer is sent to the publisher as
+an edit with scope 0 and child mode replace, or clear when the cluster became empty. A parent whose
+child appears or disappears is rebuilt from its record rather than copied.
+
+For a length of 16 or less the context edits the position word in the top record or the /8
+sub-record and sends the publisher an edit over the prefix's range with scope equal to the length,
+and the prefix's own leaf for an add or modify or the leaf of the longest shorter present prefix for
+a delete, found by reading the position words of the shorter lengths. A length of 0 is a default
+route edit.
+
+Records are written only after the publisher reports the edit published or staged. The context then
+frees the lines it unlinked, deferred, or hands them to the transaction's chain when staged, and
+reports done. A failed change frees its new lines at once and writes no record.
+
+Root publisher
+~~~~~~~~~~~~~~
+
+The publisher keeps its own copy of every descriptor together with the run count of its compact root
+or overlay, and its own copy of the bank-select bits. It serves one edit or control request at a
+time. An edit loads the run list from the run-list record into ``kl_root_builder``, applies the
+edit, emits the new root node into allocated root lines through the node port, writes the list back
+to the run-list record, writes both families' descriptors of the VRF into the pending bank, and asks
+the scheduler for the flip. It reports done after the flip leaves the scheduler and frees the
+replaced root lines deferred. A staged edit writes the pending descriptors and stops before the flip.
+Commit flips and frees the chain. The chain of an open transaction is a FIFO of 256 units, and at
+most four transactions are open at once (a fifth begin fails with ``BUSY``). A staged change whose
+unlinked units do not fit the chain fails with ``CAPACITY``.
+
+Allocation classes
+~~~~~~~~~~~~~~~~~~
+
+Each walk stage has five classes (quarters, halves, lines, leaf-backed lines and fence lines), the
+root node memory four (quarters, halves, lines and fence lines), and record numbers one. Run lines 0
+to ``STAGE_LEAF_LINES`` - 1 are leaf-backed, the next eighth of the rest hold quarters, the next
+quarter of the rest halves, and the remainder whole lines. The root run lines are split the same way
+without leaf-backed lines. ``FREE_SELECT`` numbers the classes as 5(k - 1) + c for stage k (c = 0
+quarter, 1 half, 2 line, 3 leaf-backed line, 4 fence), 40 to 43 for the root node memory, and 44 for
+record numbers.
 
 Publication and reclamation
 ---------------------------
@@ -415,14 +537,37 @@ period the entry is rewritten as permanently visible, and after a removal's it i
 rewrites finish within 2^16 flips of the VRF, well before half the generation range has passed, and a
 VRF's flips wait for the oldest unfinished rewrite when that bound would be reached.
 
-Cluster limit
-~~~~~~~~~~~~~
+Cluster formats and leaf lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A cluster needs one entry per run, one more for each run that has both a child and a match from a
-shorter prefix of the same cluster, and, in a quarter, half or line node, one for the header. A fence
-node keeps its header in the fence line, so 256 runs with a header fit. A cluster that needs more
-than 256 entries is refused with ``CAPACITY``. An attached entry and its child never straddle two run
-lines, so a fence node can lose up to one slot at the end of each of its 16 lines, and a cluster of
-more than 241 entries that does not pack is refused too. These limits refuse some ordinary dense
-clusters, for example 255 runs of distinct /24 routes beside one address that has both a child and a
-/17 match.
+Every cluster of an 8-bit stride fits in one node, whatever its mix of runs, children and covering
+matches. The builder counts the entries that the packed formats need: one per run, one more for each
+run that has both a child and a match from a shorter prefix of the cluster (the attached entry), and
+one for the header. Up to 4 entries give a quarter node, up to 8 a half node, and up to 16 a line
+node. A larger cluster becomes a fence node, which takes exactly one entry per run, so its at most
+256 runs always fill at most 16 run lines of 16 entries. The header of a fence node is kept in the
+fence line.
+
+A fence node whose runs include a child with a match of its own stores that match outside the run
+line, because an attached entry would cost a second slot. Each walk stage has a leaf memory of
+``STAGE_LEAF_LINES`` lines, read at the run offset with the same line address as the run memory. A
+leaf line holds 16 ``walk_leaf_t`` values, leaf i for entry i of the run line at that address, in
+four 84-bit words with SECDED each (word q holds leaves 4q to 4q + 3, leaf i in bits 21(i mod 4) + 20
+down to 21(i mod 4)). Only run lines 0 to ``STAGE_LEAF_LINES`` - 1 have a leaf line, and they form
+their own allocation class (leaf-backed run lines). A fence node that has at least one child with a
+leaf takes all its run lines from that class, and the builder writes a leaf line for each of its run
+lines that holds such an entry. Every other node uses the ordinary classes and never touches the leaf
+memory.
+
+A lookup reads the leaf line in the same cycle as the run line and uses it only when the selected
+entry is a child with leaf, in which case the word that holds that entry's leaf is checked and an
+uncorrectable error in it ends the walk with the ECC-error flag. An error in any other word of the
+leaf line is neither used nor counted as a lookup error. The leaf memory has its own write-slot port
+with the same write-slot cycle as the run memory of its stage.
+
+The leaf memory was chosen over a leaf line beside every run line because it adds storage only where
+dense clusters need it. The alternative costs 336 data bits beside every 512-bit run line, which
+raises the node memory per route of the paper-shaped tables by about two thirds, while with leaf
+memories of one eighth of the run lines the macro area of the walk stages grows by about 8% and the
+measured node memory per route changes only for fence nodes that hold a child with a leaf. One route
+change still rewrites at most two nodes, because a covering leaf stays inside its own cluster.

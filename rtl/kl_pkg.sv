@@ -105,7 +105,8 @@ package kl_pkg;
     ENTRY_LEAF     = 3'd2,
     ENTRY_CHILD    = 3'd3,
     ENTRY_ATTACHED = 3'd4,
-    ENTRY_HEADER   = 3'd5
+    ENTRY_HEADER   = 3'd5,
+    ENTRY_CHILD_LEAF = 3'd6
   } entry_kind_e;
 
   localparam int unsigned PAYLOAD_W = 21;
@@ -130,6 +131,14 @@ package kl_pkg;
     logic valid;
     walk_leaf_t leaf;
   } walk_header_t;
+
+  // leaf lines beside the leaf-backed run lines, leaf i for entry i
+  localparam int unsigned WALK_LEAF_W = $bits(walk_leaf_t);
+  localparam int unsigned LEAF_WORD_LEAVES = 4;
+  localparam int unsigned LEAF_WORD_W = LEAF_WORD_LEAVES * WALK_LEAF_W;
+  localparam int unsigned LEAF_LINE_W = ENTRIES_PER_LINE * WALK_LEAF_W;
+
+  typedef walk_leaf_t [ENTRIES_PER_LINE-1:0] walk_leaf_line_t;
 
   localparam int unsigned FENCE_LINE_W = 512;
   localparam int unsigned FENCE_QUARTER_W = FENCE_LINE_W / 4;
@@ -347,7 +356,8 @@ package kl_pkg;
     MEM_ECMP_BOUNDARY = 8'd25,
     MEM_NEXT_HOP      = 8'd26,
     MEM_COMMAND       = 8'd27,
-    MEM_RECORD_CACHE  = 8'd28
+    MEM_RECORD_CACHE  = 8'd28,
+    MEM_WALK_LEAF_1   = 8'd34
   } memory_id_e;
 
   // walk stage k fence is 8 + 2(k - 1), its run memory 9 + 2(k - 1); direct root i is 3 + i
@@ -357,6 +367,10 @@ package kl_pkg;
 
   function automatic logic [7:0] memory_walk_run(int unsigned stage);
     return 8'(9 + 2 * (stage - 1));
+  endfunction
+
+  function automatic logic [7:0] memory_walk_leaf(int unsigned stage);
+    return 8'(34 + (stage - 1));
   endfunction
 
   typedef struct packed {

@@ -27,7 +27,15 @@ package kl_slot_pkg;
     SLOT_MEM_WALK_FENCE_8 = 5'd18,
     SLOT_MEM_WALK_RUN_8   = 5'd19,
     SLOT_MEM_ECMP         = 5'd20,
-    SLOT_MEM_NEXT_HOP     = 5'd21
+    SLOT_MEM_NEXT_HOP     = 5'd21,
+    SLOT_MEM_WALK_LEAF_1  = 5'd22,
+    SLOT_MEM_WALK_LEAF_2  = 5'd23,
+    SLOT_MEM_WALK_LEAF_3  = 5'd24,
+    SLOT_MEM_WALK_LEAF_4  = 5'd25,
+    SLOT_MEM_WALK_LEAF_5  = 5'd26,
+    SLOT_MEM_WALK_LEAF_6  = 5'd27,
+    SLOT_MEM_WALK_LEAF_7  = 5'd28,
+    SLOT_MEM_WALK_LEAF_8  = 5'd29
   } slot_memory_e;
 
   // stage is 1 to 8
@@ -37,6 +45,10 @@ package kl_slot_pkg;
 
   function automatic slot_memory_e slot_memory_walk_run(int unsigned stage);
     return slot_memory_e'(SLOT_MEMORY_W'(32'(SLOT_MEM_WALK_RUN_1) + 2 * (stage - 1)));
+  endfunction
+
+  function automatic slot_memory_e slot_memory_walk_leaf(int unsigned stage);
+    return slot_memory_e'(SLOT_MEMORY_W'(32'(SLOT_MEM_WALK_LEAF_1) + stage - 1));
   endfunction
 
   // request ports, highest priority first

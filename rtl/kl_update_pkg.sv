@@ -1,0 +1,195 @@
+package kl_update_pkg;
+  import kl_pkg::*;
+
+  // change contexts
+  localparam int unsigned CONTEXTS = 8;
+  localparam int unsigned CONTEXT_W = 3;
+
+  // record numbers: a top record and a run-list record per vrf and family, then allocated ones
+  localparam int unsigned RECORD_W = 20;
+  localparam int unsigned TOP_RECORD_BASE = 0;
+  localparam int unsigned RUN_LIST_RECORD_BASE = NUM_DESCRIPTORS;
+  localparam int unsigned FIRST_ALLOC_RECORD = 2 * NUM_DESCRIPTORS;
+
+  // word offsets inside a record of 1,024 words
+  localparam int unsigned RECORD_NODE_WORD = 0;
+  localparam int unsigned RECORD_PARENT_WORD = 1;
+  localparam int unsigned RECORD_DEFAULT_WORD = 1;
+  localparam int unsigned RECORD_CHILD_NODE_WORD = 512;
+  localparam int unsigned RECORD_CHILD_RECORD_WORD = 768;
+
+  // position of a prefix of relative length 1 to 8 with value v: word (1 << length) | v
+  function automatic logic [8:0] record_position(logic [3:0] length, logic [7:0] value);
+    logic [8:0] position;
+    position = 9'(1) << length;
+    return position | 9'(value >> (4'd8 - length));
+  endfunction
+
+  typedef struct packed {
+    logic present;
+    logic [13:0] reserved;
+    result_t result;
+  } position_word_t;
+
+  typedef struct packed {
+    logic present;
+    logic [9:0] reserved;
+    node_ptr_t node;
+  } node_word_t;
+
+  typedef struct packed {
+    logic present;
+    logic [10:0] reserved;
+    logic [RECORD_W-1:0] record;
+  } record_word_t;
+
+  // allocation classes: five per walk stage, four of the root node memory, and record numbers
+  localparam int unsigned STAGE_CLASSES = 5;
+  localparam int unsigned CLASS_QUARTER = 0;
+  localparam int unsigned CLASS_HALF = 1;
+  localparam int unsigned CLASS_LINE = 2;
+  localparam int unsigned CLASS_LEAF_LINE = 3;
+  localparam int unsigned CLASS_FENCE = 4;
+  localparam int unsigned ROOT_CLASS_BASE = STAGE_CLASSES * NUM_WALK_STAGES;
+  localparam int unsigned CLASS_RECORD = ROOT_CLASS_BASE + 4;
+  localparam int unsigned NUM_CLASSES = CLASS_RECORD + 1;
+  localparam int unsigned CLASS_W = 6;
+  localparam int unsigned UNIT_W = 20;
+  localparam int unsigned RESERVE_W = 6;
+
+  // stage is 1 to 8
+  function automatic logic [CLASS_W-1:0] walk_class(int unsigned stage, int unsigned kind);
+    return CLASS_W'(STAGE_CLASSES * (stage - 1) + kind);
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] root_class(int unsigned kind);
+    return CLASS_W'(ROOT_CLASS_BASE + ((kind == CLASS_FENCE) ? 3 : kind));
+  endfunction
+
+  // Run lines of a memory with R lines and L leaf-backed lines are split as follows: lines 0 to
+  // L - 1 are leaf-backed, the next (R - L) / 8 hold quarters, the next (R - L) / 4 hold halves,
+  // and the rest are whole lines.
+  function automatic int unsigned quarter_lines(int unsigned run_lines, int unsigned leaf_lines);
+    return (run_lines - leaf_lines) / 8;
+  endfunction
+
+  function automatic int unsigned half_lines(int unsigned run_lines, int unsigned leaf_lines);
+    return (run_lines - leaf_lines) / 4;
+  endfunction
+
+  function automatic int unsigned class_capacity(int unsigned run_lines, int unsigned leaf_lines,
+                                                 int unsigned fence_lines, int unsigned kind);
+    int unsigned quarters;
+    int unsigned halves;
+    quarters = quarter_lines(run_lines, leaf_lines);
+    halves = half_lines(run_lines, leaf_lines);
+    case (kind)
+      CLASS_QUARTER: return 4 * quarters;
+      CLASS_HALF: return 2 * halves;
+      CLASS_LINE: return run_lines - leaf_lines - quarters - halves;
+      CLASS_LEAF_LINE: return leaf_lines;
+      default: return fence_lines;
+    endcase
+  endfunction
+
+  function automatic node_ptr_t unit_node(int unsigned run_lines, int unsigned leaf_lines,
+                                          int unsigned kind, logic [UNIT_W-1:0] unit);
+    node_ptr_t node;
+    int unsigned quarters;
+    int unsigned halves;
+    quarters = quarter_lines(run_lines, leaf_lines);
+    halves = half_lines(run_lines, leaf_lines);
+    node = '0;
+    case (kind)
+      CLASS_QUARTER: begin
+        node.format = FORMAT_QUARTER;
+        node.line = LINE_W'(leaf_lines + 32'(unit >> 2));
+        node.quarter = unit[1:0];
+      end
+      CLASS_HALF: begin
+        node.format = FORMAT_HALF;
+        node.line = LINE_W'(leaf_lines + quarters + 32'(unit >> 1));
+        node.quarter = {unit[0], 1'b0};
+      end
+      CLASS_LINE: begin
+        node.format = FORMAT_LINE;
+        node.line = LINE_W'(leaf_lines + quarters + halves + 32'(unit));
+      end
+      default: begin
+        node.format = FORMAT_FENCE;
+        node.line = LINE_W'(unit);
+      end
+    endcase
+    return node;
+  endfunction
+
+  // route change handed to a change context
+  typedef struct packed {
+    logic [15:0] tag;
+    opcode_e opcode;
+    logic [VRF_W-1:0] vrf;
+    logic family;
+    logic staged;
+    logic [LENGTH_W-1:0] length;
+    logic [ADDR_W-1:0] address;
+    result_t result;
+  } change_t;
+
+  // edits of a compact root, overlay or default route, from a change context to the publisher
+  typedef enum logic [1:0] {
+    EDIT_RUNS    = 2'd0,
+    EDIT_DEFAULT = 2'd1,
+    EDIT_RSVD2   = 2'd2,
+    EDIT_RSVD3   = 2'd3
+  } edit_kind_e;
+
+  typedef struct packed {
+    edit_kind_e kind;
+    logic [CONTEXT_W-1:0] context_index;
+    logic [VRF_W-1:0] vrf;
+    logic family;
+    logic staged;
+    logic [ROOT_BITS-1:0] prefix;
+    logic [ROOT_LENGTH_W-1:0] length;
+    logic [ROOT_LENGTH_W-1:0] scope;
+    logic leaf_valid;
+    result_t leaf_result;
+    logic [ROOT_LENGTH_W-1:0] leaf_length;
+    child_mode_e child_mode;
+    node_ptr_t child;
+  } root_edit_t;
+
+  // vrf configuration and transactions, from the dispatcher to the publisher
+  typedef enum logic [1:0] {
+    CONTROL_CONFIGURE = 2'd0,
+    CONTROL_BEGIN     = 2'd1,
+    CONTROL_COMMIT    = 2'd2,
+    CONTROL_RSVD      = 2'd3
+  } control_op_e;
+
+  typedef struct packed {
+    control_op_e op;
+    logic [VRF_W-1:0] vrf;
+    logic family;
+    logic enable;
+    logic direct;
+    logic [1:0] direct_index;
+    action_e miss_action;
+  } control_t;
+
+  // unit freed when a transaction commits
+  typedef struct packed {
+    logic [VRF_W-1:0] vrf;
+    logic [CLASS_W-1:0] unit_class;
+    logic [UNIT_W-1:0] unit;
+  } chain_entry_t;
+
+  // results, from the dispatcher to the result writer
+  typedef struct packed {
+    opcode_e opcode;
+    logic [31:0] operand_hi;
+    logic [31:0] operand_lo;
+    logic [ADDR_W-1:0] address;
+  } result_command_t;
+
+endpackage
