@@ -150,3 +150,30 @@ issues).
        refused. A companion leaf bank read with the run line would hold it.
      - ``walk_stage`` (fence header with a full line set). The refusal of the first case is a known
        issue.
+   * - 19
+     - Leaf lines (review of the leaf-line format): an ancestor copy rewrites a leaf-backed run line
+       at a new address without its leaf line, so a child with leaf reads a stale leaf or the
+       initialization value and forwards on it.
+     - High
+     - Every write of a run line that holds a child with leaf, by the builder or an ancestor copy,
+       takes a leaf-backed line and writes its whole leaf line through the node port, so the flip
+       waits for it. The walk stage asserts that a selected child with leaf lies in a leaf-backed
+       line.
+     - ``walk_stage`` (assertion), ``cluster_builder`` (leaf lines emitted). Planned: top-level
+       ancestor copy onto a line whose leaf slot held another valid leaf.
+   * - 20
+     - Leaf lines: a fence node with one child with leaf took all 16 of its run lines from the
+       leaf-backed class, which then runs out while ordinary lines are free, and the class is closed
+       to ordinary nodes.
+     - Medium
+     - Only the run lines that hold a child with leaf come from the leaf-backed class. The class
+       size is a stated limit and its exhaustion is a ``CAPACITY`` failure. The idle eighth is a
+       stated cost.
+     - ``cluster_builder`` (per-line leaf mask). Planned: fill the leaf-backed class and add once
+       more.
+   * - 21
+     - Leaf lines: counting the header always makes a cluster of 16 runs a fence node.
+     - Low
+     - The header is counted only when the parent has a prefix of its full length over the child.
+     - ``cluster_builder`` (16 runs without a header give a line node).
+

@@ -652,8 +652,8 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - Modify or delete of a missing prefix.
    * - 0x4
      - ``CAPACITY``
-     - No room: a compact root or overlay would need more than 256 runs, or a memory class has too
-       few free and deferred lines.
+     - No room: a compact root or overlay would need more than 256 runs, or a memory class (the
+       leaf-backed run lines included) has too few free and deferred lines.
    * - 0x5
      - ``TXN_ORDER``
      - Begin while a transaction is open, or commit without one.
@@ -746,6 +746,8 @@ Limits
      - Value
    * - Runs of one cluster (one 8-bit stride node)
      - 256, so every cluster fits
+   * - Run lines of fence nodes that hold a child with a leaf of its own
+     - ``STAGE_LEAF_LINES`` per walk stage
    * - Runs of one compact root or overlay
      - 256
    * - Direct roots

@@ -554,20 +554,26 @@ line, because an attached entry would cost a second slot. Each walk stage has a 
 leaf line holds 16 ``walk_leaf_t`` values, leaf i for entry i of the run line at that address, in
 four 84-bit words with SECDED each (word q holds leaves 4q to 4q + 3, leaf i in bits 21(i mod 4) + 20
 down to 21(i mod 4)). Only run lines 0 to ``STAGE_LEAF_LINES`` - 1 have a leaf line, and they form
-their own allocation class (leaf-backed run lines). A fence node that has at least one child with a
-leaf takes all its run lines from that class, and the builder writes a leaf line for each of its run
-lines that holds such an entry. Every other node uses the ordinary classes and never touches the leaf
-memory.
+their own allocation class (leaf-backed run lines). A run line of a fence node that holds at least
+one child with leaf is taken from that class, and its whole leaf line is written with it, by the
+builder or by an ancestor copy alike. The other run lines of the node, and every other node, use
+the ordinary classes and never touch the leaf memory. Leaf-line writes go through the node port of
+the write-slot scheduler like run-line writes, so a flip is never released before them. A header is
+counted only when the parent cluster has a prefix of its full length over the child, so a cluster
+of 16 runs without one is a line node.
 
 A lookup reads the leaf line in the same cycle as the run line and uses it only when the selected
 entry is a child with leaf, in which case the word that holds that entry's leaf is checked and an
 uncorrectable error in it ends the walk with the ECC-error flag. An error in any other word of the
 leaf line is neither used nor counted as a lookup error. The leaf memory has its own write-slot port
-with the same write-slot cycle as the run memory of its stage.
+with the same write-slot cycle as the run memory of its stage. A selected child with leaf always lies
+in a run line below ``STAGE_LEAF_LINES``, and the walk stage asserts it.
 
 The leaf memory was chosen over a leaf line beside every run line because it adds storage only where
 dense clusters need it. The alternative costs 336 data bits beside every 512-bit run line, which
-raises the node memory per route of the paper-shaped tables by about two thirds, while with leaf
-memories of one eighth of the run lines the macro area of the walk stages grows by about 8% and the
-measured node memory per route changes only for fence nodes that hold a child with a leaf. One route
+raises the coded run memory by about two thirds, while leaf memories of one eighth of the run lines
+add about 8% to it, and the node memory per route changes only for run lines that hold a child with
+a leaf. The leaf-backed lines are closed to other nodes, so a table without such clusters leaves an
+eighth of every stage's run lines unused, and a table with many of them can meet ``CAPACITY`` in the
+leaf-backed class while ordinary lines are free. One route
 change still rewrites at most two nodes, because a covering leaf stays inside its own cluster.
