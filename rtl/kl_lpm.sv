@@ -9,6 +9,16 @@ module kl_lpm
   parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{
       98304, 32768, 32768, 32768, 8192, 8192, 8192, 8192
   },
+  parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{
+      STAGE_RUN_LINES[0] / 8,
+      STAGE_RUN_LINES[1] / 8,
+      STAGE_RUN_LINES[2] / 8,
+      STAGE_RUN_LINES[3] / 8,
+      STAGE_RUN_LINES[4] / 8,
+      STAGE_RUN_LINES[5] / 8,
+      STAGE_RUN_LINES[6] / 8,
+      STAGE_RUN_LINES[7] / 8
+  },
   parameter bit BUILD_B = 1'b0
 ) (
   input logic i_clk,
@@ -93,7 +103,7 @@ module kl_lpm
   input  logic [  1:0] i_m_axi_bresp
 );
 
-  localparam int unsigned NUM_ECC_SOURCES = 7 + 2 * NUM_WALK_STAGES + 3;
+  localparam int unsigned NUM_ECC_SOURCES = 7 + 3 * NUM_WALK_STAGES + 3;
 
   function automatic int unsigned max_depth();
     int unsigned depth;
@@ -104,6 +114,7 @@ module kl_lpm
     for (int unsigned stage = 0; stage < NUM_WALK_STAGES; stage++) begin
       if (STAGE_FENCE_LINES[stage] > depth) depth = STAGE_FENCE_LINES[stage];
       if (STAGE_RUN_LINES[stage] > depth) depth = STAGE_RUN_LINES[stage];
+      if (STAGE_LEAF_LINES[stage] > depth) depth = STAGE_LEAF_LINES[stage];
     end
     return depth;
   endfunction
@@ -133,7 +144,7 @@ module kl_lpm
 
   // ecc events
   ecc_event_t [6:0] root_ecc;
-  ecc_event_t [NUM_WALK_STAGES-1:0][1:0] walk_ecc;
+  ecc_event_t [NUM_WALK_STAGES-1:0][2:0] walk_ecc;
   ecc_event_t [2:0] result_ecc;
   ecc_event_t [NUM_ECC_SOURCES-1:0] ecc_events;
 
@@ -268,7 +279,8 @@ module kl_lpm
     kl_walk_stage #(
       .STAGE      (stage + 1),
       .FENCE_LINES(STAGE_FENCE_LINES[stage]),
-      .RUN_LINES  (STAGE_RUN_LINES[stage])
+      .RUN_LINES  (STAGE_RUN_LINES[stage]),
+      .LEAF_LINES (STAGE_LEAF_LINES[stage])
     ) u_walk_stage (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -295,6 +307,15 @@ module kl_lpm
       .o_run_slot_rvalid (),
       .o_run_slot_rdata  (),
       .o_run_slot_rerror (),
+      .i_leaf_slot_valid ('0),
+      .i_leaf_slot_write ('0),
+      .i_leaf_slot_addr  ('0),
+      .i_leaf_slot_wdata ('0),
+      .i_leaf_slot_wmask ('0),
+      .i_leaf_slot_poison('0),
+      .o_leaf_slot_rvalid(),
+      .o_leaf_slot_rdata (),
+      .o_leaf_slot_rerror(),
       .o_ecc             (walk_ecc[stage])
     );
   end

@@ -4,9 +4,11 @@ module kl_walk_stage
     parameter int unsigned STAGE = 1,
     parameter int unsigned FENCE_LINES = 1024,
     parameter int unsigned RUN_LINES = 4096,
+    parameter int unsigned LEAF_LINES = 512,
     localparam int unsigned QUARTERS = 4,
     localparam int unsigned FENCE_ADDR_W = (FENCE_LINES > 1) ? $clog2(FENCE_LINES) : 1,
-    localparam int unsigned RUN_ADDR_W = (RUN_LINES > 1) ? $clog2(RUN_LINES) : 1
+    localparam int unsigned RUN_ADDR_W = (RUN_LINES > 1) ? $clog2(RUN_LINES) : 1,
+    localparam int unsigned LEAF_ADDR_W = (LEAF_LINES > 1) ? $clog2(LEAF_LINES) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -37,13 +39,27 @@ module kl_walk_stage
     output logic [RUN_LINE_W-1:0] o_run_slot_rdata,
     output logic [  QUARTERS-1:0] o_run_slot_rerror,
 
-    output ecc_event_t [1:0] o_ecc
+    input  logic                   i_leaf_slot_valid,
+    input  logic                   i_leaf_slot_write,
+    // verilator lint_off UNUSEDSIGNAL
+    // the slot address is a full line number, and only lines below LEAF_LINES exist
+    input  logic [     LINE_W-1:0] i_leaf_slot_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [LEAF_LINE_W-1:0] i_leaf_slot_wdata,
+    input  logic [   QUARTERS-1:0] i_leaf_slot_wmask,
+    input  logic [   QUARTERS-1:0] i_leaf_slot_poison,
+    output logic                   o_leaf_slot_rvalid,
+    output logic [LEAF_LINE_W-1:0] o_leaf_slot_rdata,
+    output logic [   QUARTERS-1:0] o_leaf_slot_rerror,
+
+    output ecc_event_t [2:0] o_ecc
 );
 
   localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / QUARTERS;
   localparam int unsigned ENTRY_KIND_W = $bits(entry_kind_e);
   localparam int unsigned ECC_FENCE = 0;
   localparam int unsigned ECC_RUN = 1;
+  localparam int unsigned ECC_LEAF = 2;
   localparam logic [SLOT_W-1:0] FENCE_WRITE_SLOT = write_slot(offset_walk_fence(STAGE));
   localparam logic [SLOT_W-1:0] RUN_WRITE_SLOT = write_slot(offset_walk_run(STAGE));
 
@@ -217,15 +233,74 @@ module kl_walk_stage
       .o_uncorrectable(run_ram_uncorrectable)
   );
 
+  // leaf port, read beside the run line when that line has a leaf line
+  logic leaf_lookup_read;
+  logic leaf_init_write;
+  logic leaf_slot_access;
+  logic leaf_ram_en;
+  logic leaf_ram_we;
+  logic [LEAF_ADDR_W-1:0] leaf_ram_addr;
+  logic [LEAF_LINE_W-1:0] leaf_ram_wdata;
+  logic [QUARTERS-1:0] leaf_ram_wmask;
+  logic [QUARTERS-1:0] leaf_ram_poison;
+  logic [LEAF_LINE_W-1:0] leaf_ram_rdata;
+  logic [QUARTERS-1:0] leaf_ram_corrected;
+  logic [QUARTERS-1:0] leaf_ram_uncorrectable;
+
+  assign leaf_lookup_read = run_lookup_read && (32'(run_line_nxt) < LEAF_LINES);
+  assign leaf_init_write  = i_init_active && (32'(i_init_index) < LEAF_LINES);
+  assign leaf_slot_access = i_leaf_slot_valid && !i_init_active;
+
+  always_comb begin
+    leaf_ram_en = leaf_init_write || leaf_slot_access || leaf_lookup_read;
+    leaf_ram_we = leaf_init_write || (leaf_slot_access && i_leaf_slot_write);
+    leaf_ram_addr = i_leaf_slot_addr[LEAF_ADDR_W-1:0];
+    leaf_ram_wdata = i_leaf_slot_wdata;
+    leaf_ram_wmask = i_leaf_slot_wmask;
+    leaf_ram_poison = i_leaf_slot_poison;
+    if (leaf_init_write) begin
+      leaf_ram_addr   = i_init_index[LEAF_ADDR_W-1:0];
+      leaf_ram_wdata  = '0;
+      leaf_ram_wmask  = '1;
+      leaf_ram_poison = '0;
+    end
+    if (leaf_lookup_read && !leaf_init_write && !leaf_slot_access) begin
+      leaf_ram_addr = run_line_nxt[LEAF_ADDR_W-1:0];
+    end
+  end
+
+  kl_ram #(
+      .DEPTH (LEAF_LINES),
+      .WORDS (QUARTERS),
+      .WORD_W(LEAF_WORD_W)
+  ) u_leaf_ram (
+      .i_clk          (i_clk),
+      .i_en           (leaf_ram_en),
+      .i_we           (leaf_ram_we),
+      .i_addr         (leaf_ram_addr),
+      .i_wdata        (leaf_ram_wdata),
+      .i_wmask        (leaf_ram_wmask),
+      .i_poison       (leaf_ram_poison),
+      .o_rdata        (leaf_ram_rdata),
+      .o_corrected    (leaf_ram_corrected),
+      .o_uncorrectable(leaf_ram_uncorrectable)
+  );
+
   // read bookkeeping for slot data and ecc events
   logic fence_slot_read_r;
   logic fence_slot_rvalid_r;
   logic run_slot_read_r;
   logic run_slot_rvalid_r;
+  logic leaf_slot_read_r;
+  logic leaf_slot_rvalid_r;
+  logic leaf_read_r;
+  logic leaf_decode_read_r;
   logic [FENCE_ADDR_W-1:0] fence_addr_r;
   logic [FENCE_ADDR_W-1:0] fence_decode_addr_r;
   logic [RUN_ADDR_W-1:0] run_addr_r;
   logic [RUN_ADDR_W-1:0] run_decode_addr_r;
+  logic [LEAF_ADDR_W-1:0] leaf_addr_r;
+  logic [LEAF_ADDR_W-1:0] leaf_decode_addr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -233,11 +308,19 @@ module kl_walk_stage
       fence_slot_rvalid_r <= 1'b0;
       run_slot_read_r <= 1'b0;
       run_slot_rvalid_r <= 1'b0;
+      leaf_slot_read_r <= 1'b0;
+      leaf_slot_rvalid_r <= 1'b0;
+      leaf_read_r <= 1'b0;
+      leaf_decode_read_r <= 1'b0;
     end else begin
       fence_slot_read_r <= fence_slot_access && !i_fence_slot_write;
       fence_slot_rvalid_r <= fence_slot_read_r;
       run_slot_read_r <= run_slot_access && !i_run_slot_write;
       run_slot_rvalid_r <= run_slot_read_r;
+      leaf_slot_read_r <= leaf_slot_access && !i_leaf_slot_write;
+      leaf_slot_rvalid_r <= leaf_slot_read_r;
+      leaf_read_r <= leaf_lookup_read;
+      leaf_decode_read_r <= leaf_read_r;
     end
   end
 
@@ -246,6 +329,8 @@ module kl_walk_stage
     fence_decode_addr_r <= fence_addr_r;
     run_addr_r <= run_ram_addr;
     run_decode_addr_r <= run_addr_r;
+    leaf_addr_r <= leaf_ram_addr;
+    leaf_decode_addr_r <= leaf_addr_r;
   end
 
   // fence decode
@@ -326,6 +411,7 @@ module kl_walk_stage
   logic [ENTRIES_PER_LINE-1:0] entry_first;
   logic [ENTRIES_PER_LINE-1:0] entry_candidate;
   logic [ENTRIES_PER_LINE-1:0] entry_attached;
+  logic [ENTRIES_PER_LINE-1:0] entry_child_leaf;
   logic [ENTRIES_PER_LINE-1:0][STRIDE_BITS-1:0] run_boundary;
 
   for (genvar i = 0; i < ENTRIES_PER_LINE; i++) begin : g_run_entry
@@ -334,8 +420,10 @@ module kl_walk_stage
     assign run_entry[i] = walk_entry_t'(run_ram_rdata[i*WALK_ENTRY_W+:WALK_ENTRY_W]);
     assign entry_used[i] = used_quarter[Q];
     assign run_boundary[i] = run_entry[i].boundary;
+    assign entry_child_leaf[i] = run_entry[i].kind == ENTRY_CHILD_LEAF;
     assign entry_candidate[i] = entry_used[i] && ((run_entry[i].kind == ENTRY_NO_MATCH) ||
-        (run_entry[i].kind == ENTRY_LEAF) || (run_entry[i].kind == ENTRY_CHILD));
+        (run_entry[i].kind == ENTRY_LEAF) || (run_entry[i].kind == ENTRY_CHILD) ||
+        (run_entry[i].kind == ENTRY_CHILD_LEAF));
 
     // the header sits in the first entry of the node's first quarter
     if (i == 0) begin : g_first
@@ -381,6 +469,29 @@ module kl_walk_stage
   assign run_error = |(run_ram_uncorrectable & used_quarter);
   assign attached_hit = |(run_select & entry_attached);
 
+  // leaf of a child with leaf, only its own word checked
+  walk_leaf_line_t leaf_line;
+  logic [QUARTERS-1:0] select_word;
+  logic child_leaf_hit;
+  logic leaf_error;
+  logic [WALK_LEAF_W-1:0] leaf_bits;
+
+  assign leaf_line = walk_leaf_line_t'(leaf_ram_rdata);
+  assign child_leaf_hit = |(run_select & entry_child_leaf);
+
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_select_word
+    assign select_word[q] = |run_select[q*ENTRIES_PER_QUARTER+:ENTRIES_PER_QUARTER];
+  end
+
+  assign leaf_error = child_leaf_hit && |(leaf_ram_uncorrectable & select_word);
+
+  always_comb begin
+    leaf_bits = '0;
+    for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+      leaf_bits |= {WALK_LEAF_W{run_select[i]}} & leaf_line[i];
+    end
+  end
+
   always_comb begin
     selected_kind = '0;
     selected_bits = '0;
@@ -408,13 +519,15 @@ module kl_walk_stage
     o_token = run_decode_token_r;
     o_token.lookup.valid = run_decode_valid_r;
     if (run_decode_read) begin
-      if (run_error) begin
+      if (run_error || leaf_error) begin
         o_token.ecc_error   = 1'b1;
         o_token.walk_active = 1'b0;
       end else begin
         if (header_hit) o_token.best = leaf_match(walk_leaf_t'(header_bits), pass);
-        if (run_found && (entry_kind_e'(selected_kind) == ENTRY_CHILD)) begin
+        if (run_found && ((entry_kind_e'(selected_kind) == ENTRY_CHILD) ||
+                          (entry_kind_e'(selected_kind) == ENTRY_CHILD_LEAF))) begin
           if (attached_hit) o_token.best = leaf_match(walk_leaf_t'(attached_bits), pass);
+          if (child_leaf_hit) o_token.best = leaf_match(walk_leaf_t'(leaf_bits), pass);
           o_token.node = node_ptr_t'(selected_bits);
         end else begin
           o_token.walk_active = 1'b0;
@@ -433,12 +546,21 @@ module kl_walk_stage
   assign fence_decoded = fence_decode_read || fence_slot_rvalid_r;
   assign run_decoded = run_decode_read || run_slot_rvalid_r;
 
+  // a lookup reports the leaf word it used, a slot read every word
+  logic [QUARTERS-1:0] leaf_counted;
+
+  assign leaf_counted = leaf_slot_rvalid_r ? '1 :
+      (run_decode_read && leaf_decode_read_r && child_leaf_hit) ? select_word : '0;
+
   assign o_fence_slot_rvalid = fence_slot_rvalid_r;
   assign o_fence_slot_rdata = fence_ram_rdata;
   assign o_fence_slot_rerror = fence_ram_uncorrectable;
   assign o_run_slot_rvalid = run_slot_rvalid_r;
   assign o_run_slot_rdata = run_ram_rdata;
   assign o_run_slot_rerror = run_ram_uncorrectable;
+  assign o_leaf_slot_rvalid = leaf_slot_rvalid_r;
+  assign o_leaf_slot_rdata = leaf_ram_rdata;
+  assign o_leaf_slot_rerror = leaf_ram_uncorrectable;
 
   always_comb begin
     o_ecc[ECC_FENCE].corrected = fence_decoded && (fence_ram_corrected != '0);
@@ -449,6 +571,10 @@ module kl_walk_stage
     o_ecc[ECC_RUN].uncorrectable = run_decoded && (run_ram_uncorrectable != '0);
     o_ecc[ECC_RUN].memory = memory_walk_run(STAGE);
     o_ecc[ECC_RUN].line = 24'(run_decode_addr_r);
+    o_ecc[ECC_LEAF].corrected = (leaf_ram_corrected & leaf_counted) != '0;
+    o_ecc[ECC_LEAF].uncorrectable = (leaf_ram_uncorrectable & leaf_counted) != '0;
+    o_ecc[ECC_LEAF].memory = memory_walk_leaf(STAGE);
+    o_ecc[ECC_LEAF].line = 24'(leaf_decode_addr_r);
   end
 
 `ifndef SYNTHESIS
@@ -461,6 +587,14 @@ module kl_walk_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_run_slot_valid |-> (i_slot == RUN_WRITE_SLOT) && !i_init_active);
 
+  a_leaf_slot_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_leaf_slot_valid |-> (i_slot == RUN_WRITE_SLOT) && !i_init_active);
+
+  a_leaf_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_leaf_slot_valid |-> 32'(i_leaf_slot_addr) < LEAF_LINES);
+
   a_fence_slot_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_fence_slot_valid && fence_lookup_read));
@@ -468,9 +602,13 @@ module kl_walk_stage
   a_run_slot_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_run_slot_valid && run_lookup_read));
 
+  a_leaf_slot_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_leaf_slot_valid && leaf_lookup_read));
+
   a_slot_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_fence_slot_valid, i_run_slot_valid}
+      {i_fence_slot_valid, i_run_slot_valid, i_leaf_slot_valid}
   ));
 
   // no lookup reads during initialization
@@ -486,6 +624,12 @@ module kl_walk_stage
   a_run_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       run_lookup_read |-> 32'(run_line_nxt) < RUN_LINES);
+
+  // a child with leaf is selected only in a run line that has a leaf line
+  a_child_leaf_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      run_decode_read && !run_error && child_leaf_hit |-> leaf_decode_read_r &&
+      (32'(run_decode_addr_r) < LEAF_LINES));
 
   // node pointer shape
   a_half_quarter :
@@ -552,6 +696,13 @@ module kl_walk_stage
 
   a_run_decode_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(run_decode_read && run_slot_rvalid_r));
+
+  a_leaf_decode_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(leaf_decode_read_r && leaf_slot_rvalid_r));
+
+  a_leaf_with_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_decode_read_r |-> run_decode_read);
 
   a_decode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
