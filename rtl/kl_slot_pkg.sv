@@ -2,7 +2,7 @@ package kl_slot_pkg;
   import kl_pkg::*;
 
   // memories reached through write slots
-  localparam int unsigned SLOT_MEMORIES = 22;
+  localparam int unsigned SLOT_MEMORIES = 30;
   localparam int unsigned SLOT_MEMORY_W = 5;
 
   typedef enum logic [SLOT_MEMORY_W-1:0] {
@@ -89,17 +89,20 @@ package kl_slot_pkg;
   } slot_response_t;
 
   // Lanes: memories whose write slots differ share a payload ram and an output register. Walk
-  // fences 1 to 4 and 5 to 8 form lanes 0 and 1, walk runs 1 to 4 with the root fence lines and
-  // runs 5 to 8 with the direct roots lanes 2 and 3, and the wide lane 4 holds descriptors, root
-  // run lines, ecmp groups and next hops, in that member order.
+  // fences 1 to 4 with leaf memories 1 to 4, and fences 5 to 8 with leaf memories 5 to 8, form
+  // lanes 0 and 1, walk runs 1 to 4 with the root fence lines and runs 5 to 8 with the direct roots
+  // lanes 2 and 3, and the wide lane 4 holds descriptors, root run lines, ecmp groups and next
+  // hops, in that member order. A leaf memory has the write slot of its stage's run memory, so it
+  // never shares a lane with a run memory.
   localparam int unsigned SLOT_LANES = 5;
   localparam int unsigned SLOT_LANE_W = 3;
   localparam int unsigned SLOT_MEMBER_W = 3;
-  localparam int unsigned SLOT_MAX_MEMBERS = 5;
+  localparam int unsigned SLOT_MAX_MEMBERS = 8;
   localparam int unsigned LANE_FENCE = 0;
   localparam int unsigned LANE_RUN = 2;
   localparam int unsigned LANE_WIDE = 4;
-  localparam int unsigned FENCE_LANE_MEMBERS = 4;
+  localparam int unsigned FENCE_LANE_MEMBERS = 8;
+  localparam int unsigned FENCE_LANE_FENCES = 4;
   localparam int unsigned RUN_LANE_MEMBERS = 5;
   localparam int unsigned WIDE_LANE_MEMBERS = 4;
   localparam int unsigned NODE_WORDS = 4;
@@ -120,6 +123,16 @@ package kl_slot_pkg;
     logic [SLOT_MEMBER_W-1:0] member;
   } slot_place_t;
 
+  function automatic bit slot_memory_is_leaf(slot_memory_e memory);
+    return memory >= SLOT_MEM_WALK_LEAF_1;
+  endfunction
+
+  // stage 1 to 8 of a walk memory
+  function automatic int unsigned slot_memory_stage(slot_memory_e memory);
+    if (slot_memory_is_leaf(memory)) return 32'(memory - SLOT_MEM_WALK_LEAF_1) + 1;
+    return 32'(memory - SLOT_MEM_WALK_FENCE_1) / 2 + 1;
+  endfunction
+
   function automatic slot_place_t slot_place(slot_memory_e memory);
     logic [3:0] walk;
     walk = 4'(memory - SLOT_MEM_WALK_FENCE_1);
@@ -129,7 +142,17 @@ package kl_slot_pkg;
     if (memory == SLOT_MEM_NEXT_HOP) return '{lane: SLOT_LANE_W'(LANE_WIDE), member: 3'd3};
     if (memory == SLOT_MEM_ROOT_FENCE) return '{lane: SLOT_LANE_W'(LANE_RUN), member: 3'd4};
     if (memory == SLOT_MEM_DIRECT) return '{lane: SLOT_LANE_W'(LANE_RUN + 1), member: 3'd4};
+    if (slot_memory_is_leaf(memory)) begin
+      walk = 4'(memory - SLOT_MEM_WALK_LEAF_1);
+      return '{lane: {2'b00, walk[2]}, member: {1'b1, walk[1:0]}};
+    end
     return '{lane: {1'b0, walk[0], walk[3]}, member: {1'b0, walk[2:1]}};
+  endfunction
+
+  function automatic int unsigned slot_lane_members(int unsigned lane);
+    if (lane == LANE_WIDE) return WIDE_LANE_MEMBERS;
+    if (lane < LANE_RUN) return FENCE_LANE_MEMBERS;
+    return RUN_LANE_MEMBERS;
   endfunction
 
   function automatic slot_memory_e slot_lane_memory(int unsigned lane, int unsigned member);
@@ -139,8 +162,13 @@ package kl_slot_pkg;
       if (member == 2) return SLOT_MEM_ECMP;
       return SLOT_MEM_NEXT_HOP;
     end
+    if (lane < LANE_RUN) begin
+      if (member >= FENCE_LANE_FENCES) begin
+        return slot_memory_walk_leaf(4 * lane + member - FENCE_LANE_FENCES + 1);
+      end
+      return slot_memory_walk_fence(4 * lane + member + 1);
+    end
     if (member == 4) return (lane == LANE_RUN) ? SLOT_MEM_ROOT_FENCE : SLOT_MEM_DIRECT;
-    if (lane < LANE_RUN) return slot_memory_walk_fence(4 * lane + member + 1);
     return slot_memory_walk_run(4 * (lane - LANE_RUN) + member + 1);
   endfunction
 
@@ -153,20 +181,23 @@ package kl_slot_pkg;
     if (memory == SLOT_MEM_DIRECT) return write_slot(OFFSET_DIRECT);
     if (memory == SLOT_MEM_ECMP) return write_slot(OFFSET_ECMP);
     if (memory == SLOT_MEM_NEXT_HOP) return write_slot(OFFSET_NEXT_HOP);
+    if (slot_memory_is_leaf(memory)) return write_slot(offset_walk_run(slot_memory_stage(memory)));
     if (!walk[0]) return write_slot(offset_walk_fence(32'(walk[3:1]) + 1));
     return write_slot(offset_walk_run(32'(walk[3:1]) + 1));
   endfunction
 
+  // members past a lane's own count repeat its first member's slot
   function automatic logic [SLOT_MAX_MEMBERS-1:0][SLOT_W-1:0] slot_lane_slots(int unsigned lane);
     logic [SLOT_MAX_MEMBERS-1:0][SLOT_W-1:0] value;
     for (int unsigned j = 0; j < SLOT_MAX_MEMBERS; j++) begin
-      value[j] = slot_memory_slot(slot_lane_memory(lane, j));
+      value[j] = slot_memory_slot(slot_lane_memory(lane, (j < slot_lane_members(lane)) ? j : 0));
     end
     return value;
   endfunction
 
   function automatic int unsigned slot_memory_words(slot_memory_e memory);
     if (memory == SLOT_MEM_ECMP) return SLOT_WORDS;
+    if (slot_memory_is_leaf(memory)) return NODE_WORDS;
     if ((memory == SLOT_MEM_DESCRIPTOR) || (memory == SLOT_MEM_DIRECT) ||
         (memory == SLOT_MEM_NEXT_HOP)) begin
       return 1;
@@ -177,6 +208,7 @@ package kl_slot_pkg;
   // bit range of a memory word inside the request data
   function automatic int unsigned slot_word_lsb(slot_memory_e memory, int unsigned word);
     if (memory == SLOT_MEM_ROOT_RUN) return word * ROOT_RUN_QUARTER_W;
+    if (slot_memory_is_leaf(memory)) return word * LEAF_WORD_W;
     if (memory == SLOT_MEM_ECMP) begin
       if (word < ECMP_MEMBERS)
         return ECMP_BOUNDARY_WORDS * ECMP_BOUNDARY_WORD_W + word * NEXT_HOP_W;
@@ -190,6 +222,7 @@ package kl_slot_pkg;
     if (memory == SLOT_MEM_DIRECT) return DIRECT_ENTRY_W;
     if (memory == SLOT_MEM_NEXT_HOP) return NEXT_HOP_ENTRY_W;
     if (memory == SLOT_MEM_ROOT_RUN) return ROOT_RUN_QUARTER_W;
+    if (slot_memory_is_leaf(memory)) return LEAF_WORD_W;
     if (memory == SLOT_MEM_ECMP) return (word < ECMP_MEMBERS) ? NEXT_HOP_W : ECMP_BOUNDARY_WORD_W;
     return FENCE_QUARTER_W;
   endfunction
@@ -214,12 +247,28 @@ package kl_slot_pkg;
     return map;
   endfunction
 
-  // node quarters, and the single word of a direct entry, line up with the narrow payload words
-  function automatic slot_narrow_map_t slot_narrow_error_map();
+  // node quarters, and the single word of a direct entry, line up with the narrow payload words,
+  // while a leaf word can straddle two of them
+  function automatic slot_narrow_map_t slot_narrow_error_map(int unsigned lane);
     slot_narrow_map_t map;
+    slot_memory_e memory;
+    int unsigned lsb;
+    int unsigned msb;
     map = '0;
-    for (int unsigned j = 0; j < SLOT_MAX_MEMBERS; j++) begin
-      for (int unsigned w = 0; w < NODE_WORDS; w++) map[j][w][w] = 1'b1;
+    for (int unsigned j = 0; j < slot_lane_members(lane); j++) begin
+      memory = slot_lane_memory(lane, j);
+      for (int unsigned w = 0; w < NODE_WORDS; w++) begin
+        if (!slot_memory_is_leaf(memory)) begin
+          map[j][w][w] = 1'b1;
+        end else begin
+          lsb = slot_word_lsb(memory, w);
+          msb = lsb + slot_word_width(memory, w) - 1;
+          for (int unsigned v = 0; v < NODE_WORDS; v++) begin
+            map[j][w][v] = (lsb < (v + 1) * NARROW_PAYLOAD_WORD_W) &&
+                (msb >= v * NARROW_PAYLOAD_WORD_W);
+          end
+        end
+      end
     end
     return map;
   endfunction

@@ -24,6 +24,16 @@ module kl_slot_scheduler
         8192,
         8192
     },
+    parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{
+        STAGE_RUN_LINES[0] / 8,
+        STAGE_RUN_LINES[1] / 8,
+        STAGE_RUN_LINES[2] / 8,
+        STAGE_RUN_LINES[3] / 8,
+        STAGE_RUN_LINES[4] / 8,
+        STAGE_RUN_LINES[5] / 8,
+        STAGE_RUN_LINES[6] / 8,
+        STAGE_RUN_LINES[7] / 8
+    },
     parameter int unsigned QUEUE_DEPTH = 4,
     parameter int unsigned FLIP_DEPTH = 4,
     localparam int unsigned DESCRIPTOR_ADDR_W = $clog2(2 * NUM_DESCRIPTORS),
@@ -121,6 +131,17 @@ module kl_slot_scheduler
     input  logic [NUM_WALK_STAGES-1:0][RUN_LINE_W-1:0] i_walk_run_slot_rdata,
     input  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] i_walk_run_slot_rerror,
 
+    // walk stage leaf lines
+    output logic [NUM_WALK_STAGES-1:0]                  o_walk_leaf_slot_valid,
+    output logic [NUM_WALK_STAGES-1:0]                  o_walk_leaf_slot_write,
+    output logic [NUM_WALK_STAGES-1:0][     LINE_W-1:0] o_walk_leaf_slot_addr,
+    output logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] o_walk_leaf_slot_wdata,
+    output logic [NUM_WALK_STAGES-1:0][ NODE_WORDS-1:0] o_walk_leaf_slot_wmask,
+    output logic [NUM_WALK_STAGES-1:0][ NODE_WORDS-1:0] o_walk_leaf_slot_poison,
+    input  logic [NUM_WALK_STAGES-1:0]                  i_walk_leaf_slot_rvalid,
+    input  logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] i_walk_leaf_slot_rdata,
+    input  logic [NUM_WALK_STAGES-1:0][ NODE_WORDS-1:0] i_walk_leaf_slot_rerror,
+
     // ecmp groups
     output logic                          o_ecmp_slot_valid,
     output logic                          o_ecmp_slot_write,
@@ -161,6 +182,7 @@ module kl_slot_scheduler
     if (memory == SLOT_MEM_DIRECT) return NUM_DIRECT_ROOTS * DIRECT_ENTRIES;
     if (memory == SLOT_MEM_ECMP) return NUM_ECMP_GROUPS;
     if (memory == SLOT_MEM_NEXT_HOP) return NUM_NEXT_HOPS;
+    if (slot_memory_is_leaf(memory)) return STAGE_LEAF_LINES[slot_memory_stage(memory)-1];
     if (!walk[0]) return STAGE_FENCE_LINES[walk[3:1]];
     return STAGE_RUN_LINES[walk[3:1]];
   endfunction
@@ -329,7 +351,7 @@ module kl_slot_scheduler
     localparam int unsigned LANE = LANE_FENCE + h;
 
     localparam logic [SLOT_MAX_MEMBERS-1:0][SLOT_W-1:0] MEMBER_SLOT = slot_lane_slots(LANE);
-    localparam slot_narrow_map_t MAP = slot_narrow_error_map();
+    localparam slot_narrow_map_t MAP = slot_narrow_error_map(LANE);
 
     logic [FENCE_LANE_MEMBERS-1:0] slot_valid;
     logic slot_write;
@@ -354,7 +376,7 @@ module kl_slot_scheduler
       assign poison[p] = i_req[p].poison[NODE_WORDS-1:0];
     end
 
-    for (genvar j = 0; j < FENCE_LANE_MEMBERS; j++) begin : g_member
+    for (genvar j = 0; j < FENCE_LANE_FENCES; j++) begin : g_member
       localparam int unsigned STAGE = 4 * h + j;
 
       assign o_walk_fence_slot_valid[STAGE] = slot_valid[j];
@@ -366,6 +388,20 @@ module kl_slot_scheduler
       assign rvalid[j] = i_walk_fence_slot_rvalid[STAGE];
       assign rdata[j] = i_walk_fence_slot_rdata[STAGE];
       assign rerror[j] = i_walk_fence_slot_rerror[STAGE];
+    end
+
+    for (genvar j = FENCE_LANE_FENCES; j < FENCE_LANE_MEMBERS; j++) begin : g_leaf_member
+      localparam int unsigned STAGE = 4 * h + j - FENCE_LANE_FENCES;
+
+      assign o_walk_leaf_slot_valid[STAGE] = slot_valid[j];
+      assign o_walk_leaf_slot_write[STAGE] = slot_write;
+      assign o_walk_leaf_slot_addr[STAGE] = slot_addr;
+      assign o_walk_leaf_slot_wdata[STAGE] = slot_wdata[LEAF_LINE_W-1:0];
+      assign o_walk_leaf_slot_wmask[STAGE] = slot_wmask;
+      assign o_walk_leaf_slot_poison[STAGE] = slot_poison;
+      assign rvalid[j] = i_walk_leaf_slot_rvalid[STAGE];
+      assign rdata[j] = NARROW_PAYLOAD_W'(i_walk_leaf_slot_rdata[STAGE]);
+      assign rerror[j] = i_walk_leaf_slot_rerror[STAGE];
     end
 
     kl_slot_lane #(
@@ -418,9 +454,6 @@ module kl_slot_scheduler
         .o_ecc            (o_ecc[LANE])
     );
 
-    assign lane_full[LANE][SLOT_MAX_MEMBERS-1:FENCE_LANE_MEMBERS] = '1;
-    assign lane_empty[LANE][SLOT_MAX_MEMBERS-1:FENCE_LANE_MEMBERS] = '0;
-    assign lane_write_pop[LANE][SLOT_MAX_MEMBERS-1:FENCE_LANE_MEMBERS] = '0;
     assign lane_response[LANE].rdata = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
   end
@@ -431,7 +464,7 @@ module kl_slot_scheduler
     localparam int unsigned RUN_ADDR_W = (h == 0) ? LINE_W : SLOT_ADDR_W;
 
     localparam logic [SLOT_MAX_MEMBERS-1:0][SLOT_W-1:0] MEMBER_SLOT = slot_lane_slots(LANE);
-    localparam slot_narrow_map_t MAP = slot_narrow_error_map();
+    localparam slot_narrow_map_t MAP = slot_narrow_error_map(LANE);
 
     logic [RUN_LANE_MEMBERS-1:0] slot_valid;
     logic slot_write;
@@ -502,8 +535,8 @@ module kl_slot_scheduler
         .LINE_ADDR_W  (RUN_ADDR_W),
         .GROUP_W      (GROUP_W),
         .MEMORY_NUMBER(MEM_SLOT_QUEUE_0 + 8'(LANE)),
-        .MEMBER_SLOT  (MEMBER_SLOT),
-        .ERROR_MAP    (MAP)
+        .MEMBER_SLOT  (MEMBER_SLOT[RUN_LANE_MEMBERS-1:0]),
+        .ERROR_MAP    (MAP[RUN_LANE_MEMBERS-1:0])
     ) u_lane (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -515,16 +548,16 @@ module kl_slot_scheduler
         .i_request_wmask  (wmask),
         .i_request_poison (poison),
         .i_request_wdata  (wdata),
-        .i_push           (lane_push[LANE]),
-        .i_push_port      (lane_push_port[LANE]),
+        .i_push           (lane_push[LANE][RUN_LANE_MEMBERS-1:0]),
+        .i_push_port      (lane_push_port[LANE][RUN_LANE_MEMBERS-1:0]),
         .i_push_group     (open_group),
-        .o_full           (lane_full[LANE]),
-        .o_empty          (lane_empty[LANE]),
+        .o_full           (lane_full[LANE][RUN_LANE_MEMBERS-1:0]),
+        .o_empty          (lane_empty[LANE][RUN_LANE_MEMBERS-1:0]),
         .o_payload_busy   (lane_busy[LANE]),
         .o_read_request   (lane_read_request[LANE]),
         .o_read_port      (lane_read_port[LANE]),
         .i_read_grant     (lane_read_grant[LANE]),
-        .o_write_pop      (lane_write_pop[LANE]),
+        .o_write_pop      (lane_write_pop[LANE][RUN_LANE_MEMBERS-1:0]),
         .o_write_pop_group(lane_write_pop_group[LANE]),
         .o_slot_valid     (slot_valid),
         .o_slot_write     (slot_write),
@@ -543,6 +576,9 @@ module kl_slot_scheduler
         .o_ecc            (o_ecc[LANE])
     );
 
+    assign lane_full[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '1;
+    assign lane_empty[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
+    assign lane_write_pop[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
     assign lane_response[LANE].rdata  = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
   end
@@ -765,6 +801,12 @@ module kl_slot_scheduler
       o_walk_run_slot_valid[k] |-> (i_slot == write_slot(
         offset_walk_run(k + 1)
     )) && !i_init_active);
+
+    a_walk_leaf_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_leaf_slot_valid[k] |-> (i_slot == write_slot(
+        offset_walk_run(k + 1)
+    )) && !i_init_active);
   end
 
   // Each flip keeps how many writes every memory had taken when it was accepted, and may go out
@@ -807,7 +849,7 @@ module kl_slot_scheduler
         if (flip_accept) snapshot_r[snapshot_tail_r][m] <= taken_nxt[m];
       end
       for (int unsigned l = 0; l < SLOT_LANES; l++) begin
-        for (int unsigned j = 0; j < SLOT_MAX_MEMBERS; j++) begin
+        for (int unsigned j = 0; j < slot_lane_members(l); j++) begin
           if (lane_write_pop[l][j]) begin
             retired_r[slot_lane_memory(l, j)] <= retired_r[slot_lane_memory(l, j)] + 1;
           end

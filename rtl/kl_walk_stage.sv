@@ -550,7 +550,7 @@ module kl_walk_stage
   logic [QUARTERS-1:0] leaf_counted;
 
   assign leaf_counted = leaf_slot_rvalid_r ? '1 :
-      (run_decode_read && leaf_decode_read_r && child_leaf_hit) ? select_word : '0;
+      (run_decode_read && leaf_decode_read_r && !run_error && child_leaf_hit) ? select_word : '0;
 
   assign o_fence_slot_rvalid = fence_slot_rvalid_r;
   assign o_fence_slot_rdata = fence_ram_rdata;

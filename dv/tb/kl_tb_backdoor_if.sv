@@ -10,6 +10,7 @@ interface kl_tb_backdoor_if;
   localparam int unsigned DIRECT_RAW_W = 1 * (48 + secded_check_w(48));
   localparam int unsigned WALK_FENCE_RAW_W = 4 * (128 + secded_check_w(128));
   localparam int unsigned WALK_RUN_RAW_W = 4 * (128 + secded_check_w(128));
+  localparam int unsigned WALK_LEAF_RAW_W = 4 * (84 + secded_check_w(84));
   localparam int unsigned ECMP_MEMBER_RAW_W = 64 * (16 + secded_check_w(16));
   localparam int unsigned ECMP_BOUNDARY_RAW_W = 8 * (64 + secded_check_w(64));
   localparam int unsigned NEXT_HOP_RAW_W = 1 * (4 + secded_check_w(4));
@@ -58,6 +59,19 @@ interface kl_tb_backdoor_if;
           6: value = RAW_W'(kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_run_ram.mem_r[line]);
           7: value = RAW_W'(kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_run_ram.mem_r[line]);
           8: value = RAW_W'(kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_run_ram.mem_r[line]);
+          default: ;
+        endcase
+      end
+      10: begin
+        case (unit)
+          1: value = RAW_W'(kl_tb_top.u_dut.g_walk[0].u_walk_stage.u_leaf_ram.mem_r[line]);
+          2: value = RAW_W'(kl_tb_top.u_dut.g_walk[1].u_walk_stage.u_leaf_ram.mem_r[line]);
+          3: value = RAW_W'(kl_tb_top.u_dut.g_walk[2].u_walk_stage.u_leaf_ram.mem_r[line]);
+          4: value = RAW_W'(kl_tb_top.u_dut.g_walk[3].u_walk_stage.u_leaf_ram.mem_r[line]);
+          5: value = RAW_W'(kl_tb_top.u_dut.g_walk[4].u_walk_stage.u_leaf_ram.mem_r[line]);
+          6: value = RAW_W'(kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_leaf_ram.mem_r[line]);
+          7: value = RAW_W'(kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_leaf_ram.mem_r[line]);
+          8: value = RAW_W'(kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_leaf_ram.mem_r[line]);
           default: ;
         endcase
       end
@@ -129,6 +143,27 @@ interface kl_tb_backdoor_if;
           kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
           8:
           kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_run_ram.mem_r[line] = value[WALK_RUN_RAW_W-1:0];
+          default: ;
+        endcase
+      end
+      10: begin
+        case (unit)
+          1:
+          kl_tb_top.u_dut.g_walk[0].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          2:
+          kl_tb_top.u_dut.g_walk[1].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          3:
+          kl_tb_top.u_dut.g_walk[2].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          4:
+          kl_tb_top.u_dut.g_walk[3].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          5:
+          kl_tb_top.u_dut.g_walk[4].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          6:
+          kl_tb_top.u_dut.g_walk[5].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          7:
+          kl_tb_top.u_dut.g_walk[6].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
+          8:
+          kl_tb_top.u_dut.g_walk[7].u_walk_stage.u_leaf_ram.mem_r[line] = value[WALK_LEAF_RAW_W-1:0];
           default: ;
         endcase
       end

@@ -18,13 +18,28 @@ class kl_tb_space;
 
   bit [3:0] used[];
   bit spread;
+  int unsigned first;
 
-  function new(int unsigned lines);
+  // lines first to first + lines - 1
+  function new(int unsigned lines, int unsigned first = 0);
     used = new[lines];
+    this.first = first;
     foreach (used[i]) used[i] = '0;
   endfunction
 
+  function bit owns(int unsigned line);
+    return line >= first && line < first + used.size();
+  endfunction
+
   function bit take(node_format_e format, output int unsigned line, output int unsigned quarter);
+    bit found;
+    found = take_local(format, line, quarter);
+    line += first;
+    return found;
+  endfunction
+
+  local function bit take_local(node_format_e format, output int unsigned line,
+                                output int unsigned quarter);
     int unsigned start;
     int unsigned l;
     line = 0;
@@ -70,7 +85,7 @@ class kl_tb_space;
   endfunction
 
   function void give(int unsigned line, bit [3:0] quarters);
-    used[line] &= ~quarters;
+    used[line-first] &= ~quarters;
   endfunction
 
   function int unsigned free_lines();
@@ -105,6 +120,8 @@ class kl_tb_compiler;
   kl_tb_image image;
   kl_tb_space run_space[NUM_WALK_STAGES+1];
   kl_tb_space fence_space[NUM_WALK_STAGES+1];
+  // run lines below TB_STAGE_LEAF_LINES, for run lines that hold a child with leaf
+  kl_tb_space leaf_space[NUM_WALK_STAGES+1];
   kl_tb_vrf_state states[int unsigned];
   kl_tb_unit deferred[$];
   longint deferred_at[$];
@@ -112,6 +129,9 @@ class kl_tb_compiler;
   bit random_formats;
   bit random_split;
   int force_format = -1;
+  // percent of fence nodes with a child and a covering match that take the leaf-line form
+  // although attached entries would fit
+  int unsigned leaf_form_percent = 30;
 
   // nodes of the version being built and of the one before
   kl_tb_node fresh[string];
@@ -133,7 +153,8 @@ class kl_tb_compiler;
     run_space[0]   = new(TB_ROOT_RUN_LINES);
     fence_space[0] = new(TB_ROOT_FENCE_LINES);
     for (int unsigned s = 1; s <= NUM_WALK_STAGES; s++) begin
-      run_space[s]   = new(TB_STAGE_RUN_LINES);
+      run_space[s]   = new(TB_STAGE_RUN_LINES - TB_STAGE_LEAF_LINES, TB_STAGE_LEAF_LINES);
+      leaf_space[s]  = new(TB_STAGE_LEAF_LINES);
       fence_space[s] = new(TB_STAGE_FENCE_LINES);
     end
     states.delete();
@@ -168,6 +189,8 @@ class kl_tb_compiler;
       void'(deferred_at.pop_front());
       if (unit.memory == TB_WALK_FENCE || unit.memory == TB_ROOT_FENCE)
         fence_space[unit.stage].give(unit.line, unit.quarters);
+      else if (unit.memory == TB_WALK_RUN && leaf_space[unit.stage].owns(unit.line))
+        leaf_space[unit.stage].give(unit.line, unit.quarters);
       else run_space[unit.stage].give(unit.line, unit.quarters);
     end
   endfunction
@@ -469,7 +492,7 @@ class kl_tb_compiler;
   endfunction
 
   // run lines of a fence node; an attached entry stays with its child
-  local function void split(bit paired[$], ref int unsigned starts[$], ref int unsigned counts[$]);
+  local function bit split(bit paired[$], ref int unsigned starts[$], ref int unsigned counts[$]);
     int unsigned i;
     int unsigned limit;
     int unsigned count;
@@ -491,9 +514,9 @@ class kl_tb_compiler;
         counts.push_back(count);
         i += count;
       end
-      if (starts.size() <= ENTRIES_PER_LINE) return;
+      if (starts.size() <= ENTRIES_PER_LINE) return 1;
     end
-    kl_tb_report::fail("tb table compiler: fence node over 16 run lines");
+    return 0;
   endfunction
 
   local function void take(kl_tb_space space, node_format_e format, string what,
@@ -518,10 +541,20 @@ class kl_tb_compiler;
     int unsigned index;
     bit [3:0] quarters;
     string what;
+    int unsigned runs;
+    bit leaf_form;
+    bit any_attached;
+    walk_entry_t folded[$];
+    walk_leaf_t folded_leaf[$];
+    bit folded_has_leaf[$];
+    kl_tb_data_t leaf_data;
+    bit line_has_leaf;
 
     node   = new();
     what   = $sformatf("stage %0d", stage);
-    format = choose_format(entries.size() + 32'(header_valid), entries.size());
+    runs = 0;
+    foreach (entries[i]) if (entries[i].kind != ENTRY_ATTACHED) runs++;
+    format = choose_format(entries.size() + 32'(header_valid), runs);
     kl_tb_coverage::hit($sformatf("walk.stage%0d.%s", stage, format.name()));
     if (format != FORMAT_FENCE) begin
       take(run_space[stage], format, {what, " run lines"}, line, quarter);
@@ -547,9 +580,35 @@ class kl_tb_compiler;
       return node;
     end
 
-    // fence node
+    // Fence node. Attached entries stay beside their children where they fit, and otherwise every
+    // child with a covering match becomes a child with leaf in a leaf-backed run line.
+    any_attached = 0;
+    foreach (entries[i]) any_attached |= entries[i].kind == ENTRY_ATTACHED;
     foreach (entries[i]) paired.push_back(entries[i].kind == ENTRY_ATTACHED);
-    split(paired, starts, counts);
+    leaf_form = any_attached && (entries.size() > 256 || kl_tb_random::chance(leaf_form_percent) ||
+                                 !split(paired, starts, counts));
+    if (leaf_form) begin
+      for (int unsigned i = 0; i < entries.size(); i++) begin
+        if (entries[i].kind == ENTRY_ATTACHED) begin
+          entry = entries[i+1];
+          entry.kind = ENTRY_CHILD_LEAF;
+          folded.push_back(entry);
+          folded_leaf.push_back(walk_leaf_t'(entries[i].payload));
+          folded_has_leaf.push_back(1);
+          i++;
+        end else begin
+          folded.push_back(entries[i]);
+          folded_leaf.push_back('0);
+          folded_has_leaf.push_back(0);
+        end
+      end
+      entries = folded;
+      paired.delete();
+      foreach (entries[i]) paired.push_back(0);
+      kl_tb_coverage::hit("walk.child_leaf");
+    end
+    if (!split(paired, starts, counts))
+      kl_tb_report::fail("tb table compiler: fence node over 16 run lines");
     kl_tb_coverage::hit($sformatf("walk.fence_lines_%0d", starts.size() > 1 ? 2 : 1));
     if (starts.size() == ENTRIES_PER_LINE) kl_tb_coverage::hit("walk.fence_lines_16");
     if (header_valid) kl_tb_coverage::hit("walk.fence_header");
@@ -558,11 +617,22 @@ class kl_tb_compiler;
     fence.header.valid = header_valid;
     fence.header.leaf = header_leaf;
     foreach (starts[j]) begin
-      take(run_space[stage], FORMAT_LINE, {what, " run lines"}, run_line, quarter);
+      line_has_leaf = 0;
+      for (int unsigned i = 0; i < counts[j]; i++) begin
+        if (leaf_form && folded_has_leaf[starts[j]+i]) line_has_leaf = 1;
+      end
+      if (line_has_leaf)
+        take(leaf_space[stage], FORMAT_LINE, {what, " leaf-backed run lines"}, run_line, quarter);
+      else take(run_space[stage], FORMAT_LINE, {what, " run lines"}, run_line, quarter);
       data = '0;
+      leaf_data = '0;
       for (int unsigned i = 0; i < counts[j]; i++) begin
         data[i*WALK_ENTRY_W+:WALK_ENTRY_W] = entries[starts[j]+i];
+        if (line_has_leaf && folded_has_leaf[starts[j]+i]) begin
+          leaf_data[i*WALK_LEAF_W+:WALK_LEAF_W] = folded_leaf[starts[j]+i];
+        end
       end
+      if (line_has_leaf) image.write(TB_WALK_LEAF, stage, run_line, leaf_data, 64'hf);
       image.write(TB_WALK_RUN, stage, run_line, data, 64'hf);
       node.pieces.push_back(make_unit(TB_WALK_RUN, stage, run_line, 4'hf));
       fence.entry[j].valid = 1;
@@ -607,7 +677,8 @@ class kl_tb_compiler;
     end
 
     foreach (entries[i]) paired.push_back(1'b0);
-    split(paired, starts, counts);
+    if (!split(paired, starts, counts))
+      kl_tb_report::fail("tb table compiler: root fence node over 16 run lines");
     take(fence_space[0], FORMAT_LINE, "root fence lines", line, quarter);
     fence = '0;
     foreach (starts[j]) begin

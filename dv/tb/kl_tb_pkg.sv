@@ -6,6 +6,7 @@ package kl_tb_pkg;
   localparam int unsigned TB_ROOT_RUN_LINES = 1024;
   localparam int unsigned TB_STAGE_FENCE_LINES = 256;
   localparam int unsigned TB_STAGE_RUN_LINES = 1024;
+  localparam int unsigned TB_STAGE_LEAF_LINES = 128;
   localparam int unsigned TB_INIT_CYCLES = DIRECT_ENTRIES;
 
   // backdoor line widths
@@ -27,7 +28,8 @@ package kl_tb_pkg;
     TB_ECMP_MEMBER   = 6,
     TB_ECMP_BOUNDARY = 7,
     TB_NEXT_HOP      = 8,
-    TB_COMMAND       = 9
+    TB_COMMAND       = 9,
+    TB_WALK_LEAF     = 10
   } kl_tb_memory_e;
 
   typedef bit [TB_RAW_W-1:0] kl_tb_raw_t;
@@ -56,6 +58,7 @@ package kl_tb_pkg;
       TB_ECMP_MEMBER: return 16;
       TB_NEXT_HOP: return 4;
       TB_COMMAND: return 32;
+      TB_WALK_LEAF: return LEAF_WORD_W;
       default: return 128;
     endcase
   endfunction
@@ -68,6 +71,7 @@ package kl_tb_pkg;
       TB_DIRECT: return DIRECT_ENTRIES;
       TB_WALK_FENCE: return TB_STAGE_FENCE_LINES;
       TB_WALK_RUN: return TB_STAGE_RUN_LINES;
+      TB_WALK_LEAF: return TB_STAGE_LEAF_LINES;
       TB_ECMP_MEMBER, TB_ECMP_BOUNDARY: return NUM_ECMP_GROUPS;
       TB_NEXT_HOP: return NUM_NEXT_HOPS;
       default: return 64;
@@ -83,6 +87,7 @@ package kl_tb_pkg;
       TB_DIRECT: return 8'(3 + unit);
       TB_WALK_FENCE: return memory_walk_fence(unit);
       TB_WALK_RUN: return memory_walk_run(unit);
+      TB_WALK_LEAF: return memory_walk_leaf(unit);
       TB_ECMP_MEMBER: return MEM_ECMP_MEMBER;
       TB_ECMP_BOUNDARY: return MEM_ECMP_BOUNDARY;
       TB_NEXT_HOP: return MEM_NEXT_HOP;

@@ -454,6 +454,10 @@ class kl_tb_tests;
         kl_tb_test_cmd_fifo_init test = new(env);
         return test;
       end
+      "dense_clusters": begin
+        kl_tb_test_dense_clusters test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

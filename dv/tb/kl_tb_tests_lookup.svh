@@ -844,3 +844,68 @@ class kl_tb_test_ipv6_single_pass extends kl_tb_test;
   endtask
 
 endclass
+
+// clusters that fill a node, each address of them looked up at full rate
+class kl_tb_test_dense_clusters extends kl_tb_test;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{"walk.child_leaf", "walk.fence_header", "walk.fence_lines_16"};
+  endfunction
+
+  virtual task body();
+    int unsigned child;
+    int unsigned picks[$];
+    next_hops(1, 2000);
+    configure(40, 1);
+
+    // 255 distinct /24 runs beside one address with a child and a /17 match
+    child = kl_tb_random::below(128);
+    route(40, ipv4(10, 1, 0, 0), 17, 1);
+    route(40, ipv4(10, 1, child, 9), 32, 2);
+    for (int unsigned b = 0; b < 256; b++) begin
+      if (b != child) route(40, ipv4(10, 1, b, 0), 24, RESULT_W'(100 + b));
+    end
+
+    // 256 /32 runs of alternating next hops under a /24, whose leaf is the fence header
+    route(40, ipv4(10, 2, 5, 0), 24, 3);
+    for (int unsigned b = 0; b < 256; b++) route(40, ipv4(10, 2, 5, b), 32, RESULT_W'(4 + b % 2));
+
+    // every address a child with a covering match, some children under a /24 of their own
+    route(40, ipv4(10, 3, 0, 0), 17, 6);
+    route(40, ipv4(10, 3, 128, 0), 18, 7);
+    route(40, ipv4(10, 3, 192, 0), 18, 8);
+    for (int unsigned b = 0; b < 256; b++) begin
+      route(40, ipv4(10, 3, b, kl_tb_random::below(256)), 32, RESULT_W'(400 + b));
+      if (b % 3 == 0) route(40, ipv4(10, 3, b, 0), 24, RESULT_W'(700 + b));
+    end
+
+    // 16 runs (a line node) and 17 runs (a fence node)
+    for (int unsigned r = 0; r < 16; r++) route(40, ipv4(10, 4, 16 * r, 0), 20, RESULT_W'(900 + r));
+    for (int unsigned r = 1; r < 16; r++) route(40, ipv4(10, 6, 16 * r, 0), 20, RESULT_W'(950 + r));
+    route(40, ipv4(10, 6, 0, 0), 21, 970);
+    route(40, ipv4(10, 6, 8, 0), 21, 971);
+
+    // 14 runs with a match, one of them a child, and a run without a match (16 entries with the
+    // attached one), and one run more
+    for (int unsigned r = 0; r < 13; r++) route(40, ipv4(10, 7, 16 * r, 0), 20, RESULT_W'(980 + r));
+    route(40, ipv4(10, 7, 0, 1), 32, 999);
+    for (int unsigned r = 0; r < 14; r++) route(40, ipv4(10, 8, 16 * r, 0), 20, RESULT_W'(1000 + r));
+    route(40, ipv4(10, 8, 0, 1), 32, 1020);
+    publish(40);
+    env.wait_cycles(10);
+
+    env.lookup.valid_percent = 100;
+    env.lookup.ready_percent = 100;
+    for (int unsigned b = 1; b <= 8; b++) begin
+      if (b != 5) sweep(40, ipv4(10, b, 0, 0), 1);
+    end
+    sweep(40, ipv4(10, 2, 5, 0), 2);
+    sweep(40, ipv4(10, 1, child, 0), 2);
+    for (int unsigned i = 0; i < 12; i++) picks.push_back(kl_tb_random::below(256));
+    foreach (picks[i]) sweep(40, ipv4(10, 3, picks[i], 0), 2);
+    env.wait_lookups_done();
+    random_lookups('{40}, 4000, 100, 100);
+  endtask
+
+endclass

@@ -4,6 +4,7 @@ module kl_tb_top;
 
   localparam int unsigned STAGE_FENCE_LINES[NUM_WALK_STAGES] = '{default: TB_STAGE_FENCE_LINES};
   localparam int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{default: TB_STAGE_RUN_LINES};
+  localparam int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{default: TB_STAGE_LEAF_LINES};
 
   logic clk;
   logic reset_held;
@@ -35,6 +36,7 @@ module kl_tb_top;
       .ROOT_RUN_LINES   (TB_ROOT_RUN_LINES),
       .STAGE_FENCE_LINES(STAGE_FENCE_LINES),
       .STAGE_RUN_LINES  (STAGE_RUN_LINES),
+      .STAGE_LEAF_LINES (STAGE_LEAF_LINES),
       .BUILD_B          (0)
   ) u_dut (
       .i_clk           (clk),

@@ -216,8 +216,7 @@ class kl_tb_walker;
     end
     selected = -1;
     for (int unsigned i = first; i < first + count; i++) begin
-      if (entries[i].kind == ENTRY_EMPTY || entries[i].kind == ENTRY_ATTACHED
-          || entries[i].kind == ENTRY_HEADER)
+      if (!(entries[i].kind inside {ENTRY_NO_MATCH, ENTRY_LEAF, ENTRY_CHILD, ENTRY_CHILD_LEAF}))
         continue;
       if (entries[i].boundary <= byte_value) selected = int'(i);
     end
@@ -238,6 +237,16 @@ class kl_tb_walker;
           best_result = leaf.result;
           best_length = base + leaf.rel_length;
         end
+        child_valid = 1;
+        node = node_ptr_t'(entry.payload);
+      end
+      ENTRY_CHILD_LEAF: begin
+        // the leaf line at the run line's address, only the word of this entry
+        leaf = walk_leaf_t'(image.walk_leaf[stage][line][selected*WALK_LEAF_W+:WALK_LEAF_W]);
+        use_word(TB_WALK_LEAF, stage, line, selected / 4);
+        best_valid = 1;
+        best_result = leaf.result;
+        best_length = base + leaf.rel_length;
         child_valid = 1;
         node = node_ptr_t'(entry.payload);
       end

@@ -59,6 +59,15 @@ module kl_slot_scheduler_tb;
   logic [NUM_WALK_STAGES-1:0] run_rvalid;
   logic [NUM_WALK_STAGES-1:0][RUN_LINE_W-1:0] run_rdata;
   logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] run_rerror;
+  logic [NUM_WALK_STAGES-1:0] leaf_valid;
+  logic [NUM_WALK_STAGES-1:0] leaf_write;
+  logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] leaf_addr;
+  logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] leaf_wdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_wmask;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_poison;
+  logic [NUM_WALK_STAGES-1:0] leaf_rvalid;
+  logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] leaf_rdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_rerror;
   logic ecmp_valid;
   logic ecmp_write;
   logic [ECMP_GROUP_W-1:0] ecmp_addr;
@@ -77,6 +86,7 @@ module kl_slot_scheduler_tb;
       .ROOT_RUN_LINES   (TB_ROOT_RUN_LINES),
       .STAGE_FENCE_LINES(TB_STAGE_FENCE_LINES),
       .STAGE_RUN_LINES  (TB_STAGE_RUN_LINES),
+      .STAGE_LEAF_LINES (TB_STAGE_LEAF_LINES),
       .QUEUE_DEPTH      (TB_QUEUE_DEPTH),
       .FLIP_DEPTH       (TB_FLIP_DEPTH)
   ) u_dut (
@@ -149,6 +159,15 @@ module kl_slot_scheduler_tb;
       .i_walk_run_slot_rvalid  (run_rvalid),
       .i_walk_run_slot_rdata   (run_rdata),
       .i_walk_run_slot_rerror  (run_rerror),
+      .o_walk_leaf_slot_valid  (leaf_valid),
+      .o_walk_leaf_slot_write  (leaf_write),
+      .o_walk_leaf_slot_addr   (leaf_addr),
+      .o_walk_leaf_slot_wdata  (leaf_wdata),
+      .o_walk_leaf_slot_wmask  (leaf_wmask),
+      .o_walk_leaf_slot_poison (leaf_poison),
+      .i_walk_leaf_slot_rvalid (leaf_rvalid),
+      .i_walk_leaf_slot_rdata  (leaf_rdata),
+      .i_walk_leaf_slot_rerror (leaf_rerror),
       .o_ecmp_slot_valid       (ecmp_valid),
       .o_ecmp_slot_write       (ecmp_write),
       .o_ecmp_slot_addr        (ecmp_addr),
@@ -226,6 +245,15 @@ module kl_slot_scheduler_tb;
       run_rvalid[k] = vif.mem_rvalid[slot_memory_walk_run(k+1)];
       run_rdata[k] = vif.mem_rdata[slot_memory_walk_run(k+1)][RUN_LINE_W-1:0];
       run_rerror[k] = vif.mem_rerror[slot_memory_walk_run(k+1)][NODE_WORDS-1:0];
+      vif.mem_valid[slot_memory_walk_leaf(k+1)] = leaf_valid[k];
+      vif.mem_write[slot_memory_walk_leaf(k+1)] = leaf_write[k];
+      vif.mem_addr[slot_memory_walk_leaf(k+1)] = SLOT_ADDR_W'(leaf_addr[k]);
+      vif.mem_wdata[slot_memory_walk_leaf(k+1)] = SLOT_DATA_W'(leaf_wdata[k]);
+      vif.mem_wmask[slot_memory_walk_leaf(k+1)] = SLOT_WORDS'(leaf_wmask[k]);
+      vif.mem_poison[slot_memory_walk_leaf(k+1)] = SLOT_WORDS'(leaf_poison[k]);
+      leaf_rvalid[k] = vif.mem_rvalid[slot_memory_walk_leaf(k+1)];
+      leaf_rdata[k] = vif.mem_rdata[slot_memory_walk_leaf(k+1)][LEAF_LINE_W-1:0];
+      leaf_rerror[k] = vif.mem_rerror[slot_memory_walk_leaf(k+1)][NODE_WORDS-1:0];
     end
 
     vif.mem_valid[SLOT_MEM_ECMP] = ecmp_valid;

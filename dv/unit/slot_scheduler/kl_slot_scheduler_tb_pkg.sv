@@ -7,10 +7,11 @@ package kl_slot_scheduler_tb_pkg;
   localparam int unsigned TB_ROOT_RUN_LINES = 128;
   localparam int unsigned TB_STAGE_FENCE_LINES[NUM_WALK_STAGES] = '{32, 32, 16, 16, 8, 8, 8, 8};
   localparam int unsigned TB_STAGE_RUN_LINES[NUM_WALK_STAGES] = '{128, 64, 64, 64, 32, 32, 32, 32};
+  localparam int unsigned TB_STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{16, 8, 8, 4, 4, 4, 2, 4};
   localparam int unsigned TB_QUEUE_DEPTH = 4;
   localparam int unsigned TB_FLIP_DEPTH = 4;
 
-  localparam int unsigned MEMORIES = 22;
+  localparam int unsigned MEMORIES = 30;
   localparam int unsigned PORTS = 5;
   localparam int unsigned LANES = 5;
   localparam int unsigned PORT_SCRUB = 4;
@@ -32,6 +33,8 @@ package kl_slot_scheduler_tb_pkg;
   localparam int unsigned M_DIRECT = 3;
   localparam int unsigned M_ECMP = 20;
   localparam int unsigned M_NEXT_HOP = 21;
+  localparam int unsigned M_WALK_LEAF_1 = 22;
+  localparam int unsigned LEAF_WORD_W = 84;
 
   function automatic bit is_walk(int unsigned memory);
     return memory >= 4 && memory < 20;
@@ -41,7 +44,12 @@ package kl_slot_scheduler_tb_pkg;
     return is_walk(memory) && ((memory - 4) % 2 == 0);
   endfunction
 
+  function automatic bit is_leaf(int unsigned memory);
+    return memory >= M_WALK_LEAF_1 && memory < M_WALK_LEAF_1 + NUM_WALK_STAGES;
+  endfunction
+
   function automatic int unsigned stage_of(int unsigned memory);
+    if (is_leaf(memory)) return memory - M_WALK_LEAF_1 + 1;
     return (memory - 4) / 2 + 1;
   endfunction
 
@@ -55,6 +63,7 @@ package kl_slot_scheduler_tb_pkg;
       M_NEXT_HOP: return "next hop";
       default: begin
         if (is_fence(memory)) return $sformatf("walk %0d fence", stage_of(memory));
+        if (is_leaf(memory)) return $sformatf("walk %0d leaf", stage_of(memory));
         return $sformatf("walk %0d run", stage_of(memory));
       end
     endcase
@@ -86,6 +95,7 @@ package kl_slot_scheduler_tb_pkg;
       M_NEXT_HOP: return 65536;
       default: begin
         if (is_fence(memory)) return TB_STAGE_FENCE_LINES[stage_of(memory)-1];
+        if (is_leaf(memory)) return TB_STAGE_LEAF_LINES[stage_of(memory)-1];
         return TB_STAGE_RUN_LINES[stage_of(memory)-1];
       end
     endcase
@@ -104,7 +114,7 @@ package kl_slot_scheduler_tb_pkg;
     case (memory)
       M_ROOT_RUN: return 320 * word;
       M_ECMP: return (word < 64) ? 512 + 16 * word : 64 * (word - 64);
-      default: return 128 * word;
+      default: return is_leaf(memory) ? LEAF_WORD_W * word : 128 * word;
     endcase
   endfunction
 
@@ -115,7 +125,7 @@ package kl_slot_scheduler_tb_pkg;
       M_NEXT_HOP: return 4;
       M_ROOT_RUN: return 320;
       M_ECMP: return (word < 64) ? 16 : 64;
-      default: return 128;
+      default: return is_leaf(memory) ? LEAF_WORD_W : 128;
     endcase
   endfunction
 
@@ -149,7 +159,7 @@ package kl_slot_scheduler_tb_pkg;
       M_DESCRIPTOR, M_ROOT_RUN, M_ECMP, M_NEXT_HOP: return 4;
       M_ROOT_FENCE: return 2;
       M_DIRECT: return 3;
-      default: return (is_fence(memory) ? 0 : 2) + ((stage_of(memory) > 4) ? 1 : 0);
+      default: return ((is_fence(memory) || is_leaf(memory)) ? 0 : 2) + ((stage_of(memory) > 4) ? 1 : 0);
     endcase
   endfunction
 
@@ -160,7 +170,7 @@ package kl_slot_scheduler_tb_pkg;
       M_ECMP: return 2;
       M_NEXT_HOP: return 3;
       M_ROOT_FENCE, M_DIRECT: return 4;
-      default: return (stage_of(memory) - 1) % 4;
+      default: return (is_leaf(memory) ? 4 : 0) + (stage_of(memory) - 1) % 4;
     endcase
   endfunction
 
@@ -173,7 +183,8 @@ package kl_slot_scheduler_tb_pkg;
   endfunction
 
   function automatic int unsigned lane_members(int unsigned lane);
-    return (lane == 2 || lane == 3) ? 5 : 4;
+    if (lane == 4) return 4;
+    return (lane == 2 || lane == 3) ? 5 : 8;
   endfunction
 
   // secded codeword of one payload word: data, then check bits
@@ -863,6 +874,7 @@ package kl_slot_scheduler_tb_pkg;
         0: return M_DESCRIPTOR;
         1: return M_ROOT_FENCE;
         2: return M_ROOT_RUN;
+        3, 4: return M_WALK_LEAF_1 + $urandom_range(NUM_WALK_STAGES - 1, 0);
         default: return 4 + $urandom_range(15, 0);
       endcase
     endfunction
@@ -1325,7 +1337,9 @@ package kl_slot_scheduler_tb_pkg;
         env.clients[3].fixed_write  = 1'b1;
         env.clients[1].fixed_memory = env.clients[0].fixed_memory;
         env.clients[1].fixed_write  = 1'b0;
-        env.set_active(5'b01011, 1'b0);
+        env.clients[2].fixed_memory = slot_memory_walk_leaf($urandom_range(8, 1));
+        env.clients[2].fixed_write  = 1'b1;
+        env.set_active(5'b01111, 1'b0);
         for (int unsigned p = 0; p < PORTS; p++) env.clients[p].rate = 100;
         env.run_cycles($urandom_range(12, 3));
         env.set_active('0, 1'b0);
@@ -1397,19 +1411,27 @@ package kl_slot_scheduler_tb_pkg;
       end_test("6 rounds");
     endtask
 
-    // reads of one port whose slots coincide take turns
+    // reads of one port whose slots coincide take turns, among them a run memory and a leaf
+    // memory of one stage
     task automatic test_read_turns();
       int unsigned count_before;
-      int unsigned issued_before;
-      int unsigned targets[4];
+      int unsigned issued_before[2];
+      int unsigned targets[2][4];
       begin_test("read_turns");
       reset_clients();
       env.drain();
       count_before = env.model.collisions;
-      targets = '{M_ROOT_FENCE, M_DIRECT, slot_memory_walk_fence(4), slot_memory_walk_fence(8)};
-      issued_before = env.model.issued_count[M_DIRECT];
-      for (int unsigned round = 0; round < 200; round++) begin
-        env.clients[1].fixed_memory = targets[round%4];
+      targets[0] = '{M_ROOT_FENCE, M_DIRECT, slot_memory_walk_fence(4), slot_memory_walk_fence(8)};
+      targets[1] = '{
+          slot_memory_walk_run(2),
+          slot_memory_walk_leaf(2),
+          slot_memory_walk_run(6),
+          slot_memory_walk_leaf(6)
+      };
+      issued_before[0] = env.model.issued_count[M_DIRECT];
+      issued_before[1] = env.model.issued_count[slot_memory_walk_leaf(2)];
+      for (int unsigned round = 0; round < 400; round++) begin
+        env.clients[1].fixed_memory = targets[round/200][round%4];
         env.clients[1].fixed_write = 1'b0;
         env.clients[1].rate = 100;
         env.clients[1].active = 1'b1;
@@ -1420,7 +1442,10 @@ package kl_slot_scheduler_tb_pkg;
       env.drain();
       env.clients[1].fixed_memory = NONE;
       if (env.model.collisions == count_before) fail("no read lost its turn");
-      if (env.model.issued_count[M_DIRECT] - issued_before != 50) fail("reads were lost");
+      if (env.model.issued_count[M_DIRECT] - issued_before[0] != 50) fail("reads were lost");
+      if (env.model.issued_count[slot_memory_walk_leaf(2)] - issued_before[1] != 50) begin
+        fail("leaf reads were lost");
+      end
       end_test($sformatf("%0d turns lost", env.model.collisions - count_before));
     endtask
 

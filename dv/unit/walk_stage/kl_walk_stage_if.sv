@@ -11,7 +11,7 @@ interface kl_walk_stage_if (
   logic [INIT_INDEX_W-1:0] init_index;
   walk_token_t token_in;
   walk_token_t token_out;
-  ecc_event_t [1:0] ecc;
+  ecc_event_t [2:0] ecc;
 
   // slot ports, addresses at the widest line number
   logic fence_slot_valid;
@@ -32,6 +32,15 @@ interface kl_walk_stage_if (
   logic run_slot_rvalid;
   logic [RUN_LINE_W-1:0] run_slot_rdata;
   logic [QUARTERS-1:0] run_slot_rerror;
+  logic leaf_slot_valid;
+  logic leaf_slot_write;
+  logic [LINE_W-1:0] leaf_slot_addr;
+  logic [LEAF_LINE_W-1:0] leaf_slot_wdata;
+  logic [QUARTERS-1:0] leaf_slot_wmask;
+  logic [QUARTERS-1:0] leaf_slot_poison;
+  logic leaf_slot_rvalid;
+  logic [LEAF_LINE_W-1:0] leaf_slot_rdata;
+  logic [QUARTERS-1:0] leaf_slot_rerror;
 
   // ram ports as the wrappers see them
   logic fence_ram_en;
@@ -40,5 +49,8 @@ interface kl_walk_stage_if (
   logic run_ram_en;
   logic run_ram_we;
   logic [LINE_W-1:0] run_ram_addr;
+  logic leaf_ram_en;
+  logic leaf_ram_we;
+  logic [LINE_W-1:0] leaf_ram_addr;
 
 endinterface

@@ -5,6 +5,7 @@ module kl_walk_stage_tb;
   parameter int unsigned STAGE = 1;
   parameter int unsigned FENCE_LINES = 96;
   parameter int unsigned RUN_LINES = 1500;
+  parameter int unsigned LEAF_LINES = 160;
 
   localparam int unsigned FENCE_ADDR_W = (FENCE_LINES > 1) ? $clog2(FENCE_LINES) : 1;
   localparam int unsigned RUN_ADDR_W = (RUN_LINES > 1) ? $clog2(RUN_LINES) : 1;
@@ -19,7 +20,8 @@ module kl_walk_stage_tb;
   kl_walk_stage #(
       .STAGE      (STAGE),
       .FENCE_LINES(FENCE_LINES),
-      .RUN_LINES  (RUN_LINES)
+      .RUN_LINES  (RUN_LINES),
+      .LEAF_LINES (LEAF_LINES)
   ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (vif.rst_n),
@@ -46,6 +48,15 @@ module kl_walk_stage_tb;
       .o_run_slot_rvalid  (vif.run_slot_rvalid),
       .o_run_slot_rdata   (vif.run_slot_rdata),
       .o_run_slot_rerror  (vif.run_slot_rerror),
+      .i_leaf_slot_valid  (vif.leaf_slot_valid),
+      .i_leaf_slot_write  (vif.leaf_slot_write),
+      .i_leaf_slot_addr   (vif.leaf_slot_addr),
+      .i_leaf_slot_wdata  (vif.leaf_slot_wdata),
+      .i_leaf_slot_wmask  (vif.leaf_slot_wmask),
+      .i_leaf_slot_poison (vif.leaf_slot_poison),
+      .o_leaf_slot_rvalid (vif.leaf_slot_rvalid),
+      .o_leaf_slot_rdata  (vif.leaf_slot_rdata),
+      .o_leaf_slot_rerror (vif.leaf_slot_rerror),
       .o_ecc              (vif.ecc)
   );
 
@@ -56,15 +67,25 @@ module kl_walk_stage_tb;
   assign vif.run_ram_en = u_dut.u_run_ram.i_en;
   assign vif.run_ram_we = u_dut.u_run_ram.i_we;
   assign vif.run_ram_addr = LINE_W'(u_dut.u_run_ram.i_addr);
+  assign vif.leaf_ram_en = u_dut.u_leaf_ram.i_en;
+  assign vif.leaf_ram_we = u_dut.u_leaf_ram.i_we;
+  assign vif.leaf_ram_addr = LINE_W'(u_dut.u_leaf_ram.i_addr);
 
   class kl_walk_stage_backdoor extends kl_walk_backdoor;
     virtual function void write(memory_e memory, int unsigned line, image_t image);
-      if (memory == MEMORY_FENCE) u_dut.u_fence_ram.mem_r[line] = image;
-      else u_dut.u_run_ram.mem_r[line] = image;
+      case (memory)
+        MEMORY_FENCE: u_dut.u_fence_ram.mem_r[line] = image;
+        MEMORY_RUN: u_dut.u_run_ram.mem_r[line] = image;
+        default: u_dut.u_leaf_ram.mem_r[line] = image[LEAF_IMAGE_W-1:0];
+      endcase
     endfunction
 
     virtual function image_t read(memory_e memory, int unsigned line);
-      return (memory == MEMORY_FENCE) ? u_dut.u_fence_ram.mem_r[line] : u_dut.u_run_ram.mem_r[line];
+      case (memory)
+        MEMORY_FENCE: return u_dut.u_fence_ram.mem_r[line];
+        MEMORY_RUN: return u_dut.u_run_ram.mem_r[line];
+        default: return image_t'(u_dut.u_leaf_ram.mem_r[line]);
+      endcase
     endfunction
   endclass
 
@@ -78,7 +99,7 @@ module kl_walk_stage_tb;
     $display("walk stage %0d, seed %0d", STAGE, seed);
     void'($urandom(seed));
     backdoor = new;
-    test = new(vif, backdoor, STAGE, FENCE_LINES, RUN_LINES);
+    test = new(vif, backdoor, STAGE, FENCE_LINES, RUN_LINES, LEAF_LINES);
     test.run(tokens);
     $finish(0);
   end

@@ -21,15 +21,33 @@ package kl_walk_stage_tb_pkg;
   localparam int unsigned CODE_W = WORD_W + CHECK_W;
   localparam int unsigned IMAGE_W = QUARTERS * CODE_W;
 
+  // leaf lines: 16 leaves of 21 bits, four to a word
+  localparam int unsigned LEAF_BITS = 21;
+  localparam int unsigned LEAF_WORD_BITS = 4 * LEAF_BITS;
+  localparam int unsigned LEAF_CODE_W = LEAF_WORD_BITS + hamming_bits(LEAF_WORD_BITS) + 1;
+  localparam int unsigned LEAF_IMAGE_W = QUARTERS * LEAF_CODE_W;
+  localparam int unsigned LEAF_DATA_W = ENTRIES_PER_LINE * LEAF_BITS;
+
   typedef bit [RUN_LINE_W-1:0] line_t;
   typedef bit [IMAGE_W-1:0] image_t;
   typedef bit [QUARTERS-1:0] quarter_mask_t;
   typedef bit [CODE_W-1:0] codeword_t;
 
-  typedef enum bit {
-    MEMORY_FENCE = 1'b0,
-    MEMORY_RUN   = 1'b1
+  typedef enum bit [1:0] {
+    MEMORY_FENCE = 2'd0,
+    MEMORY_RUN   = 2'd1,
+    MEMORY_LEAF  = 2'd2
   } memory_e;
+
+  localparam int unsigned MEMORIES = 3;
+
+  function automatic int unsigned word_width(memory_e memory);
+    return (memory == MEMORY_LEAF) ? LEAF_WORD_BITS : WORD_W;
+  endfunction
+
+  function automatic int unsigned code_width(memory_e memory);
+    return (memory == MEMORY_LEAF) ? LEAF_CODE_W : CODE_W;
+  endfunction
 
   typedef struct {
     memory_e memory;
@@ -90,30 +108,46 @@ package kl_walk_stage_tb_pkg;
     pure virtual function image_t read(memory_e memory, int unsigned line);
   endclass
 
-  // reference secded encoder
+  // reference secded encoder, for words of up to 128 data bits
   class kl_secded_model;
-    static function codeword_t encode(bit [WORD_W-1:0] data, bit poison);
+    static function codeword_t encode(bit [WORD_W-1:0] data, int unsigned width, bit poison);
       bit [CHECK_W-1:0] check;
+      int unsigned hamming;
       int unsigned index;
       int unsigned position;
+      codeword_t word;
+      hamming = hamming_bits(width);
       check = '0;
       index = 0;
       position = 0;
-      while (index < WORD_W) begin
+      while (index < width) begin
         position++;
         if ((position & (position - 1)) == 0) continue;
-        if (data[index]) check[HAMMING_W-1:0] ^= HAMMING_W'(position);
+        if (data[index]) check ^= CHECK_W'(position);
         index++;
       end
-      check[HAMMING_W] = ^{data, check[HAMMING_W-1:0]};
+      check[hamming] = ^{data, check};
       if (poison) check[1:0] = ~check[1:0];
-      return {check, data};
+      word = '0;
+      for (int unsigned b = 0; b < width; b++) word[b] = data[b];
+      for (int unsigned b = 0; b <= hamming; b++) word[width+b] = check[b];
+      return word;
     endfunction
 
-    static function image_t encode_line(line_t data, quarter_mask_t poison);
+    static function image_t encode_line(memory_e memory, line_t data, quarter_mask_t poison);
       image_t image;
+      int unsigned width;
+      int unsigned code;
+      image = '0;
+      width = word_width(memory);
+      code  = code_width(memory);
       for (int unsigned q = 0; q < QUARTERS; q++) begin
-        image[q*CODE_W+:CODE_W] = encode(data[q*WORD_W+:WORD_W], poison[q]);
+        bit [WORD_W-1:0] word;
+        codeword_t codeword;
+        word = '0;
+        for (int unsigned b = 0; b < width; b++) word[b] = data[q*width+b];
+        codeword = encode(word, width, poison[q]);
+        for (int unsigned b = 0; b < code; b++) image[q*code+b] = codeword[b];
       end
       return image;
     endfunction
@@ -192,6 +226,8 @@ package kl_walk_stage_tb_pkg;
     walk_entry_t entries[$];
     int unsigned run_line[$];
     bit [STRIDE_BITS-1:0] run_first[$];
+    // entries of each fence run line as stored, 16 per line
+    walk_entry_t line_entry[$];
 
     function quarter_mask_t used_quarters();
       case (pointer.format)
@@ -228,9 +264,9 @@ package kl_walk_stage_tb_pkg;
   // model of both memories: data as written and the fault state of every word
   class kl_walk_memory;
     kl_walk_backdoor backdoor;
-    line_t data[2][int];
-    quarter_mask_t corrected[2][int];
-    quarter_mask_t uncorrectable[2][int];
+    line_t data[MEMORIES][int];
+    quarter_mask_t corrected[MEMORIES][int];
+    quarter_mask_t uncorrectable[MEMORIES][int];
 
     function new(kl_walk_backdoor backdoor);
       this.backdoor = backdoor;
@@ -258,7 +294,9 @@ package kl_walk_stage_tb_pkg;
       bad   = uncorrectable_words(write.memory, write.line);
       for (int unsigned q = 0; q < QUARTERS; q++) begin
         if (write.mask[q]) begin
-          value[q*WORD_W+:WORD_W] = write.data[q*WORD_W+:WORD_W];
+          for (int unsigned b = 0; b < word_width(write.memory); b++) begin
+            value[q*word_width(write.memory)+b] = write.data[q*word_width(write.memory)+b];
+          end
           good[q] = 1'b0;
           bad[q] = write.poison[q];
         end
@@ -272,8 +310,8 @@ package kl_walk_stage_tb_pkg;
     function void load(line_write_t write);
       apply(write);
       backdoor.write(write.memory, write.line, kl_secded_model::encode_line(
-                     read(write.memory, write.line), uncorrectable_words(write.memory, write.line)
-                     ));
+                     write.memory, read(write.memory, write.line),
+                     uncorrectable_words(write.memory, write.line)));
     endfunction
 
     function void restore(memory_e memory, int unsigned line);
@@ -289,10 +327,10 @@ package kl_walk_stage_tb_pkg;
       int unsigned first;
       int unsigned second;
       image  = backdoor.read(memory, line);
-      first  = $urandom_range(CODE_W - 1, 0);
-      second = (first + $urandom_range(CODE_W - 1, 1)) % CODE_W;
-      image[quarter*CODE_W+first] ^= 1'b1;
-      if (bits > 1) image[quarter*CODE_W+second] ^= 1'b1;
+      first  = $urandom_range(code_width(memory) - 1, 0);
+      second = (first + $urandom_range(code_width(memory) - 1, 1)) % code_width(memory);
+      image[quarter*code_width(memory)+first] ^= 1'b1;
+      if (bits > 1) image[quarter*code_width(memory)+second] ^= 1'b1;
       backdoor.write(memory, line, image);
       if (!corrected[memory].exists(line)) corrected[memory][line] = '0;
       if (!uncorrectable[memory].exists(line)) uncorrectable[memory][line] = '0;
@@ -302,12 +340,11 @@ package kl_walk_stage_tb_pkg;
 
     // the state an initialization pass leaves
     function void clear();
-      data[MEMORY_FENCE].delete();
-      data[MEMORY_RUN].delete();
-      corrected[MEMORY_FENCE].delete();
-      corrected[MEMORY_RUN].delete();
-      uncorrectable[MEMORY_FENCE].delete();
-      uncorrectable[MEMORY_RUN].delete();
+      for (int unsigned m = 0; m < MEMORIES; m++) begin
+        data[m].delete();
+        corrected[m].delete();
+        uncorrectable[m].delete();
+      end
     endfunction
   endclass
 
@@ -317,6 +354,10 @@ package kl_walk_stage_tb_pkg;
     int unsigned run_lines;
     int unsigned next_fence;
     int unsigned next_run;
+    int unsigned leaf_lines;
+    int unsigned leaf_top;
+    // fence nodes keep the match of a child in the leaf line instead of an attached entry
+    bit leaf_mode;
     int shared_line;
     quarter_mask_t shared_used;
     // a header kind at the start of each fence run line, which the stage must ignore
@@ -324,22 +365,47 @@ package kl_walk_stage_tb_pkg;
     bit leaf_valid[ADDRESSES];
     walk_leaf_t leaf[ADDRESSES];
 
-    function new(int unsigned fence_lines, int unsigned run_lines);
+    function new(int unsigned fence_lines, int unsigned run_lines, int unsigned leaf_lines);
       this.fence_lines = fence_lines;
       this.run_lines   = run_lines;
+      this.leaf_lines  = leaf_lines;
+      leaf_mode = 1'b0;
       restart();
     endfunction
 
     function void restart();
       next_fence = 0;
       next_run = 0;
+      leaf_top = leaf_lines;
       shared_line = -1;
       shared_used = '0;
       stray_headers = 1'b0;
     endfunction
 
+    // Ordinary lines count up from 0 and skip the leaf-backed lines, which count down from the
+    // last line with a leaf line.
+    function void skip_leaf_backed();
+      if (next_run >= leaf_top && next_run < leaf_lines) next_run = leaf_lines;
+    endfunction
+
     function int unsigned free_run_lines();
-      return run_lines - next_run;
+      skip_leaf_backed();
+      return (next_run < run_lines) ? run_lines - next_run : 0;
+    endfunction
+
+    function int unsigned free_leaf_lines();
+      return (leaf_top > next_run) ? leaf_top - next_run : 0;
+    endfunction
+
+    function int unsigned take_run_line();
+      skip_leaf_backed();
+      next_run++;
+      return next_run - 1;
+    endfunction
+
+    function int unsigned take_leaf_line();
+      leaf_top--;
+      return leaf_top;
     endfunction
 
     function int unsigned free_fence_lines();
@@ -361,11 +427,18 @@ package kl_walk_stage_tb_pkg;
 
     // entries that would be wrong to select, for the quarters a node does not own
     static function walk_entry_t decoy();
-      entry_kind_e kinds[5];
+      entry_kind_e kinds[6];
       int unsigned boundary;
-      kinds = '{ENTRY_LEAF, ENTRY_CHILD, ENTRY_NO_MATCH, ENTRY_HEADER, ENTRY_ATTACHED};
+      kinds = '{
+          ENTRY_LEAF,
+          ENTRY_CHILD,
+          ENTRY_NO_MATCH,
+          ENTRY_HEADER,
+          ENTRY_ATTACHED,
+          ENTRY_CHILD_LEAF
+      };
       boundary = ($urandom_range(3, 0) == 0) ? $urandom_range(255, 0) : 0;
-      return make_entry(boundary, kinds[$urandom_range(4, 0)], PAYLOAD_W'($urandom));
+      return make_entry(boundary, kinds[$urandom_range(5, 0)], PAYLOAD_W'($urandom));
     endfunction
 
     // expansion over the stride, longer prefixes painted last
@@ -421,6 +494,30 @@ package kl_walk_stage_tb_pkg;
       return entries.size();
     endfunction
 
+    // an attached leaf and its child become one child with leaf, the leaf kept aside
+    static function void fold_attached(ref walk_entry_t entries[$], ref walk_leaf_t leaves[$],
+                                       ref bit has_leaf[$]);
+      walk_entry_t folded[$];
+      leaves.delete();
+      has_leaf.delete();
+      for (int unsigned i = 0; i < entries.size(); i++) begin
+        if (entries[i].kind == ENTRY_ATTACHED && i + 1 < entries.size()) begin
+          walk_entry_t child;
+          child = entries[i+1];
+          child.kind = ENTRY_CHILD_LEAF;
+          folded.push_back(child);
+          leaves.push_back(walk_leaf_t'(entries[i].payload));
+          has_leaf.push_back(1'b1);
+          i++;
+        end else begin
+          folded.push_back(entries[i]);
+          leaves.push_back('0);
+          has_leaf.push_back(1'b0);
+        end
+      end
+      entries = folded;
+    endfunction
+
     // run lines of a fence node, never parting an attached leaf from its child
     static function void split(ref walk_entry_t entries[$], input int unsigned per_line,
                                ref int unsigned starts[$]);
@@ -447,8 +544,7 @@ package kl_walk_stage_tb_pkg;
       if (choices.size() == 0) begin
         line_write_t write;
         if (free_run_lines() == 0) return 1'b0;
-        shared_line = int'(next_run);
-        next_run++;
+        shared_line = int'(take_run_line());
         shared_used = '0;
         write = '{memory: MEMORY_RUN, line: shared_line, data: '0, mask: '1, poison: '0};
         // the last entry of a quarter often looks attached to a child at boundary 0 beside it
@@ -493,11 +589,45 @@ package kl_walk_stage_tb_pkg;
         int unsigned starts[$];
         walk_fence_line_t fence;
         line_write_t write;
+        walk_leaf_t run_leaf[$];
+        bit run_has_leaf[$];
+        if (leaf_mode) fold_attached(runs, run_leaf, run_has_leaf);
+        else foreach (runs[i]) begin
+          run_leaf.push_back('0);
+          run_has_leaf.push_back(1'b0);
+        end
+        node.entries = runs;
         if (runs.size() > MAX_ENTRIES || free_fence_lines() == 0) return null;
         split(runs,
               (stray_headers && per_line >= ENTRIES_PER_LINE) ? ENTRIES_PER_LINE - 1 : per_line,
               starts);
-        if (starts.size() > MAX_RUN_LINES || starts.size() > free_run_lines()) return null;
+        if (starts.size() > MAX_RUN_LINES) return null;
+        // a dry run of the line allocation, undone afterwards
+        begin
+          int unsigned saved_next;
+          int unsigned saved_top;
+          bit fits;
+          saved_next = next_run;
+          saved_top = leaf_top;
+          fits = 1'b1;
+          for (int unsigned j = 0; j < starts.size(); j++) begin
+            int unsigned stop;
+            bit any;
+            stop = (j + 1 < starts.size()) ? starts[j+1] : runs.size();
+            any  = 1'b0;
+            for (int unsigned i = starts[j]; i < stop; i++) any |= run_has_leaf[i];
+            if (any) begin
+              if (free_leaf_lines() == 0) fits = 1'b0;
+              else void'(take_leaf_line());
+            end else begin
+              if (free_run_lines() == 0) fits = 1'b0;
+              else void'(take_run_line());
+            end
+          end
+          next_run = saved_next;
+          leaf_top = saved_top;
+          if (!fits) return null;
+        end
         fence = walk_fence_line_t'(random_line());
         fence.reserved = '0;
         fence.header.valid = cluster.header_valid;
@@ -507,19 +637,42 @@ package kl_walk_stage_tb_pkg;
         next_fence++;
         for (int unsigned j = 0; j < starts.size(); j++) begin
           int unsigned stop;
+          int unsigned shift;
+          bit any;
+          walk_entry_t slots[ENTRIES_PER_LINE];
+          walk_leaf_t leaves[ENTRIES_PER_LINE];
+          line_write_t leaf_write;
           stop  = (j + 1 < starts.size()) ? starts[j+1] : runs.size();
-          write = '{memory: MEMORY_RUN, line: next_run, data: '0, mask: '1, poison: '0};
-          next_run++;
+          shift = stray_headers ? 1 : 0;
+          any   = 1'b0;
           for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
-            write.data[i*WALK_ENTRY_W+:WALK_ENTRY_W] =
-                (starts[j] + i < stop) ? runs[starts[j]+i] : filler();
+            slots[i]  = filler();
+            leaves[i] = walk_leaf_t'($urandom);
           end
           if (stray_headers) begin
-            write.data = write.data << WALK_ENTRY_W;
-            write.data[WALK_ENTRY_W-1:0] =
-                make_entry(runs[starts[j]].boundary, ENTRY_HEADER, PAYLOAD_W'($urandom));
+            slots[0] = make_entry(runs[starts[j]].boundary, ENTRY_HEADER, PAYLOAD_W'($urandom));
+          end
+          for (int unsigned i = starts[j]; i < stop; i++) begin
+            slots[i-starts[j]+shift] = runs[i];
+            if (run_has_leaf[i]) begin
+              leaves[i-starts[j]+shift] = run_leaf[i];
+              any = 1'b1;
+            end
+          end
+          write = '{memory: MEMORY_RUN, line: 0, data: '0, mask: '1, poison: '0};
+          write.line = any ? take_leaf_line() : take_run_line();
+          for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+            write.data[i*WALK_ENTRY_W+:WALK_ENTRY_W] = slots[i];
+            node.line_entry.push_back(slots[i]);
           end
           writes.push_back(write);
+          if (any) begin
+            leaf_write = '{memory: MEMORY_LEAF, line: write.line, data: '0, mask: '1, poison: '0};
+            for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+              leaf_write.data[i*LEAF_BITS+:LEAF_BITS] = leaves[i];
+            end
+            writes.push_back(leaf_write);
+          end
           node.run_line.push_back(write.line);
           node.run_first.push_back(runs[starts[j]].boundary);
           fence.entry[j] = '{
@@ -553,8 +706,7 @@ package kl_walk_stage_tb_pkg;
         while (image.size() < slots) image.push_back(filler());
         if (format == FORMAT_LINE) begin
           if (free_run_lines() == 0) return null;
-          line = next_run;
-          next_run++;
+          line = take_run_line();
           quarter = 0;
         end else if (!take_quarters(slots / ENTRIES_PER_QUARTER, writes, line, quarter)) begin
           return null;
@@ -576,21 +728,18 @@ package kl_walk_stage_tb_pkg;
   // cycle-indexed expectations and their comparison with the outputs
   class kl_walk_scoreboard;
     token_expect_t token[longint];
-    event_expect_t fence_event[longint];
-    event_expect_t run_event[longint];
-    port_expect_t fence_port[longint];
-    port_expect_t run_port[longint];
-    slot_read_expect_t fence_read[longint];
-    slot_read_expect_t run_read[longint];
-    int unsigned fence_memory;
-    int unsigned run_memory;
+    event_expect_t events[MEMORIES][longint];
+    port_expect_t ports[MEMORIES][longint];
+    slot_read_expect_t reads[MEMORIES][longint];
+    int unsigned memory_number[MEMORIES];
     int unsigned checks;
     int unsigned errors;
     int unsigned lookups;
 
     function new(int unsigned stage);
-      fence_memory = 8 + 2 * (stage - 1);
-      run_memory   = 9 + 2 * (stage - 1);
+      memory_number[MEMORY_FENCE] = 8 + 2 * (stage - 1);
+      memory_number[MEMORY_RUN] = 9 + 2 * (stage - 1);
+      memory_number[MEMORY_LEAF] = 34 + (stage - 1);
     endfunction
 
     function void fail(longint cycle, string message);
@@ -599,23 +748,17 @@ package kl_walk_stage_tb_pkg;
     endfunction
 
     function void expect_event(longint cycle, memory_e memory, event_expect_t value);
-      if (memory == MEMORY_FENCE) begin
-        if (fence_event.exists(cycle)) fail(cycle, "testbench: two fence reads decoded at once");
-        fence_event[cycle] = value;
-      end else begin
-        if (run_event.exists(cycle)) fail(cycle, "testbench: two run reads decoded at once");
-        run_event[cycle] = value;
+      if (events[memory].exists(cycle)) begin
+        fail(cycle, $sformatf("testbench: two %s reads decoded at once", memory.name()));
       end
+      events[memory][cycle] = value;
     endfunction
 
     function void expect_port(longint cycle, memory_e memory, port_expect_t value);
-      if (memory == MEMORY_FENCE) begin
-        if (fence_port.exists(cycle)) fail(cycle, "testbench: two fence accesses in one cycle");
-        fence_port[cycle] = value;
-      end else begin
-        if (run_port.exists(cycle)) fail(cycle, "testbench: two run accesses in one cycle");
-        run_port[cycle] = value;
+      if (ports[memory].exists(cycle)) begin
+        fail(cycle, $sformatf("testbench: two %s accesses in one cycle", memory.name()));
       end
+      ports[memory][cycle] = value;
     endfunction
 
     // a reset drops everything still in flight
@@ -623,21 +766,19 @@ package kl_walk_stage_tb_pkg;
       longint keys[$];
       foreach (token[c]) if (c > cycle) keys.push_back(c);
       foreach (keys[i]) token.delete(keys[i]);
-      keys.delete();
-      foreach (fence_event[c]) if (c > cycle) keys.push_back(c);
-      foreach (keys[i]) fence_event.delete(keys[i]);
-      keys.delete();
-      foreach (run_event[c]) if (c > cycle) keys.push_back(c);
-      foreach (keys[i]) run_event.delete(keys[i]);
-      keys.delete();
-      foreach (run_port[c]) if (c > cycle) keys.push_back(c);
-      foreach (keys[i]) run_port.delete(keys[i]);
-      keys.delete();
-      foreach (fence_read[c]) if (c > cycle) keys.push_back(c);
-      foreach (keys[i]) fence_read.delete(keys[i]);
-      keys.delete();
-      foreach (run_read[c]) if (c > cycle) keys.push_back(c);
-      foreach (keys[i]) run_read.delete(keys[i]);
+      for (int unsigned m = 0; m < MEMORIES; m++) begin
+        keys.delete();
+        foreach (events[m][c]) if (c > cycle) keys.push_back(c);
+        foreach (keys[i]) events[m].delete(keys[i]);
+        keys.delete();
+        if (m != MEMORY_FENCE) begin
+          foreach (ports[m][c]) if (c > cycle) keys.push_back(c);
+          foreach (keys[i]) ports[m].delete(keys[i]);
+        end
+        keys.delete();
+        foreach (reads[m][c]) if (c > cycle) keys.push_back(c);
+        foreach (keys[i]) reads[m].delete(keys[i]);
+      end
     endfunction
 
     static function string describe(walk_token_t token);
@@ -691,19 +832,10 @@ package kl_walk_stage_tb_pkg;
     function void check_event(longint cycle, memory_e memory, ecc_event_t actual);
       event_expect_t expected;
       bit present;
-      int unsigned number;
       checks++;
-      if (memory == MEMORY_FENCE) begin
-        present = fence_event.exists(cycle);
-        if (present) expected = fence_event[cycle];
-        fence_event.delete(cycle);
-        number = fence_memory;
-      end else begin
-        present = run_event.exists(cycle);
-        if (present) expected = run_event[cycle];
-        run_event.delete(cycle);
-        number = run_memory;
-      end
+      present = events[memory].exists(cycle);
+      if (present) expected = events[memory][cycle];
+      events[memory].delete(cycle);
       if (!present) begin
         if (actual.corrected || actual.uncorrectable)
           fail(cycle, $sformatf("%s ecc event without a read", memory.name()));
@@ -712,7 +844,7 @@ package kl_walk_stage_tb_pkg;
       if (actual.corrected != expected.corrected ||
           actual.uncorrectable != expected.uncorrectable ||
           ((expected.corrected || expected.uncorrectable) &&
-           (actual.memory != 8'(number) || actual.line != 24'(expected.line)))) begin
+           (actual.memory != 8'(memory_number[memory]) || actual.line != 24'(expected.line)))) begin
         fail(cycle, $sformatf(
              "%s ecc event got %0d/%0d memory %0d line %0d",
              memory.name(),
@@ -726,7 +858,7 @@ package kl_walk_stage_tb_pkg;
              memory.name(),
              expected.corrected,
              expected.uncorrectable,
-             number,
+             memory_number[memory],
              expected.line
              ));
       end
@@ -737,15 +869,9 @@ package kl_walk_stage_tb_pkg;
       slot_read_expect_t expected;
       bit present;
       checks++;
-      if (memory == MEMORY_FENCE) begin
-        present = fence_read.exists(cycle);
-        if (present) expected = fence_read[cycle];
-        fence_read.delete(cycle);
-      end else begin
-        present = run_read.exists(cycle);
-        if (present) expected = run_read[cycle];
-        run_read.delete(cycle);
-      end
+      present = reads[memory].exists(cycle);
+      if (present) expected = reads[memory][cycle];
+      reads[memory].delete(cycle);
       if (rvalid != present) begin
         fail(cycle, $sformatf("%s slot rvalid %0d, want %0d", memory.name(), rvalid, present));
       end else if (present) begin
@@ -754,8 +880,14 @@ package kl_walk_stage_tb_pkg;
                ));
         end
         for (int unsigned q = 0; q < QUARTERS; q++) begin
-          if (!expected.rerror[q] && rdata[q*WORD_W+:WORD_W] != expected.data[q*WORD_W+:WORD_W]) begin
-            fail(cycle, $sformatf("%s slot rdata quarter %0d differs", memory.name(), q));
+          bit differs;
+          differs = 1'b0;
+          for (int unsigned b = 0; b < word_width(memory); b++) begin
+            if (rdata[q*word_width(memory)+b] != expected.data[q*word_width(memory)+b])
+              differs = 1'b1;
+          end
+          if (!expected.rerror[q] && differs) begin
+            fail(cycle, $sformatf("%s slot rdata word %0d differs", memory.name(), q));
           end
         end
       end
@@ -765,15 +897,9 @@ package kl_walk_stage_tb_pkg;
       port_expect_t expected;
       bit present;
       checks++;
-      if (memory == MEMORY_FENCE) begin
-        present = fence_port.exists(cycle);
-        if (present) expected = fence_port[cycle];
-        fence_port.delete(cycle);
-      end else begin
-        present = run_port.exists(cycle);
-        if (present) expected = run_port[cycle];
-        run_port.delete(cycle);
-      end
+      present = ports[memory].exists(cycle);
+      if (present) expected = ports[memory][cycle];
+      ports[memory].delete(cycle);
       if (en != present) begin
         fail(cycle, $sformatf(
              "%s ram enable %0d, want %0d (addr %0d)", memory.name(), en, present, addr));
@@ -789,12 +915,11 @@ package kl_walk_stage_tb_pkg;
       int unsigned count;
       count = 0;
       foreach (token[c]) if (c <= cycle) count++;
-      foreach (fence_event[c]) if (c <= cycle) count++;
-      foreach (run_event[c]) if (c <= cycle) count++;
-      foreach (fence_port[c]) if (c <= cycle) count++;
-      foreach (run_port[c]) if (c <= cycle) count++;
-      foreach (fence_read[c]) if (c <= cycle) count++;
-      foreach (run_read[c]) if (c <= cycle) count++;
+      for (int unsigned m = 0; m < MEMORIES; m++) begin
+        foreach (events[m][c]) if (c <= cycle) count++;
+        foreach (ports[m][c]) if (c <= cycle) count++;
+        foreach (reads[m][c]) if (c <= cycle) count++;
+      end
       return count;
     endfunction
   endclass
@@ -808,6 +933,7 @@ package kl_walk_stage_tb_pkg;
     int unsigned stage;
     int unsigned fence_lines;
     int unsigned run_lines;
+    int unsigned leaf_lines;
     longint cycle;
     int unsigned slot_start;
     bit [SLOT_W-1:0] fence_write_slot;
@@ -819,13 +945,14 @@ package kl_walk_stage_tb_pkg;
     kl_walk_node pool[$];
 
     function new(virtual kl_walk_stage_if vif, kl_walk_backdoor backdoor, int unsigned stage,
-                 int unsigned fence_lines, int unsigned run_lines);
+                 int unsigned fence_lines, int unsigned run_lines, int unsigned leaf_lines);
       this.vif = vif;
       this.stage = stage;
       this.fence_lines = fence_lines;
       this.run_lines = run_lines;
+      this.leaf_lines = leaf_lines;
       memory = new(backdoor);
-      encoder = new(fence_lines, run_lines);
+      encoder = new(fence_lines, run_lines, leaf_lines);
       scoreboard = new(stage);
       cycle = 0;
       slot_start = $urandom_range(15, 0);
@@ -984,11 +1111,51 @@ package kl_walk_stage_tb_pkg;
       if (run_line >= 0) begin
         scoreboard.expect_port(cycle + 2, MEMORY_RUN, port_access(1'b0, run_line));
         scoreboard.expect_event(cycle + 4, MEMORY_RUN, line_event(MEMORY_RUN, run_line));
+        if (run_line < int'(leaf_lines)) begin
+          scoreboard.expect_port(cycle + 2, MEMORY_LEAF, port_access(1'b0, run_line));
+        end
         if ((memory.uncorrectable_words(MEMORY_RUN, run_line) & node.used_quarters()) != '0) begin
           expected.check = CHECK_ERROR;
           expected.token.ecc_error = 1'b1;
           scoreboard.token[cycle+4] = expected;
           return;
+        end
+      end
+
+      // a child with leaf reports and checks only the leaf word it uses
+      if (run_line >= 0 && node.pointer.format == FORMAT_FENCE) begin
+        int selected;
+        int line_index;
+        selected = -1;
+        line_index = -1;
+        foreach (node.run_line[j]) if (node.run_line[j] == run_line) line_index = j;
+        for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+          walk_entry_t entry;
+          entry = node.line_entry[line_index*ENTRIES_PER_LINE+i];
+          if ((entry.kind == ENTRY_NO_MATCH || entry.kind == ENTRY_LEAF ||
+               entry.kind == ENTRY_CHILD || entry.kind == ENTRY_CHILD_LEAF) &&
+              entry.boundary <= key) begin
+            selected = int'(i);
+          end
+        end
+        if (selected >= 0 &&
+            node.line_entry[line_index*ENTRIES_PER_LINE+selected].kind == ENTRY_CHILD_LEAF) begin
+          event_expect_t value;
+          int unsigned word;
+          word = selected / ENTRIES_PER_QUARTER;
+          if (run_line >= int'(leaf_lines)) begin
+            scoreboard.fail(cycle, "testbench: child with leaf outside the leaf-backed lines");
+          end
+          value.corrected = memory.corrected_words(MEMORY_LEAF, run_line)[word];
+          value.uncorrectable = memory.uncorrectable_words(MEMORY_LEAF, run_line)[word];
+          value.line = run_line;
+          scoreboard.expect_event(cycle + 4, MEMORY_LEAF, value);
+          if (value.uncorrectable) begin
+            expected.check = CHECK_ERROR;
+            expected.token.ecc_error = 1'b1;
+            scoreboard.token[cycle+4] = expected;
+            return;
+          end
         end
       end
       node.cluster.predict(STRIDE_BITS'(key), token.best, best, walk_on, next);
@@ -1017,8 +1184,7 @@ package kl_walk_stage_tb_pkg;
         slot_read_expect_t read;
         read.data   = memory.read(which, op.addr);
         read.rerror = memory.uncorrectable_words(which, op.addr);
-        if (which == MEMORY_FENCE) scoreboard.fence_read[cycle+2] = read;
-        else scoreboard.run_read[cycle+2] = read;
+        scoreboard.reads[which][cycle+2] = read;
         scoreboard.expect_event(cycle + 2, which, line_event(which, op.addr));
       end
     endfunction
@@ -1027,10 +1193,13 @@ package kl_walk_stage_tb_pkg;
       scoreboard.check_token(cycle, vif.token_out);
       scoreboard.check_event(cycle, MEMORY_FENCE, vif.ecc[0]);
       scoreboard.check_event(cycle, MEMORY_RUN, vif.ecc[1]);
+      scoreboard.check_event(cycle, MEMORY_LEAF, vif.ecc[2]);
       scoreboard.check_slot_read(cycle, MEMORY_FENCE, vif.fence_slot_rvalid, vif.fence_slot_rdata,
                                  vif.fence_slot_rerror);
       scoreboard.check_slot_read(cycle, MEMORY_RUN, vif.run_slot_rvalid, vif.run_slot_rdata,
                                  vif.run_slot_rerror);
+      scoreboard.check_slot_read(cycle, MEMORY_LEAF, vif.leaf_slot_rvalid,
+                                 line_t'(vif.leaf_slot_rdata), vif.leaf_slot_rerror);
     endfunction
 
     function void check_ports();
@@ -1038,10 +1207,17 @@ package kl_walk_stage_tb_pkg;
                             int'(vif.fence_ram_addr));
       scoreboard.check_port(cycle, MEMORY_RUN, vif.run_ram_en, vif.run_ram_we,
                             int'(vif.run_ram_addr));
+      scoreboard.check_port(cycle, MEMORY_LEAF, vif.leaf_ram_en, vif.leaf_ram_we,
+                            int'(vif.leaf_ram_addr));
     endfunction
 
     // one cycle: check what is due, drive, predict, then check the ram ports
     task automatic step(walk_token_t token, slot_op_t fence_op, slot_op_t run_op);
+      step_leaf(token, fence_op, run_op, no_op());
+    endtask
+
+    task automatic step_leaf(walk_token_t token, slot_op_t fence_op, slot_op_t run_op,
+                             slot_op_t leaf_op);
       bit [SLOT_W-1:0] slot;
       @(negedge vif.clk);
       cycle++;
@@ -1051,7 +1227,7 @@ package kl_walk_stage_tb_pkg;
         scoreboard.fail(cycle, "testbench: lookup in the write slot");
       end
       if ((fence_op.valid && slot != fence_write_slot) ||
-          (run_op.valid && slot != run_write_slot)) begin
+          ((run_op.valid || leaf_op.valid) && slot != run_write_slot)) begin
         scoreboard.fail(cycle, "testbench: slot access outside the write slot");
       end
       vif.rst_n = rst_n;
@@ -1071,6 +1247,12 @@ package kl_walk_stage_tb_pkg;
       vif.run_slot_wdata = run_op.wdata;
       vif.run_slot_wmask = run_op.wmask;
       vif.run_slot_poison = run_op.poison;
+      vif.leaf_slot_valid = leaf_op.valid;
+      vif.leaf_slot_write = leaf_op.write;
+      vif.leaf_slot_addr = LINE_W'(leaf_op.addr);
+      vif.leaf_slot_wdata = leaf_op.wdata[LEAF_DATA_W-1:0];
+      vif.leaf_slot_wmask = leaf_op.wmask;
+      vif.leaf_slot_poison = leaf_op.poison;
       if (init_active) begin
         if (init_index < fence_lines) begin
           scoreboard.expect_port(cycle, MEMORY_FENCE, port_access(1'b1, init_index));
@@ -1078,10 +1260,14 @@ package kl_walk_stage_tb_pkg;
         if (init_index < run_lines) begin
           scoreboard.expect_port(cycle, MEMORY_RUN, port_access(1'b1, init_index));
         end
+        if (init_index < leaf_lines) begin
+          scoreboard.expect_port(cycle, MEMORY_LEAF, port_access(1'b1, init_index));
+        end
       end
       predict_token(token);
       predict_slot(MEMORY_FENCE, fence_op);
       predict_slot(MEMORY_RUN, run_op);
+      predict_slot(MEMORY_LEAF, leaf_op);
       #1;
       check_ports();
     endtask
@@ -1138,10 +1324,10 @@ package kl_walk_stage_tb_pkg;
     int unsigned lookups_before;
 
     function new(virtual kl_walk_stage_if vif, kl_walk_backdoor backdoor, int unsigned stage,
-                 int unsigned fence_lines, int unsigned run_lines);
+                 int unsigned fence_lines, int unsigned run_lines, int unsigned leaf_lines);
       this.backdoor = backdoor;
       this.stage = stage;
-      env = new(vif, backdoor, stage, fence_lines, run_lines);
+      env = new(vif, backdoor, stage, fence_lines, run_lines, leaf_lines);
       passed = 0;
       failed = 0;
     endfunction
@@ -1201,6 +1387,7 @@ package kl_walk_stage_tb_pkg;
 
     function kl_walk_node place(kl_walk_cluster cluster, node_format_e smallest);
       kl_walk_node node;
+      env.encoder.leaf_mode = $urandom_range(1, 0);
       node = env.place(cluster, smallest, $urandom_range(ENTRIES_PER_LINE, 2));
       if (node == null) env.scoreboard.fail(env.cycle, "testbench: node does not fit");
       return node;
@@ -1249,7 +1436,7 @@ package kl_walk_stage_tb_pkg;
       node_ptr_t pointers[$];
       begin_test("initialization");
       env.init_pass();
-      zero  = kl_secded_model::encode_line('0, '0);
+      zero  = kl_secded_model::encode_line(MEMORY_RUN, '0, '0);
       dirty = 0;
       for (int unsigned line = 0; line < env.fence_lines; line++) begin
         if (backdoor.read(MEMORY_FENCE, line) != zero) begin
@@ -1261,6 +1448,13 @@ package kl_walk_stage_tb_pkg;
         if (backdoor.read(MEMORY_RUN, line) != zero) begin
           dirty++;
           $display("  run line %0d not cleared", line);
+        end
+      end
+      zero = kl_secded_model::encode_line(MEMORY_LEAF, '0, '0);
+      for (int unsigned line = 0; line < env.leaf_lines; line++) begin
+        if (backdoor.read(MEMORY_LEAF, line) != zero) begin
+          dirty++;
+          $display("  leaf line %0d not cleared", line);
         end
       end
       env.scoreboard.checks++;
@@ -1573,6 +1767,199 @@ package kl_walk_stage_tb_pkg;
       env.forget_nodes();
     endtask
 
+    // a fence node in leaf mode over whole run lines
+    function kl_walk_node place_dense(kl_walk_cluster cluster);
+      kl_walk_node node;
+      env.encoder.leaf_mode = 1'b1;
+      node = env.place(cluster, FORMAT_QUARTER, ENTRIES_PER_LINE);
+      if (node == null) env.scoreboard.fail(env.cycle, "testbench: dense node does not fit");
+      return node;
+    endfunction
+
+    function void expect_entries(kl_walk_node node, node_format_e format, int unsigned count,
+                                 int unsigned child_leaves);
+      int unsigned seen;
+      seen = 0;
+      foreach (node.entries[i]) seen += node.entries[i].kind == ENTRY_CHILD_LEAF;
+      env.scoreboard.checks++;
+      if (node.pointer.format != format || node.entries.size() != count || seen != child_leaves) begin
+        env.scoreboard.fail(env.cycle, $sformatf(
+                            "testbench: node of format %0d with %0d entries and %0d children with leaf",
+                            node.pointer.format, node.entries.size(), seen));
+      end
+    endfunction
+
+    // clusters that fill a node: 255 and 256 runs, children with a covering match everywhere,
+    // and the packings on both sides of 16 entries
+    task automatic test_dense();
+      kl_walk_cluster cluster;
+      kl_walk_node node;
+      int unsigned child;
+      begin_test("dense clusters");
+
+      // 255 distinct full-length runs beside one address with a child and a length-1 match
+      child = $urandom_range(255, 0);
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(1, child, random_result());
+      cluster.add_child(child, random_pointer());
+      for (int unsigned a = 0; a < ADDRESSES; a++) begin
+        if (a != child) cluster.add_prefix(STRIDE_BITS, a, random_result());
+      end
+      node = place_dense(cluster);
+      expect_entries(node, FORMAT_FENCE, 256, 1);
+      sweep(node);
+      repeat (3) sweep(node);
+
+      // 256 full-length runs of alternating results under a header
+      begin
+        result_t even;
+        result_t odd;
+        even = random_result();
+        odd  = random_result();
+        if (odd == even) odd = ~even;
+        cluster = new(stage, 1'b0);
+        cluster.set_header(random_result());
+        for (int unsigned a = 0; a < ADDRESSES; a++) begin
+          cluster.add_prefix(STRIDE_BITS, a, (a % 2 == 0) ? even : odd);
+        end
+        node = place_dense(cluster);
+        expect_entries(node, FORMAT_FENCE, 256, 0);
+        sweep(node);
+      end
+
+      // every address a child with a covering match, under a header, with full-length
+      // prefixes over some of the children
+      cluster = new(stage, 1'b0);
+      cluster.set_header(random_result());
+      cluster.add_prefix(1, 8'h00, random_result());
+      cluster.add_prefix(1, 8'h80, random_result());
+      for (int unsigned length = 2; length < STRIDE_BITS; length++) begin
+        repeat (4) cluster.add_prefix(length, $urandom_range(255, 0), random_result());
+      end
+      for (int unsigned a = 0; a < ADDRESSES; a++) begin
+        cluster.add_child(a, random_pointer());
+        if ($urandom_range(3, 0) == 0) cluster.add_prefix(STRIDE_BITS, a, random_result());
+      end
+      node = place_dense(cluster);
+      expect_entries(node, FORMAT_FENCE, 256, 256);
+      sweep(node);
+
+      // 255 runs, one of them a child with a covering match
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(2, 8'h40, random_result());
+      cluster.add_child(8'h41, random_pointer());
+      for (int unsigned a = 1; a < ADDRESSES; a++) begin
+        if (a >= 8'h40 && a < 8'h80) continue;
+        cluster.add_prefix(STRIDE_BITS, a, random_result());
+      end
+      for (int unsigned a = 8'h42; a < 8'h80; a++) cluster.add_prefix(STRIDE_BITS, a, random_result());
+      node = place_dense(cluster);
+      expect_entries(node, FORMAT_FENCE, 255, 1);
+      sweep(node);
+
+      // 16 runs give a line node, 16 runs and a header or 17 runs a fence node
+      for (int unsigned extra = 0; extra < 3; extra++) begin
+        cluster = new(stage, 1'b0);
+        for (int unsigned block = (extra == 2) ? 1 : 0; block < 16; block++) begin
+          cluster.add_prefix(4, 16 * block, random_result());
+        end
+        if (extra == 2) begin
+          cluster.add_prefix(5, 8'h00, random_result());
+          cluster.add_prefix(5, 8'h08, random_result());
+        end
+        if (extra == 1) cluster.set_header(random_result());
+        node = place_dense(cluster);
+        expect_entries(node, (extra == 0) ? FORMAT_LINE : FORMAT_FENCE, 16 + (extra == 2 ? 1 : 0),
+                       0);
+        sweep(node);
+      end
+
+      // 15 runs of which one has a child and a covering match fill a line node with its attached
+      // entry, and one more run makes it a fence node with a child with leaf
+      for (int unsigned extra = 0; extra < 2; extra++) begin
+        cluster = new(stage, 1'b0);
+        cluster.add_child(8'h00, random_pointer());
+        // blocks 0 to 12 or 13, then a run without a match up to 255
+        for (int unsigned block = 0; block < 13 + extra; block++) begin
+          cluster.add_prefix(4, 16 * block, random_result());
+        end
+        node = place_dense(cluster);
+        if (extra == 0) expect_entries(node, FORMAT_LINE, 16, 0);
+        else expect_entries(node, FORMAT_FENCE, 16, 1);
+        sweep(node);
+      end
+      end_test();
+      env.forget_nodes();
+    endtask
+
+    // errors in leaf lines: only the word of the selected child with leaf counts
+    task automatic test_leaf_ecc();
+      kl_walk_cluster cluster;
+      kl_walk_node node;
+      int unsigned line;
+      int unsigned used;
+      int unsigned child;
+      begin_test("leaf line ecc errors");
+      // one child with leaf in entry 5 of the first run line: leaf word 1
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(1, 8'h00, random_result());
+      child = 5;
+      cluster.add_child(child, random_pointer());
+      for (int unsigned a = 0; a < ADDRESSES; a++) begin
+        if (a != child) cluster.add_prefix(STRIDE_BITS, a, random_result());
+      end
+      node = place_dense(cluster);
+      line = node.run_line[0];
+      used = child / ENTRIES_PER_QUARTER;
+
+      // unused words: uncorrectable and corrected are ignored
+      env.memory.inject(MEMORY_LEAF, line, (used + 1) % QUARTERS, 2);
+      env.memory.inject(MEMORY_LEAF, line, (used + 2) % QUARTERS, 1);
+      env.memory.inject(MEMORY_LEAF, line, (used + 3) % QUARTERS, 2);
+      sweep(node);
+      env.drain();
+      env.memory.restore(MEMORY_LEAF, line);
+
+      // the used word: corrected, then uncorrectable, which ends the walk with the error
+      env.memory.inject(MEMORY_LEAF, line, used, 1);
+      sweep(node);
+      env.drain();
+      env.memory.restore(MEMORY_LEAF, line);
+      env.memory.inject(MEMORY_LEAF, line, used, 2);
+      sweep(node);
+      env.drain();
+      env.memory.restore(MEMORY_LEAF, line);
+
+      // every address a child with leaf, one word bad at a time
+      cluster = new(stage, 1'b0);
+      cluster.add_prefix(3, 8'h20, random_result());
+      cluster.add_prefix(1, 8'h80, random_result());
+      for (int unsigned a = 0; a < ADDRESSES; a++) cluster.add_child(a, random_pointer());
+      cluster.add_prefix(2, 8'h00, random_result());
+      node = place_dense(cluster);
+      for (int unsigned round = 0; round < 4; round++) begin
+        line = node.run_line[$urandom_range(node.run_line.size()-1, 0)];
+        env.memory.inject(MEMORY_LEAF, line, round, (round % 2 == 0) ? 2 : 1);
+        sweep(node);
+        env.drain();
+        env.memory.restore(MEMORY_LEAF, line);
+      end
+
+      // a leaf word poisoned by its writer
+      line = node.run_line[0];
+      begin
+        line_write_t write;
+        write = '{memory: MEMORY_LEAF, line: line, data: env.memory.read(MEMORY_LEAF, line),
+                  mask: 4'b0100, poison: 4'b0100};
+        env.memory.load(write);
+      end
+      sweep(node);
+      env.drain();
+      env.memory.restore(MEMORY_LEAF, line);
+      end_test();
+      env.forget_nodes();
+    endtask
+
     function slot_op_t scratch_op(int unsigned scratch[$], int unsigned lines[$]);
       slot_op_t op;
       op = env.no_op();
@@ -1595,8 +1982,12 @@ package kl_walk_stage_tb_pkg;
       kl_walk_node pending[$];
       line_write_t fence_queue[$];
       line_write_t run_queue[$];
+      line_write_t leaf_queue[$];
       int unsigned owner_fence[$];
       int unsigned owner_run[$];
+      int unsigned owner_leaf[$];
+      int unsigned leaf_scratch[$];
+      int unsigned leaf_used[$];
       int unsigned writes_left[$];
       int unsigned fence_scratch[$];
       int unsigned run_scratch[$];
@@ -1622,6 +2013,15 @@ package kl_walk_stage_tb_pkg;
         size = $urandom_range(3, 0);
         cluster = (size == 3) ? sized_cluster(17, 80, 1'b1, 1'b0) :
             sized_cluster(1, 4 << size, 1'b1, 1'b0);
+        env.encoder.leaf_mode = $urandom_range(1, 0);
+        if (size == 3 && $urandom_range(1, 0) == 0) begin
+          cluster = new(stage, 1'b0);
+          cluster.add_prefix(1, 8'h00, random_result());
+          for (int unsigned a = 0; a < ADDRESSES; a += $urandom_range(9, 1)) begin
+            cluster.add_child(a, random_pointer());
+          end
+          env.encoder.leaf_mode = 1'b1;
+        end
         node = env.encoder.encode(cluster, FORMAT_QUARTER, ENTRIES_PER_LINE, writes);
         if (node == null) break;
         writes_left.push_back(writes.size());
@@ -1629,6 +2029,9 @@ package kl_walk_stage_tb_pkg;
           if (writes[i].memory == MEMORY_FENCE) begin
             fence_queue.push_back(writes[i]);
             owner_fence.push_back(pending.size());
+          end else if (writes[i].memory == MEMORY_LEAF) begin
+            leaf_queue.push_back(writes[i]);
+            owner_leaf.push_back(pending.size());
           end else begin
             run_queue.push_back(writes[i]);
             owner_run.push_back(pending.size());
@@ -1637,19 +2040,30 @@ package kl_walk_stage_tb_pkg;
         pending.push_back(node);
       end
       repeat (4) fence_scratch.push_back(env.encoder.next_fence++);
-      repeat (8) run_scratch.push_back(env.encoder.next_run++);
+      repeat (8) run_scratch.push_back(env.encoder.take_run_line());
+      repeat (4) leaf_scratch.push_back(env.encoder.take_leaf_line());
+      foreach (env.pool[i]) begin
+        foreach (env.pool[i].run_line[j]) begin
+          if (env.pool[i].run_line[j] < env.leaf_lines) leaf_used.push_back(env.pool[i].run_line[j]);
+        end
+      end
 
       published = 0;
       for (int unsigned c = 0; c < frames * 16; c++) begin
         walk_token_t token;
         slot_op_t fence_op;
         slot_op_t run_op;
+        slot_op_t leaf_op;
         int unsigned owner;
+        int unsigned leaf_owner;
         bit done;
+        bit leaf_done;
         token = env.bubble();
         fence_op = env.no_op();
         run_op = env.no_op();
+        leaf_op = env.no_op();
         done = 1'b0;
+        leaf_done = 1'b0;
         if (env.fence_slot_next()) begin
           // the fence line goes out only after its run lines
           if (fence_queue.size() != 0 && writes_left[owner_fence[0]] == 1) begin
@@ -1678,15 +2092,33 @@ package kl_walk_stage_tb_pkg;
           end else begin
             run_op = scratch_op(run_scratch, run_used);
           end
+          if (leaf_queue.size() != 0 && $urandom_range(3, 0) != 0) begin
+            line_write_t write;
+            write = leaf_queue.pop_front();
+            leaf_owner = owner_leaf.pop_front();
+            leaf_op = env.slot_write(write);
+            writes_left[leaf_owner]--;
+            leaf_done = writes_left[leaf_owner] == 0;
+          end else if ($urandom_range(1, 0) == 0) begin
+            leaf_op = scratch_op(leaf_scratch, leaf_used);
+            leaf_op.wdata[RUN_LINE_W-1:LEAF_DATA_W] = '0;
+          end
         end
-        env.step(token, fence_op, run_op);
-        if (done && writes_left[owner] == 0) begin
-          kl_walk_node node;
-          node = pending[owner];
-          env.add_node(node);
-          published++;
-          if (node.pointer.format == FORMAT_FENCE) fence_used.push_back(node.pointer.line);
-          foreach (node.run_line[j]) run_used.push_back(node.run_line[j]);
+        env.step_leaf(token, fence_op, run_op, leaf_op);
+        for (int unsigned k = 0; k < 2; k++) begin
+          int unsigned which;
+          which = (k == 0) ? owner : leaf_owner;
+          if (((k == 0) ? done : leaf_done) && writes_left[which] == 0) begin
+            kl_walk_node node;
+            node = pending[which];
+            env.add_node(node);
+            published++;
+            if (node.pointer.format == FORMAT_FENCE) fence_used.push_back(node.pointer.line);
+            foreach (node.run_line[j]) begin
+              run_used.push_back(node.run_line[j]);
+              if (node.run_line[j] < env.leaf_lines) leaf_used.push_back(node.run_line[j]);
+            end
+          end
         end
       end
       env.scoreboard.checks++;
@@ -1751,6 +2183,9 @@ package kl_walk_stage_tb_pkg;
       for (int unsigned line = 0; line < env.run_lines; line++) begin
         backdoor.write(MEMORY_RUN, line, random_image());
       end
+      for (int unsigned line = 0; line < env.leaf_lines; line++) begin
+        backdoor.write(MEMORY_LEAF, line, random_image());
+      end
       env.vif.rst_n = 1'b0;
       env.vif.slot = '0;
       env.vif.init_active = 1'b0;
@@ -1758,6 +2193,7 @@ package kl_walk_stage_tb_pkg;
       env.vif.token_in = env.bubble();
       env.vif.fence_slot_valid = 1'b0;
       env.vif.run_slot_valid = 1'b0;
+      env.vif.leaf_slot_valid = 1'b0;
       env.reset(4);
 
       test_init();
@@ -1768,7 +2204,9 @@ package kl_walk_stage_tb_pkg;
       test_second_pass();
       test_passthrough();
       test_random(random_tokens);
+      test_dense();
       test_ecc();
+      test_leaf_ecc();
       test_slot_traffic(300);
       test_reset();
       $display("stage %0d: %0d cycles", stage, env.cycle);
