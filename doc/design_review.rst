@@ -145,11 +145,11 @@ issues).
      - Dense ordinary clusters need 257 entries and are refused: 255 distinct /24s beside one address
        with a child and a /17 match, or 256 /32 runs under a /24 header.
      - Medium
-     - The header of a fence node is kept in the fence line, so 256 runs with a header fit. A run
-       with a child and a shorter match still takes two entries, so the first case is still
-       refused. A companion leaf bank read with the run line would hold it.
-     - ``walk_stage`` (fence header with a full line set). The refusal of the first case is a known
-       issue.
+     - The header of a fence node is kept in the fence line, so 256 runs with a header fit. In a
+       fence node a run with a child and a shorter match is one child with leaf, whose leaf sits in
+       the stage's leaf memory (rows 19 to 21).
+     - ``walk_stage`` (dense clusters: both cases, every address a child with a covering match,
+       16 and 256 entries on both sides), ``dense_clusters`` (both cases at the top level).
    * - 19
      - Leaf lines (review of the leaf-line format): an ancestor copy rewrites a leaf-backed run line
        at a new address without its leaf line, so a child with leaf reads a stale leaf or the

@@ -307,7 +307,11 @@ Write-slot scheduler
 The scheduler keeps a queue of four requests for every memory and issues the head of each queue in
 that memory's write slot. Request ports are ranked: node writes, ancestor-copy reads, the drain,
 ECMP and next-hop traffic, and the scrubber, which enters only an empty queue. Memories whose slots
-differ share a payload RAM (a lane), so one read of the lane's RAM per slot is enough. A request
+differ share a payload RAM (a lane), so one read of the lane's RAM per slot is enough. A leaf memory
+has the write slot of its stage's run memory, so leaf memories 1 to 4 and 5 to 8 share the lanes of
+fence memories 1 to 4 and 5 to 8. In a request (``slot_request_t``) for a leaf memory, leaf word w is in
+data bits 84w + 83 down to 84w, and its write enable and poison are bit w of the mask and poison
+fields. A request
 issues at the earliest four cycles after it is accepted, and a read returns three cycles after its
 slot cycle. All reads of one slot cycle return together, so a port gets at most one read per slot
 cycle and the lane that goes first rotates every frame. A scrubber write-back is dropped unless the

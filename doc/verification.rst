@@ -216,6 +216,12 @@ Every test below passes on seeds 1 to 15.
        255, attached leaves, headers in quarter, half, line and fence nodes, keys below the first
        boundary, a 256-entry fence node over 16 run lines, root nodes in every format, and lookups
        at all 256 key bytes of the special clusters. Further versions change the random clusters.
+   * - ``dense_clusters``
+     - Clusters that fill a node, loaded through the backdoor: 255 distinct /24 runs beside one
+       address with a child and a /17 match, 256 alternating /32 runs under a /24 (the header in the
+       fence line), a /16 in which every address has a child and a covering match, 16 and 17 runs,
+       and 16 and 17 entries with an attached leaf. Every address of each cluster at full rate,
+       then random lookups.
    * - ``ipv6_single_pass``
      - IPv6 routes of 17 to 80 bits under a few /16s beside IPv4 routes, in a compact VRF and next
        to a direct IPv4 root, walking stages 1 to 8 in one pass. Versions under traffic.
@@ -318,8 +324,8 @@ memory model on the AXI4 master port.
        VRF, run with a shortened generation width in the testbench.
    * - ``dense_cluster``
      - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
-       256 alternating /32 routes under a /24: the second fits, the first is refused with
-       ``CAPACITY`` as the specification's limit says (a listed known issue).
+       256 alternating /32 routes under a /24, built by the update side: both fit, the first with a
+       child with leaf.
 
 Cover points
 ------------
@@ -342,12 +348,15 @@ a cover point it requires was not reached.
    * - ``walk.attached``
      - An attached leaf below a child entry
      - ``ipv4_formats``
+   * - ``walk.child_leaf``
+     - A fence node whose children with a covering match are children with leaf
+     - ``dense_clusters``
    * - ``walk.leading_gap``, ``walk.boundary_0``, ``walk.boundary_255``
      - A node whose first run starts above 0, at 0, and a run starting at 255
      - ``ipv4_formats``
    * - ``walk.fence_lines_1``, ``walk.fence_lines_2``, ``walk.fence_lines_16``
      - A fence node over one, several and 16 run lines
-     - ``ipv4_formats`` (one and several)
+     - ``ipv4_formats`` (one and several), ``dense_clusters`` (16)
    * - ``root.FORMAT_<f>``
      - A compact root or overlay of format f
      - ``ipv4_formats``

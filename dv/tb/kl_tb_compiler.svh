@@ -549,6 +549,7 @@ class kl_tb_compiler;
     bit folded_has_leaf[$];
     kl_tb_data_t leaf_data;
     bit line_has_leaf;
+    walk_entry_t entry;
 
     node   = new();
     what   = $sformatf("stage %0d", stage);

@@ -221,6 +221,8 @@ module kl_bits_tb;
     got.format = result_format;
     got.run_lines = int'(result_run_lines);
     got.capacity = result_capacity;
+    // the builder has no leaf-line count output
+    got.leaf_lines = 0;
 
     emit_valid = 1'b1;
     emit_discard = 1'b1;
