@@ -505,6 +505,12 @@ was corrected. Memory numbers are the following.
      - Write-slot scheduler payload queues, lanes 0 to 4
    * - 34 + (k - 1)
      - Walk stage k leaf lines
+   * - 42
+     - Free lists of the node allocator
+   * - 43
+     - Cluster builder's working memories
+   * - 44
+     - Root publisher's descriptor copy and run-list memory
 
 Commands
 --------

@@ -1,4 +1,7 @@
 rtl/kl_pkg.sv
+rtl/kl_record_pkg.sv
+rtl/kl_slot_pkg.sv
+rtl/kl_update_pkg.sv
 rtl/kl_secded_enc.sv
 rtl/kl_secded_dec.sv
 rtl/kl_ram.sv
@@ -14,4 +17,25 @@ rtl/kl_axil_slave.sv
 rtl/kl_command_fifo.sv
 rtl/kl_completion_fifo.sv
 rtl/kl_csr.sv
+rtl/kl_cmd_dispatch.sv
+rtl/kl_result_writer.sv
+rtl/kl_line_queue.sv
+rtl/kl_cluster_copy.sv
+rtl/kl_cluster_expand.sv
+rtl/kl_cluster_builder.sv
+rtl/kl_change_context.sv
+rtl/kl_change_engine.sv
+rtl/kl_root_edit.sv
+rtl/kl_root_builder.sv
+rtl/kl_root_publisher.sv
+rtl/kl_record_reader.sv
+rtl/kl_record_writer.sv
+rtl/kl_record_agent.sv
+rtl/kl_slot_lane.sv
+rtl/kl_slot_flip_order.sv
+rtl/kl_slot_scheduler.sv
+rtl/kl_slot_port_mux.sv
+rtl/kl_free_list.sv
+rtl/kl_alloc_mux.sv
+rtl/kl_node_alloc.sv
 rtl/kl_lpm.sv

@@ -1,5 +1,8 @@
 module kl_lpm
   import kl_pkg::*;
+  import kl_record_pkg::*;
+  import kl_slot_pkg::*;
+  import kl_update_pkg::*;
 #(
   parameter int unsigned ROOT_FENCE_LINES = 2048,
   parameter int unsigned ROOT_RUN_LINES = 16384,
@@ -19,6 +22,7 @@ module kl_lpm
       STAGE_RUN_LINES[6] / 8,
       STAGE_RUN_LINES[7] / 8
   },
+  parameter int unsigned RECORD_COUNT = 524288,
   parameter bit BUILD_B = 1'b0
 ) (
   input logic i_clk,
@@ -103,7 +107,28 @@ module kl_lpm
   input  logic [  1:0] i_m_axi_bresp
 );
 
-  localparam int unsigned NUM_ECC_SOURCES = 7 + 3 * NUM_WALK_STAGES + 3;
+  localparam int unsigned NUM_ECC_SOURCES = 7 + 3 * NUM_WALK_STAGES + 3 + SLOT_LANES + 4;
+
+  // allocation classes and their sizes
+  typedef int unsigned capacity_t[NUM_CLASSES];
+
+  function automatic capacity_t class_capacities();
+    capacity_t capacity;
+    for (int unsigned stage = 0; stage < NUM_WALK_STAGES; stage++) begin
+      for (int unsigned kind = 0; kind < STAGE_CLASSES; kind++) begin
+        capacity[STAGE_CLASSES*stage+kind] = class_capacity(
+            STAGE_RUN_LINES[stage], STAGE_LEAF_LINES[stage], STAGE_FENCE_LINES[stage], kind);
+      end
+    end
+    capacity[ROOT_CLASS_BASE+0] = class_capacity(ROOT_RUN_LINES, 0, ROOT_FENCE_LINES, CLASS_QUARTER);
+    capacity[ROOT_CLASS_BASE+1] = class_capacity(ROOT_RUN_LINES, 0, ROOT_FENCE_LINES, CLASS_HALF);
+    capacity[ROOT_CLASS_BASE+2] = class_capacity(ROOT_RUN_LINES, 0, ROOT_FENCE_LINES, CLASS_LINE);
+    capacity[ROOT_CLASS_BASE+3] = ROOT_FENCE_LINES;
+    capacity[CLASS_RECORD] = RECORD_COUNT - FIRST_ALLOC_RECORD;
+    return capacity;
+  endfunction
+
+  localparam capacity_t CAPACITY = class_capacities();
 
   function automatic int unsigned max_depth();
     int unsigned depth;
@@ -137,6 +162,8 @@ module kl_lpm
   response_t response;
   logic release_valid;
   epoch_t release_epoch;
+  logic drain_valid;
+  epoch_t drain_epoch;
 
   // lookup pipeline tokens
   walk_token_t root_token;
@@ -146,11 +173,14 @@ module kl_lpm
   ecc_event_t [6:0] root_ecc;
   ecc_event_t [NUM_WALK_STAGES-1:0][2:0] walk_ecc;
   ecc_event_t [2:0] result_ecc;
+  ecc_event_t [SLOT_LANES-1:0] slot_ecc;
+  ecc_event_t record_ecc;
+  ecc_event_t engine_ecc;
+  ecc_event_t publisher_ecc;
+  ecc_event_t alloc_ecc;
   ecc_event_t [NUM_ECC_SOURCES-1:0] ecc_events;
 
-  // update side
-  logic flip_valid;
-  logic [VRF_W-1:0] flip_vrf;
+  // commands and completions
   logic cmd_valid;
   logic cmd_ready;
   command_t cmd;
@@ -161,6 +191,197 @@ module kl_lpm
   logic [7:0] free_select;
   logic [63:0] record_base;
   logic scrub_enable;
+
+  // dispatcher to the units that carry out commands
+  logic [CONTEXTS-1:0] context_busy;
+  logic change_valid;
+  logic change_ready;
+  logic [CONTEXT_W-1:0] change_context;
+  change_t change;
+  logic done_valid;
+  logic done_ready;
+  logic [CONTEXT_W-1:0] done_context;
+  status_e done_status;
+  logic control_valid;
+  logic control_ready;
+  control_t control;
+  logic control_done;
+  status_e control_status;
+  logic publisher_idle;
+  logic result_valid;
+  logic result_ready;
+  result_command_t result_command;
+  logic result_done;
+  status_e result_status;
+
+  // engine to publisher
+  logic edit_valid;
+  logic edit_ready;
+  root_edit_t edit;
+  logic edit_done;
+  logic [CONTEXT_W-1:0] edit_context;
+  status_e edit_status;
+  logic chain_valid;
+  logic chain_ready;
+  chain_entry_t chain;
+
+  // record agent clients: the contexts, then the publisher
+  localparam int unsigned RECORD_CLIENTS = CONTEXTS + 1;
+
+  logic [RECORD_CLIENTS-1:0] record_valid;
+  logic [RECORD_CLIENTS-1:0] record_ready;
+  record_op_e [RECORD_CLIENTS-1:0] record_op;
+  logic [RECORD_CLIENTS-1:0][RECORD_W-1:0] record_number;
+  logic [RECORD_CLIENTS-1:0] record_new;
+  logic [RECORD_CLIENTS-1:0][RECORD_SLOT_W-1:0] record_slot;
+  logic [RECORD_CLIENTS-1:0][BEAT_W-1:0] record_beat;
+  logic [RECORD_CLIENTS-1:0][BEAT_W-1:0] record_last;
+  logic [RECORD_CLIENTS-1:0][BEAT_DATA_W-1:0] record_data;
+  logic [RECORD_CLIENTS-1:0][BEAT_WORDS-1:0] record_strobe;
+  logic [RECORD_CLIENTS-1:0] record_rsp_valid;
+  record_status_e record_rsp_status;
+  logic [RECORD_SLOT_W-1:0] record_rsp_slot;
+  logic [BEAT_W-1:0] record_rsp_beat;
+  logic [BEAT_DATA_W-1:0] record_rsp_data;
+  logic record_rsp_last;
+  logic fatal_host_memory;
+  logic fatal_record;
+  logic host_error;
+
+  // write-slot scheduler ports
+  logic [SLOT_PORTS-1:0] slot_req_valid;
+  logic [SLOT_PORTS-1:0] slot_req_ready;
+  slot_request_t [SLOT_PORTS-1:0] slot_req;
+  logic [SLOT_PORTS-1:0] slot_rsp_valid;
+  slot_response_t [SLOT_PORTS-1:0] slot_rsp;
+  logic [1:0] node_valid;
+  logic [1:0] node_ready;
+  slot_request_t [1:0] node_req;
+  logic flip_req_valid;
+  logic flip_req_ready;
+  logic [VRF_W-1:0] flip_req_vrf;
+  logic flip_valid;
+  logic [VRF_W-1:0] flip_vrf;
+
+  // write-slot accesses of every memory
+  logic descriptor_slot_valid;
+  logic descriptor_slot_write;
+  logic [$clog2(2 * NUM_DESCRIPTORS)-1:0] descriptor_slot_addr;
+  descriptor_t descriptor_slot_wdata;
+  logic descriptor_slot_wmask;
+  logic descriptor_slot_poison;
+  logic descriptor_slot_rvalid;
+  descriptor_t descriptor_slot_rdata;
+  logic descriptor_slot_rerror;
+  logic root_fence_slot_valid;
+  logic root_fence_slot_write;
+  logic [$clog2(ROOT_FENCE_LINES)-1:0] root_fence_slot_addr;
+  root_fence_line_t root_fence_slot_wdata;
+  logic [NODE_WORDS-1:0] root_fence_slot_wmask;
+  logic [NODE_WORDS-1:0] root_fence_slot_poison;
+  logic root_fence_slot_rvalid;
+  root_fence_line_t root_fence_slot_rdata;
+  logic [NODE_WORDS-1:0] root_fence_slot_rerror;
+  logic root_run_slot_valid;
+  logic root_run_slot_write;
+  logic [$clog2(ROOT_RUN_LINES)-1:0] root_run_slot_addr;
+  logic [ROOT_RUN_LINE_W-1:0] root_run_slot_wdata;
+  logic [NODE_WORDS-1:0] root_run_slot_wmask;
+  logic [NODE_WORDS-1:0] root_run_slot_poison;
+  logic root_run_slot_rvalid;
+  logic [ROOT_RUN_LINE_W-1:0] root_run_slot_rdata;
+  logic [NODE_WORDS-1:0] root_run_slot_rerror;
+  logic direct_slot_valid;
+  logic [DIRECT_ROOT_W-1:0] direct_slot_root;
+  logic direct_slot_write;
+  logic [ROOT_BITS-1:0] direct_slot_addr;
+  direct_entry_t direct_slot_wdata;
+  logic direct_slot_wmask;
+  logic direct_slot_poison;
+  logic direct_slot_rvalid;
+  direct_entry_t direct_slot_rdata;
+  logic direct_slot_rerror;
+  logic [NUM_WALK_STAGES-1:0] fence_slot_valid;
+  logic [NUM_WALK_STAGES-1:0] fence_slot_write;
+  logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] fence_slot_addr;
+  logic [NUM_WALK_STAGES-1:0][FENCE_LINE_W-1:0] fence_slot_wdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] fence_slot_wmask;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] fence_slot_poison;
+  logic [NUM_WALK_STAGES-1:0] fence_slot_rvalid;
+  logic [NUM_WALK_STAGES-1:0][FENCE_LINE_W-1:0] fence_slot_rdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] fence_slot_rerror;
+  logic [NUM_WALK_STAGES-1:0] run_slot_valid;
+  logic [NUM_WALK_STAGES-1:0] run_slot_write;
+  logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] run_slot_addr;
+  logic [NUM_WALK_STAGES-1:0][RUN_LINE_W-1:0] run_slot_wdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] run_slot_wmask;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] run_slot_poison;
+  logic [NUM_WALK_STAGES-1:0] run_slot_rvalid;
+  logic [NUM_WALK_STAGES-1:0][RUN_LINE_W-1:0] run_slot_rdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] run_slot_rerror;
+  logic [NUM_WALK_STAGES-1:0] leaf_slot_valid;
+  logic [NUM_WALK_STAGES-1:0] leaf_slot_write;
+  logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] leaf_slot_addr;
+  logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] leaf_slot_wdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_slot_wmask;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_slot_poison;
+  logic [NUM_WALK_STAGES-1:0] leaf_slot_rvalid;
+  logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] leaf_slot_rdata;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_slot_rerror;
+  logic ecmp_slot_valid;
+  logic ecmp_slot_write;
+  logic [ECMP_GROUP_W-1:0] ecmp_slot_addr;
+  ecmp_line_t ecmp_slot_wdata;
+  logic [SLOT_WORDS-1:0] ecmp_slot_wmask;
+  logic [SLOT_WORDS-1:0] ecmp_slot_poison;
+  logic ecmp_slot_rvalid;
+  ecmp_line_t ecmp_slot_rdata;
+  logic [SLOT_WORDS-1:0] ecmp_slot_rerror;
+  logic next_hop_slot_valid;
+  logic next_hop_slot_write;
+  logic [NEXT_HOP_W-1:0] next_hop_slot_addr;
+  next_hop_entry_t next_hop_slot_wdata;
+  logic next_hop_slot_wmask;
+  logic next_hop_slot_poison;
+  logic next_hop_slot_rvalid;
+  next_hop_entry_t next_hop_slot_rdata;
+  logic next_hop_slot_rerror;
+
+  // node allocator, shared by the engine (index 0) and the publisher (index 1)
+  logic [1:0] reserve_valid;
+  logic [1:0] reserve_ready;
+  logic [1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
+  logic [1:0] reserve_granted;
+  logic [1:0] reserve_wait;
+  logic [1:0] reserve_capacity;
+  logic [1:0] return_valid;
+  logic [1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] return_count;
+  logic [1:0][NUM_CLASSES-1:0] alloc;
+  logic [1:0] free_valid;
+  logic [1:0] free_ready;
+  logic [1:0][CLASS_W-1:0] free_class;
+  logic [1:0][UNIT_W-1:0] free_unit;
+  logic [1:0] free_deferred;
+  logic alloc_reserve_valid;
+  logic alloc_reserve_ready;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] alloc_reserve_count;
+  logic alloc_reserve_granted;
+  logic alloc_reserve_wait;
+  logic alloc_reserve_capacity;
+  logic alloc_return_valid;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] alloc_return_count;
+  logic [NUM_CLASSES-1:0] unit_valid;
+  logic [NUM_CLASSES-1:0][UNIT_W-1:0] unit;
+  logic [NUM_CLASSES-1:0] alloc_take;
+  logic alloc_free_valid;
+  logic alloc_free_ready;
+  logic [CLASS_W-1:0] alloc_free_class;
+  logic [UNIT_W-1:0] alloc_free_unit;
+  logic alloc_free_deferred;
+  logic [31:0] free_count;
+  logic [31:0] deferred_count;
+  logic alloc_corrected;
+  logic fatal_free_list;
 
   kl_front_end #(
     .INIT_DEPTH(INIT_DEPTH)
@@ -214,8 +435,8 @@ module kl_lpm
     .i_flip         (flip_valid),
     .o_live         (),
     .o_oldest       (),
-    .o_drain_valid  (),
-    .o_drain_epoch  ()
+    .o_drain_valid  (drain_valid),
+    .o_drain_epoch  (drain_epoch)
   );
 
   // root stage
@@ -223,100 +444,105 @@ module kl_lpm
     .ROOT_FENCE_LINES(ROOT_FENCE_LINES),
     .ROOT_RUN_LINES  (ROOT_RUN_LINES)
   ) u_root_stage (
-    .i_clk                  (i_clk),
-    .i_rst_n                (i_rst_n),
-    .i_slot                 (slot),
-    .i_init_active          (init_active),
-    .i_init_index           (init_index),
-    .i_lookup               (admitted),
-    .o_token                (root_token),
-    .i_flip_valid           (flip_valid),
-    .i_flip_vrf             (flip_vrf),
-    .i_descriptor_slot_valid('0),
-    .i_descriptor_slot_write('0),
-    .i_descriptor_slot_addr ('0),
-    .i_descriptor_slot_wdata('0),
-    .i_descriptor_slot_wmask('0),
-    .i_descriptor_slot_poison('0),
-    .o_descriptor_slot_rvalid(),
-    .o_descriptor_slot_rdata(),
-    .o_descriptor_slot_rerror(),
-    .i_root_fence_slot_valid('0),
-    .i_root_fence_slot_write('0),
-    .i_root_fence_slot_addr ('0),
-    .i_root_fence_slot_wdata('0),
-    .i_root_fence_slot_wmask('0),
-    .i_root_fence_slot_poison('0),
-    .o_root_fence_slot_rvalid(),
-    .o_root_fence_slot_rdata(),
-    .o_root_fence_slot_rerror(),
-    .i_root_run_slot_valid  ('0),
-    .i_root_run_slot_write  ('0),
-    .i_root_run_slot_addr   ('0),
-    .i_root_run_slot_wdata  ('0),
-    .i_root_run_slot_wmask  ('0),
-    .i_root_run_slot_poison ('0),
-    .o_root_run_slot_rvalid (),
-    .o_root_run_slot_rdata  (),
-    .o_root_run_slot_rerror (),
-    .i_direct_slot_valid    ('0),
-    .i_direct_slot_root     ('0),
-    .i_direct_slot_write    ('0),
-    .i_direct_slot_addr     ('0),
-    .i_direct_slot_wdata    ('0),
-    .i_direct_slot_wmask    ('0),
-    .i_direct_slot_poison   ('0),
-    .o_direct_slot_rvalid   (),
-    .o_direct_slot_rdata    (),
-    .o_direct_slot_rerror   (),
-    .o_ecc                  (root_ecc)
+    .i_clk                   (i_clk),
+    .i_rst_n                 (i_rst_n),
+    .i_slot                  (slot),
+    .i_init_active           (init_active),
+    .i_init_index            (init_index),
+    .i_lookup                (admitted),
+    .o_token                 (root_token),
+    .i_flip_valid            (flip_valid),
+    .i_flip_vrf              (flip_vrf),
+    .i_descriptor_slot_valid (descriptor_slot_valid),
+    .i_descriptor_slot_write (descriptor_slot_write),
+    .i_descriptor_slot_addr  (descriptor_slot_addr),
+    .i_descriptor_slot_wdata (descriptor_slot_wdata),
+    .i_descriptor_slot_wmask (descriptor_slot_wmask),
+    .i_descriptor_slot_poison(descriptor_slot_poison),
+    .o_descriptor_slot_rvalid(descriptor_slot_rvalid),
+    .o_descriptor_slot_rdata (descriptor_slot_rdata),
+    .o_descriptor_slot_rerror(descriptor_slot_rerror),
+    .i_root_fence_slot_valid (root_fence_slot_valid),
+    .i_root_fence_slot_write (root_fence_slot_write),
+    .i_root_fence_slot_addr  (root_fence_slot_addr),
+    .i_root_fence_slot_wdata (root_fence_slot_wdata),
+    .i_root_fence_slot_wmask (root_fence_slot_wmask),
+    .i_root_fence_slot_poison(root_fence_slot_poison),
+    .o_root_fence_slot_rvalid(root_fence_slot_rvalid),
+    .o_root_fence_slot_rdata (root_fence_slot_rdata),
+    .o_root_fence_slot_rerror(root_fence_slot_rerror),
+    .i_root_run_slot_valid   (root_run_slot_valid),
+    .i_root_run_slot_write   (root_run_slot_write),
+    .i_root_run_slot_addr    (root_run_slot_addr),
+    .i_root_run_slot_wdata   (root_run_slot_wdata),
+    .i_root_run_slot_wmask   (root_run_slot_wmask),
+    .i_root_run_slot_poison  (root_run_slot_poison),
+    .o_root_run_slot_rvalid  (root_run_slot_rvalid),
+    .o_root_run_slot_rdata   (root_run_slot_rdata),
+    .o_root_run_slot_rerror  (root_run_slot_rerror),
+    .i_direct_slot_valid     (direct_slot_valid),
+    .i_direct_slot_root      (direct_slot_root),
+    .i_direct_slot_write     (direct_slot_write),
+    .i_direct_slot_addr      (direct_slot_addr),
+    .i_direct_slot_wdata     (direct_slot_wdata),
+    .i_direct_slot_wmask     (direct_slot_wmask),
+    .i_direct_slot_poison    (direct_slot_poison),
+    .o_direct_slot_rvalid    (direct_slot_rvalid),
+    .o_direct_slot_rdata     (direct_slot_rdata),
+    .o_direct_slot_rerror    (direct_slot_rerror),
+    .o_ecc                   (root_ecc)
   );
 
   // walk stages
   assign walk_token[0] = root_token;
 
   for (genvar stage = 0; stage < NUM_WALK_STAGES; stage++) begin : g_walk
+    localparam int unsigned FENCE_ADDR_W = (STAGE_FENCE_LINES[stage] > 1) ?
+        $clog2(STAGE_FENCE_LINES[stage]) : 1;
+    localparam int unsigned RUN_ADDR_W = (STAGE_RUN_LINES[stage] > 1) ?
+        $clog2(STAGE_RUN_LINES[stage]) : 1;
+
     kl_walk_stage #(
       .STAGE      (stage + 1),
       .FENCE_LINES(STAGE_FENCE_LINES[stage]),
       .RUN_LINES  (STAGE_RUN_LINES[stage]),
       .LEAF_LINES (STAGE_LEAF_LINES[stage])
     ) u_walk_stage (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_slot            (slot),
-      .i_init_active     (init_active),
-      .i_init_index      (init_index),
-      .i_token           (walk_token[stage]),
-      .o_token           (walk_token[stage+1]),
-      .i_fence_slot_valid('0),
-      .i_fence_slot_write('0),
-      .i_fence_slot_addr ('0),
-      .i_fence_slot_wdata('0),
-      .i_fence_slot_wmask('0),
-      .i_fence_slot_poison('0),
-      .o_fence_slot_rvalid(),
-      .o_fence_slot_rdata(),
-      .o_fence_slot_rerror(),
-      .i_run_slot_valid  ('0),
-      .i_run_slot_write  ('0),
-      .i_run_slot_addr   ('0),
-      .i_run_slot_wdata  ('0),
-      .i_run_slot_wmask  ('0),
-      .i_run_slot_poison ('0),
-      .o_run_slot_rvalid (),
-      .o_run_slot_rdata  (),
-      .o_run_slot_rerror (),
-      .i_leaf_slot_valid ('0),
-      .i_leaf_slot_write ('0),
-      .i_leaf_slot_addr  ('0),
-      .i_leaf_slot_wdata ('0),
-      .i_leaf_slot_wmask ('0),
-      .i_leaf_slot_poison('0),
-      .o_leaf_slot_rvalid(),
-      .o_leaf_slot_rdata (),
-      .o_leaf_slot_rerror(),
-      .o_ecc             (walk_ecc[stage])
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_slot             (slot),
+      .i_init_active      (init_active),
+      .i_init_index       (init_index),
+      .i_token            (walk_token[stage]),
+      .o_token            (walk_token[stage+1]),
+      .i_fence_slot_valid (fence_slot_valid[stage]),
+      .i_fence_slot_write (fence_slot_write[stage]),
+      .i_fence_slot_addr  (fence_slot_addr[stage][FENCE_ADDR_W-1:0]),
+      .i_fence_slot_wdata (fence_slot_wdata[stage]),
+      .i_fence_slot_wmask (fence_slot_wmask[stage]),
+      .i_fence_slot_poison(fence_slot_poison[stage]),
+      .o_fence_slot_rvalid(fence_slot_rvalid[stage]),
+      .o_fence_slot_rdata (fence_slot_rdata[stage]),
+      .o_fence_slot_rerror(fence_slot_rerror[stage]),
+      .i_run_slot_valid   (run_slot_valid[stage]),
+      .i_run_slot_write   (run_slot_write[stage]),
+      .i_run_slot_addr    (run_slot_addr[stage][RUN_ADDR_W-1:0]),
+      .i_run_slot_wdata   (run_slot_wdata[stage]),
+      .i_run_slot_wmask   (run_slot_wmask[stage]),
+      .i_run_slot_poison  (run_slot_poison[stage]),
+      .o_run_slot_rvalid  (run_slot_rvalid[stage]),
+      .o_run_slot_rdata   (run_slot_rdata[stage]),
+      .o_run_slot_rerror  (run_slot_rerror[stage]),
+      .i_leaf_slot_valid  (leaf_slot_valid[stage]),
+      .i_leaf_slot_write  (leaf_slot_write[stage]),
+      .i_leaf_slot_addr   (leaf_slot_addr[stage]),
+      .i_leaf_slot_wdata  (leaf_slot_wdata[stage]),
+      .i_leaf_slot_wmask  (leaf_slot_wmask[stage]),
+      .i_leaf_slot_poison (leaf_slot_poison[stage]),
+      .o_leaf_slot_rvalid (leaf_slot_rvalid[stage]),
+      .o_leaf_slot_rdata  (leaf_slot_rdata[stage]),
+      .o_leaf_slot_rerror (leaf_slot_rerror[stage]),
+      .o_ecc              (walk_ecc[stage])
     );
   end
 
@@ -333,28 +559,30 @@ module kl_lpm
     .o_cb_write_response   (cb_write_response),
     .o_release             (release_valid),
     .o_release_epoch       (release_epoch),
-    .i_ecmp_slot_valid     ('0),
-    .i_ecmp_slot_write     ('0),
-    .i_ecmp_slot_addr      ('0),
-    .i_ecmp_slot_wdata     ('0),
-    .i_ecmp_slot_wmask     ('0),
-    .i_ecmp_slot_poison    ('0),
-    .o_ecmp_slot_rvalid    (),
-    .o_ecmp_slot_rdata     (),
-    .o_ecmp_slot_rerror    (),
-    .i_next_hop_slot_valid ('0),
-    .i_next_hop_slot_write ('0),
-    .i_next_hop_slot_addr  ('0),
-    .i_next_hop_slot_wdata ('0),
-    .i_next_hop_slot_wmask ('0),
-    .i_next_hop_slot_poison('0),
-    .o_next_hop_slot_rvalid(),
-    .o_next_hop_slot_rdata (),
-    .o_next_hop_slot_rerror(),
+    .i_ecmp_slot_valid     (ecmp_slot_valid),
+    .i_ecmp_slot_write     (ecmp_slot_write),
+    .i_ecmp_slot_addr      (ecmp_slot_addr),
+    .i_ecmp_slot_wdata     (ecmp_slot_wdata),
+    .i_ecmp_slot_wmask     (ecmp_slot_wmask),
+    .i_ecmp_slot_poison    (ecmp_slot_poison),
+    .o_ecmp_slot_rvalid    (ecmp_slot_rvalid),
+    .o_ecmp_slot_rdata     (ecmp_slot_rdata),
+    .o_ecmp_slot_rerror    (ecmp_slot_rerror),
+    .i_next_hop_slot_valid (next_hop_slot_valid),
+    .i_next_hop_slot_write (next_hop_slot_write),
+    .i_next_hop_slot_addr  (next_hop_slot_addr),
+    .i_next_hop_slot_wdata (next_hop_slot_wdata),
+    .i_next_hop_slot_wmask (next_hop_slot_wmask),
+    .i_next_hop_slot_poison(next_hop_slot_poison),
+    .o_next_hop_slot_rvalid(next_hop_slot_rvalid),
+    .o_next_hop_slot_rdata (next_hop_slot_rdata),
+    .o_next_hop_slot_rerror(next_hop_slot_rerror),
     .o_ecc                 (result_ecc)
   );
 
-  assign ecc_events = {result_ecc, walk_ecc, root_ecc};
+  assign ecc_events = {
+    alloc_ecc, publisher_ecc, engine_ecc, record_ecc, slot_ecc, result_ecc, walk_ecc, root_ecc
+  };
 
   // host control
   kl_csr #(
@@ -393,52 +621,488 @@ module kl_lpm
     .i_cpl_valid        (cpl_valid),
     .o_cpl_ready        (cpl_ready),
     .i_cpl              (cpl),
-    .i_fatal_host_memory(1'b0),
-    .i_fatal_free_list  (1'b0),
-    .i_fatal_record     (1'b0),
+    .i_fatal_host_memory(fatal_host_memory),
+    .i_fatal_free_list  (fatal_free_list),
+    .i_fatal_record     (fatal_record),
     .i_ecc              (ecc_events),
-    .i_host_error       (1'b0),
+    .i_host_error       (host_error),
     .i_flip             (flip_valid),
     .o_free_select      (free_select),
-    .i_free_count       ('0),
-    .i_deferred_count   ('0),
+    .i_free_count       (free_count),
+    .i_deferred_count   (deferred_count),
     .o_record_base      (record_base),
     .o_scrub_enable     (scrub_enable)
   );
 
-  // update path not present: commands stay in the fifo
-  assign cmd_ready = 1'b0;
-  assign cpl_valid = 1'b0;
-  assign cpl = '0;
-  assign flip_valid = 1'b0;
-  assign flip_vrf = '0;
+  // command dispatch
+  kl_cmd_dispatch u_cmd_dispatch (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cmd_valid     (cmd_valid),
+    .o_cmd_ready     (cmd_ready),
+    .i_cmd           (cmd),
+    .i_cmd_ecc_error (cmd_ecc_error),
+    .o_cpl_valid     (cpl_valid),
+    .i_cpl_ready     (cpl_ready),
+    .o_cpl           (cpl),
+    .i_context_busy  (context_busy),
+    .o_change_valid  (change_valid),
+    .i_change_ready  (change_ready),
+    .o_change_context(change_context),
+    .o_change        (change),
+    .i_done_valid    (done_valid),
+    .o_done_ready    (done_ready),
+    .i_done_context  (done_context),
+    .i_done_status   (done_status),
+    .o_control_valid (control_valid),
+    .i_control_ready (control_ready),
+    .o_control       (control),
+    .i_control_done  (control_done),
+    .i_control_status(control_status),
+    .i_publisher_idle(publisher_idle),
+    .o_result_valid  (result_valid),
+    .i_result_ready  (result_ready),
+    .o_result        (result_command),
+    .i_result_done   (result_done),
+    .i_result_status (result_status),
+    .i_flip          (flip_valid),
+    .i_epoch         (epoch),
+    .i_drain_valid   (drain_valid),
+    .i_drain_epoch   (drain_epoch),
+    .i_fatal         (fatal_host_memory || fatal_record || fatal_free_list)
+  );
 
-  // host memory master idle
-  assign o_m_axi_arvalid = 1'b0;
-  assign o_m_axi_arid = '0;
-  assign o_m_axi_araddr = '0;
-  assign o_m_axi_arlen = '0;
-  assign o_m_axi_arsize = 3'd4;
-  assign o_m_axi_arburst = 2'b01;
-  assign o_m_axi_arcache = 4'b0011;
-  assign o_m_axi_arprot = '0;
-  assign o_m_axi_arqos = '0;
-  assign o_m_axi_arlock = 1'b0;
-  assign o_m_axi_rready = 1'b0;
-  assign o_m_axi_awvalid = 1'b0;
-  assign o_m_axi_awid = '0;
-  assign o_m_axi_awaddr = '0;
-  assign o_m_axi_awlen = '0;
-  assign o_m_axi_awsize = 3'd4;
-  assign o_m_axi_awburst = 2'b01;
-  assign o_m_axi_awcache = 4'b0011;
-  assign o_m_axi_awprot = '0;
-  assign o_m_axi_awqos = '0;
-  assign o_m_axi_awlock = 1'b0;
-  assign o_m_axi_wvalid = 1'b0;
-  assign o_m_axi_wdata = '0;
-  assign o_m_axi_wstrb = '0;
-  assign o_m_axi_wlast = 1'b0;
-  assign o_m_axi_bready = 1'b0;
+  // change contexts
+  kl_change_engine #(
+    .STAGE_FENCE_LINES(STAGE_FENCE_LINES),
+    .STAGE_RUN_LINES  (STAGE_RUN_LINES),
+    .STAGE_LEAF_LINES (STAGE_LEAF_LINES)
+  ) u_change_engine (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .o_context_busy      (context_busy),
+    .i_change_valid      (change_valid),
+    .o_change_ready      (change_ready),
+    .i_change_context    (change_context),
+    .i_change            (change),
+    .o_done_valid        (done_valid),
+    .i_done_ready        (done_ready),
+    .o_done_context      (done_context),
+    .o_done_status       (done_status),
+    .o_edit_valid        (edit_valid),
+    .i_edit_ready        (edit_ready),
+    .o_edit              (edit),
+    .i_edit_done         (edit_done),
+    .i_edit_context      (edit_context),
+    .i_edit_status       (edit_status),
+    .o_chain_valid       (chain_valid),
+    .i_chain_ready       (chain_ready),
+    .o_chain             (chain),
+    .o_record_valid      (record_valid[CONTEXTS-1:0]),
+    .i_record_ready      (record_ready[CONTEXTS-1:0]),
+    .o_record_op         (record_op[CONTEXTS-1:0]),
+    .o_record_number     (record_number[CONTEXTS-1:0]),
+    .o_record_new        (record_new[CONTEXTS-1:0]),
+    .o_record_slot       (record_slot[CONTEXTS-1:0]),
+    .o_record_beat       (record_beat[CONTEXTS-1:0]),
+    .o_record_last       (record_last[CONTEXTS-1:0]),
+    .o_record_data       (record_data[CONTEXTS-1:0]),
+    .o_record_strobe     (record_strobe[CONTEXTS-1:0]),
+    .i_record_rsp_valid  (record_rsp_valid[CONTEXTS-1:0]),
+    .i_record_rsp_status (record_rsp_status),
+    .i_record_rsp_slot   (record_rsp_slot),
+    .i_record_rsp_beat   (record_rsp_beat),
+    .i_record_rsp_data   (record_rsp_data),
+    .i_record_rsp_last   (record_rsp_last),
+    .o_node_valid        (node_valid[0]),
+    .i_node_ready        (node_ready[0]),
+    .o_node_req          (node_req[0]),
+    .o_ancestor_valid    (slot_req_valid[SLOT_PORT_ANCESTOR]),
+    .i_ancestor_ready    (slot_req_ready[SLOT_PORT_ANCESTOR]),
+    .o_ancestor_req      (slot_req[SLOT_PORT_ANCESTOR]),
+    .i_ancestor_rsp_valid(slot_rsp_valid[SLOT_PORT_ANCESTOR]),
+    .i_ancestor_rsp      (slot_rsp[SLOT_PORT_ANCESTOR]),
+    .o_reserve_valid     (reserve_valid[0]),
+    .i_reserve_ready     (reserve_ready[0]),
+    .o_reserve_count     (reserve_count[0]),
+    .i_reserve_granted   (reserve_granted[0]),
+    .i_reserve_wait      (reserve_wait[0]),
+    .i_reserve_capacity  (reserve_capacity[0]),
+    .o_return_valid      (return_valid[0]),
+    .o_return_count      (return_count[0]),
+    .i_unit_valid        (unit_valid),
+    .i_unit              (unit),
+    .o_alloc             (alloc[0]),
+    .o_free_valid        (free_valid[0]),
+    .i_free_ready        (free_ready[0]),
+    .o_free_class        (free_class[0]),
+    .o_free_unit         (free_unit[0]),
+    .o_free_deferred     (free_deferred[0]),
+    .o_ecc               (engine_ecc)
+  );
+
+  // root publisher
+  kl_root_publisher #(
+    .ROOT_FENCE_LINES(ROOT_FENCE_LINES),
+    .ROOT_RUN_LINES  (ROOT_RUN_LINES)
+  ) u_root_publisher (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_edit_valid       (edit_valid),
+    .o_edit_ready       (edit_ready),
+    .i_edit             (edit),
+    .o_edit_done        (edit_done),
+    .o_edit_context     (edit_context),
+    .o_edit_status      (edit_status),
+    .i_chain_valid      (chain_valid),
+    .o_chain_ready      (chain_ready),
+    .i_chain            (chain),
+    .i_control_valid    (control_valid),
+    .o_control_ready    (control_ready),
+    .i_control          (control),
+    .o_control_done     (control_done),
+    .o_control_status   (control_status),
+    .o_idle             (publisher_idle),
+    .o_record_valid     (record_valid[CONTEXTS]),
+    .i_record_ready     (record_ready[CONTEXTS]),
+    .o_record_op        (record_op[CONTEXTS]),
+    .o_record_number    (record_number[CONTEXTS]),
+    .o_record_new       (record_new[CONTEXTS]),
+    .o_record_slot      (record_slot[CONTEXTS]),
+    .o_record_beat      (record_beat[CONTEXTS]),
+    .o_record_last      (record_last[CONTEXTS]),
+    .o_record_data      (record_data[CONTEXTS]),
+    .o_record_strobe    (record_strobe[CONTEXTS]),
+    .i_record_rsp_valid (record_rsp_valid[CONTEXTS]),
+    .i_record_rsp_status(record_rsp_status),
+    .i_record_rsp_slot  (record_rsp_slot),
+    .i_record_rsp_beat  (record_rsp_beat),
+    .i_record_rsp_data  (record_rsp_data),
+    .i_record_rsp_last  (record_rsp_last),
+    .o_node_valid       (node_valid[1]),
+    .i_node_ready       (node_ready[1]),
+    .o_node_req         (node_req[1]),
+    .o_drain_valid      (slot_req_valid[SLOT_PORT_DRAIN]),
+    .i_drain_ready      (slot_req_ready[SLOT_PORT_DRAIN]),
+    .o_drain_req        (slot_req[SLOT_PORT_DRAIN]),
+    .i_drain_rsp_valid  (slot_rsp_valid[SLOT_PORT_DRAIN]),
+    .i_drain_rsp        (slot_rsp[SLOT_PORT_DRAIN]),
+    .o_flip_req_valid   (flip_req_valid),
+    .i_flip_req_ready   (flip_req_ready),
+    .o_flip_req_vrf     (flip_req_vrf),
+    .i_flip_valid       (flip_valid),
+    .i_flip_vrf         (flip_vrf),
+    .i_epoch            (epoch),
+    .i_drain_epoch_valid(drain_valid),
+    .i_drain_epoch      (drain_epoch),
+    .o_reserve_valid    (reserve_valid[1]),
+    .i_reserve_ready    (reserve_ready[1]),
+    .o_reserve_count    (reserve_count[1]),
+    .i_reserve_granted  (reserve_granted[1]),
+    .i_reserve_wait     (reserve_wait[1]),
+    .i_reserve_capacity (reserve_capacity[1]),
+    .o_return_valid     (return_valid[1]),
+    .o_return_count     (return_count[1]),
+    .i_unit_valid       (unit_valid),
+    .i_unit             (unit),
+    .o_alloc            (alloc[1]),
+    .o_free_valid       (free_valid[1]),
+    .i_free_ready       (free_ready[1]),
+    .o_free_class       (free_class[1]),
+    .o_free_unit        (free_unit[1]),
+    .o_free_deferred    (free_deferred[1]),
+    .o_ecc              (publisher_ecc)
+  );
+
+  // next-hop and ecmp writes
+  kl_result_writer u_result_writer (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_result_valid  (result_valid),
+    .o_result_ready  (result_ready),
+    .i_result        (result_command),
+    .o_result_done   (result_done),
+    .o_result_status (result_status),
+    .o_slot_valid    (slot_req_valid[SLOT_PORT_RESULT]),
+    .i_slot_ready    (slot_req_ready[SLOT_PORT_RESULT]),
+    .o_slot_req      (slot_req[SLOT_PORT_RESULT]),
+    .i_slot_rsp_valid(slot_rsp_valid[SLOT_PORT_RESULT]),
+    .i_slot_rsp      (slot_rsp[SLOT_PORT_RESULT])
+  );
+
+  // shadow records
+  kl_record_agent #(
+    .NUM_CLIENTS(RECORD_CLIENTS),
+    .RECORD_W   (RECORD_W)
+  ) u_record_agent (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_record_base      (record_base),
+    .i_request_valid    (record_valid),
+    .o_request_ready    (record_ready),
+    .i_request_op       (record_op),
+    .i_request_record   (record_number),
+    .i_request_new      (record_new),
+    .i_request_slot     (record_slot),
+    .i_request_beat     (record_beat),
+    .i_request_last     (record_last),
+    .i_request_data     (record_data),
+    .i_request_strobe   (record_strobe),
+    .o_response_valid   (record_rsp_valid),
+    .o_response_status  (record_rsp_status),
+    .o_response_slot    (record_rsp_slot),
+    .o_response_beat    (record_rsp_beat),
+    .o_response_data    (record_rsp_data),
+    .o_response_last    (record_rsp_last),
+    .o_fatal_host_memory(fatal_host_memory),
+    .o_fatal_record     (fatal_record),
+    .o_host_error       (host_error),
+    .o_ecc              (record_ecc),
+    .o_m_axi_arvalid    (o_m_axi_arvalid),
+    .i_m_axi_arready    (i_m_axi_arready),
+    .o_m_axi_arid       (o_m_axi_arid),
+    .o_m_axi_araddr     (o_m_axi_araddr),
+    .o_m_axi_arlen      (o_m_axi_arlen),
+    .o_m_axi_arsize     (o_m_axi_arsize),
+    .o_m_axi_arburst    (o_m_axi_arburst),
+    .o_m_axi_arcache    (o_m_axi_arcache),
+    .o_m_axi_arprot     (o_m_axi_arprot),
+    .o_m_axi_arqos      (o_m_axi_arqos),
+    .o_m_axi_arlock     (o_m_axi_arlock),
+    .i_m_axi_rvalid     (i_m_axi_rvalid),
+    .o_m_axi_rready     (o_m_axi_rready),
+    .i_m_axi_rid        (i_m_axi_rid),
+    .i_m_axi_rdata      (i_m_axi_rdata),
+    .i_m_axi_rresp      (i_m_axi_rresp),
+    .i_m_axi_rlast      (i_m_axi_rlast),
+    .o_m_axi_awvalid    (o_m_axi_awvalid),
+    .i_m_axi_awready    (i_m_axi_awready),
+    .o_m_axi_awid       (o_m_axi_awid),
+    .o_m_axi_awaddr     (o_m_axi_awaddr),
+    .o_m_axi_awlen      (o_m_axi_awlen),
+    .o_m_axi_awsize     (o_m_axi_awsize),
+    .o_m_axi_awburst    (o_m_axi_awburst),
+    .o_m_axi_awcache    (o_m_axi_awcache),
+    .o_m_axi_awprot     (o_m_axi_awprot),
+    .o_m_axi_awqos      (o_m_axi_awqos),
+    .o_m_axi_awlock     (o_m_axi_awlock),
+    .o_m_axi_wvalid     (o_m_axi_wvalid),
+    .i_m_axi_wready     (i_m_axi_wready),
+    .o_m_axi_wdata      (o_m_axi_wdata),
+    .o_m_axi_wstrb      (o_m_axi_wstrb),
+    .o_m_axi_wlast      (o_m_axi_wlast),
+    .i_m_axi_bvalid     (i_m_axi_bvalid),
+    .o_m_axi_bready     (o_m_axi_bready),
+    .i_m_axi_bid        (i_m_axi_bid),
+    .i_m_axi_bresp      (i_m_axi_bresp)
+  );
+
+  // node port shared by the engine and the publisher
+  kl_slot_port_mux #(
+    .REQUESTERS(2)
+  ) u_node_mux (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(node_valid),
+    .o_ready(node_ready),
+    .i_req  (node_req),
+    .o_valid(slot_req_valid[SLOT_PORT_NODE]),
+    .i_ready(slot_req_ready[SLOT_PORT_NODE]),
+    .o_req  (slot_req[SLOT_PORT_NODE])
+  );
+
+  // scrubber port idle
+  assign slot_req_valid[SLOT_PORT_SCRUB] = 1'b0;
+  assign slot_req[SLOT_PORT_SCRUB] = '0;
+
+  // write slots
+  kl_slot_scheduler #(
+    .ROOT_FENCE_LINES (ROOT_FENCE_LINES),
+    .ROOT_RUN_LINES   (ROOT_RUN_LINES),
+    .STAGE_FENCE_LINES(STAGE_FENCE_LINES),
+    .STAGE_RUN_LINES  (STAGE_RUN_LINES),
+    .STAGE_LEAF_LINES (STAGE_LEAF_LINES)
+  ) u_slot_scheduler (
+    .i_clk                   (i_clk),
+    .i_rst_n                 (i_rst_n),
+    .i_slot                  (slot),
+    .i_init_active           (init_active),
+    .i_req_valid             (slot_req_valid),
+    .o_req_ready             (slot_req_ready),
+    .i_req                   (slot_req),
+    .o_rsp_valid             (slot_rsp_valid),
+    .o_rsp                   (slot_rsp),
+    .i_flip_req_valid        (flip_req_valid),
+    .o_flip_req_ready        (flip_req_ready),
+    .i_flip_req_vrf          (flip_req_vrf),
+    .o_flip_valid            (flip_valid),
+    .o_flip_vrf              (flip_vrf),
+    .o_descriptor_slot_valid (descriptor_slot_valid),
+    .o_descriptor_slot_write (descriptor_slot_write),
+    .o_descriptor_slot_addr  (descriptor_slot_addr),
+    .o_descriptor_slot_wdata (descriptor_slot_wdata),
+    .o_descriptor_slot_wmask (descriptor_slot_wmask),
+    .o_descriptor_slot_poison(descriptor_slot_poison),
+    .i_descriptor_slot_rvalid(descriptor_slot_rvalid),
+    .i_descriptor_slot_rdata (descriptor_slot_rdata),
+    .i_descriptor_slot_rerror(descriptor_slot_rerror),
+    .o_root_fence_slot_valid (root_fence_slot_valid),
+    .o_root_fence_slot_write (root_fence_slot_write),
+    .o_root_fence_slot_addr  (root_fence_slot_addr),
+    .o_root_fence_slot_wdata (root_fence_slot_wdata),
+    .o_root_fence_slot_wmask (root_fence_slot_wmask),
+    .o_root_fence_slot_poison(root_fence_slot_poison),
+    .i_root_fence_slot_rvalid(root_fence_slot_rvalid),
+    .i_root_fence_slot_rdata (root_fence_slot_rdata),
+    .i_root_fence_slot_rerror(root_fence_slot_rerror),
+    .o_root_run_slot_valid   (root_run_slot_valid),
+    .o_root_run_slot_write   (root_run_slot_write),
+    .o_root_run_slot_addr    (root_run_slot_addr),
+    .o_root_run_slot_wdata   (root_run_slot_wdata),
+    .o_root_run_slot_wmask   (root_run_slot_wmask),
+    .o_root_run_slot_poison  (root_run_slot_poison),
+    .i_root_run_slot_rvalid  (root_run_slot_rvalid),
+    .i_root_run_slot_rdata   (root_run_slot_rdata),
+    .i_root_run_slot_rerror  (root_run_slot_rerror),
+    .o_direct_slot_valid     (direct_slot_valid),
+    .o_direct_slot_root      (direct_slot_root),
+    .o_direct_slot_write     (direct_slot_write),
+    .o_direct_slot_addr      (direct_slot_addr),
+    .o_direct_slot_wdata     (direct_slot_wdata),
+    .o_direct_slot_wmask     (direct_slot_wmask),
+    .o_direct_slot_poison    (direct_slot_poison),
+    .i_direct_slot_rvalid    (direct_slot_rvalid),
+    .i_direct_slot_rdata     (direct_slot_rdata),
+    .i_direct_slot_rerror    (direct_slot_rerror),
+    .o_walk_fence_slot_valid (fence_slot_valid),
+    .o_walk_fence_slot_write (fence_slot_write),
+    .o_walk_fence_slot_addr  (fence_slot_addr),
+    .o_walk_fence_slot_wdata (fence_slot_wdata),
+    .o_walk_fence_slot_wmask (fence_slot_wmask),
+    .o_walk_fence_slot_poison(fence_slot_poison),
+    .i_walk_fence_slot_rvalid(fence_slot_rvalid),
+    .i_walk_fence_slot_rdata (fence_slot_rdata),
+    .i_walk_fence_slot_rerror(fence_slot_rerror),
+    .o_walk_run_slot_valid   (run_slot_valid),
+    .o_walk_run_slot_write   (run_slot_write),
+    .o_walk_run_slot_addr    (run_slot_addr),
+    .o_walk_run_slot_wdata   (run_slot_wdata),
+    .o_walk_run_slot_wmask   (run_slot_wmask),
+    .o_walk_run_slot_poison  (run_slot_poison),
+    .i_walk_run_slot_rvalid  (run_slot_rvalid),
+    .i_walk_run_slot_rdata   (run_slot_rdata),
+    .i_walk_run_slot_rerror  (run_slot_rerror),
+    .o_walk_leaf_slot_valid  (leaf_slot_valid),
+    .o_walk_leaf_slot_write  (leaf_slot_write),
+    .o_walk_leaf_slot_addr   (leaf_slot_addr),
+    .o_walk_leaf_slot_wdata  (leaf_slot_wdata),
+    .o_walk_leaf_slot_wmask  (leaf_slot_wmask),
+    .o_walk_leaf_slot_poison (leaf_slot_poison),
+    .i_walk_leaf_slot_rvalid (leaf_slot_rvalid),
+    .i_walk_leaf_slot_rdata  (leaf_slot_rdata),
+    .i_walk_leaf_slot_rerror (leaf_slot_rerror),
+    .o_ecmp_slot_valid       (ecmp_slot_valid),
+    .o_ecmp_slot_write       (ecmp_slot_write),
+    .o_ecmp_slot_addr        (ecmp_slot_addr),
+    .o_ecmp_slot_wdata       (ecmp_slot_wdata),
+    .o_ecmp_slot_wmask       (ecmp_slot_wmask),
+    .o_ecmp_slot_poison      (ecmp_slot_poison),
+    .i_ecmp_slot_rvalid      (ecmp_slot_rvalid),
+    .i_ecmp_slot_rdata       (ecmp_slot_rdata),
+    .i_ecmp_slot_rerror      (ecmp_slot_rerror),
+    .o_next_hop_slot_valid   (next_hop_slot_valid),
+    .o_next_hop_slot_write   (next_hop_slot_write),
+    .o_next_hop_slot_addr    (next_hop_slot_addr),
+    .o_next_hop_slot_wdata   (next_hop_slot_wdata),
+    .o_next_hop_slot_wmask   (next_hop_slot_wmask),
+    .o_next_hop_slot_poison  (next_hop_slot_poison),
+    .i_next_hop_slot_rvalid  (next_hop_slot_rvalid),
+    .i_next_hop_slot_rdata   (next_hop_slot_rdata),
+    .i_next_hop_slot_rerror  (next_hop_slot_rerror),
+    .o_ecc                   (slot_ecc)
+  );
+
+  // node allocator
+  kl_alloc_mux u_alloc_mux (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_reserve_valid   (reserve_valid),
+    .o_reserve_ready   (reserve_ready),
+    .i_reserve_count   (reserve_count),
+    .o_reserve_granted (reserve_granted),
+    .o_reserve_wait    (reserve_wait),
+    .o_reserve_capacity(reserve_capacity),
+    .i_return_valid    (return_valid),
+    .i_return_count    (return_count),
+    .i_alloc           (alloc),
+    .i_free_valid      (free_valid),
+    .o_free_ready      (free_ready),
+    .i_free_class      (free_class),
+    .i_free_unit       (free_unit),
+    .i_free_deferred   (free_deferred),
+    .o_reserve_valid   (alloc_reserve_valid),
+    .i_reserve_ready   (alloc_reserve_ready),
+    .o_reserve_count   (alloc_reserve_count),
+    .i_reserve_granted (alloc_reserve_granted),
+    .i_reserve_wait    (alloc_reserve_wait),
+    .i_reserve_capacity(alloc_reserve_capacity),
+    .o_return_valid    (alloc_return_valid),
+    .o_return_count    (alloc_return_count),
+    .o_alloc           (alloc_take),
+    .o_free_valid      (alloc_free_valid),
+    .i_free_ready      (alloc_free_ready),
+    .o_free_class      (alloc_free_class),
+    .o_free_unit       (alloc_free_unit),
+    .o_free_deferred   (alloc_free_deferred)
+  );
+
+  kl_node_alloc #(
+    .NUM_CLASSES(NUM_CLASSES),
+    .CAPACITY   (CAPACITY),
+    .UNIT_W     (UNIT_W),
+    .RESERVE_W  (RESERVE_W)
+  ) u_node_alloc (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_epoch           (epoch),
+    .i_drain_valid     (drain_valid),
+    .i_drain_epoch     (drain_epoch),
+    .i_reserve_valid   (alloc_reserve_valid),
+    .o_reserve_ready   (alloc_reserve_ready),
+    .i_reserve_count   (alloc_reserve_count),
+    .o_reserve_granted (alloc_reserve_granted),
+    .o_reserve_wait    (alloc_reserve_wait),
+    .o_reserve_capacity(alloc_reserve_capacity),
+    .i_return_valid    (alloc_return_valid),
+    .i_return_count    (alloc_return_count),
+    .o_unit_valid      (unit_valid),
+    .o_unit            (unit),
+    .i_alloc           (alloc_take),
+    .i_free_valid      (alloc_free_valid),
+    .o_free_ready      (alloc_free_ready),
+    .i_free_class      (alloc_free_class),
+    .i_free_unit       (alloc_free_unit),
+    .i_free_deferred   (alloc_free_deferred),
+    .i_select          (free_select),
+    .o_free_count      (free_count),
+    .o_deferred_count  (deferred_count),
+    .o_corrected       (alloc_corrected),
+    .o_fatal           (fatal_free_list)
+  );
+
+  // free-list words corrected on their way out; an uncorrectable one stops changes, counted once
+  logic fatal_free_list_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) fatal_free_list_r <= 1'b0;
+    else fatal_free_list_r <= fatal_free_list;
+  end
+
+  assign alloc_ecc = '{
+    corrected: alloc_corrected,
+    uncorrectable: fatal_free_list && !fatal_free_list_r,
+    memory: MEM_FREE_LIST,
+    line: '0
+  };
 
 endmodule

@@ -357,7 +357,10 @@ package kl_pkg;
     MEM_NEXT_HOP      = 8'd26,
     MEM_COMMAND       = 8'd27,
     MEM_RECORD_CACHE  = 8'd28,
-    MEM_WALK_LEAF_1   = 8'd34
+    MEM_WALK_LEAF_1   = 8'd34,
+    MEM_FREE_LIST     = 8'd42,
+    MEM_CLUSTER_BUILDER = 8'd43,
+    MEM_ROOT_PUBLISHER = 8'd44
   } memory_id_e;
 
   // walk stage k fence is 8 + 2(k - 1), its run memory 9 + 2(k - 1); direct root i is 3 + i
