@@ -466,11 +466,11 @@ module kl_cmd_dispatch
     if (head_push) cpl_entry_r[cpl_write_r+CPL_INDEX_W'(done_take)] <= head_cpl;
   end
 
-  assign o_cpl_valid = (cpl_count_r != '0);
+  assign o_cpl_valid = i_rst_n && (cpl_count_r != '0);
   assign o_cpl = cpl_entry_r[cpl_read_r];
 
   // requests
-  assign o_change_valid = (head_state_r == HEAD_CHANGE);
+  assign o_change_valid = i_rst_n && (head_state_r == HEAD_CHANGE);
   assign o_change_context = change_context_r;
 
   always_comb begin
@@ -485,7 +485,7 @@ module kl_cmd_dispatch
     o_change.result = head_command_r.result;
   end
 
-  assign o_control_valid = (head_state_r == HEAD_CONTROL);
+  assign o_control_valid = i_rst_n && (head_state_r == HEAD_CONTROL);
 
   always_comb begin
     o_control = '0;
@@ -502,7 +502,7 @@ module kl_cmd_dispatch
     o_control.miss_action = action_e'(head_command_r.operand_lo[5:4]);
   end
 
-  assign o_result_valid = (head_state_r == HEAD_RESULT);
+  assign o_result_valid = i_rst_n && (head_state_r == HEAD_RESULT);
 
   always_comb begin
     o_result = '0;

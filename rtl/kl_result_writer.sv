@@ -191,8 +191,8 @@ module kl_result_writer
   end
 
   // slot requests
-  assign o_slot_valid = (state_r == WRITER_READ) || (state_r == WRITER_WRITE) ||
-      (state_r == WRITER_FENCE);
+  assign o_slot_valid = i_rst_n && ((state_r == WRITER_READ) || (state_r == WRITER_WRITE) ||
+      (state_r == WRITER_FENCE));
 
   always_comb begin
     o_slot_req = '0;

@@ -1,0 +1,1166 @@
+package kl_cmd_dispatch_tb_pkg;
+  import kl_pkg::*;
+  import kl_update_pkg::*;
+
+  localparam int unsigned IN_FLIGHT_LIMIT = 90;
+  localparam int unsigned DRAIN_LIMIT = 200_000;
+  localparam int unsigned KEY_W = VRF_W + 2 + ROOT_BITS;
+
+  typedef enum int {
+    UNIT_NONE,
+    UNIT_ENGINE,
+    UNIT_PUBLISHER,
+    UNIT_WRITER
+  } unit_e;
+
+  typedef enum int {
+    CONTEXT_IDLE,
+    CONTEXT_RUN,
+    CONTEXT_TAIL
+  } context_state_e;
+
+  // pass and fail tally
+  class kl_tally;
+    static int unsigned checks = 0;
+    static int unsigned errors = 0;
+
+    static function void check(bit condition, string what);
+      checks++;
+      if (!condition) begin
+        errors++;
+        if (errors <= 40) $display("FAIL %0t: %s", $time, what);
+      end
+    endfunction
+  endclass
+
+  // field checks, written from the command table of the interface specification
+  function automatic bit spec_bad(command_t c);
+    int unsigned max_length;
+    if ((c.reserved_op != 0) || (c.reserved_0 != 0) || (c.reserved_1 != 0)) return 1;
+    case (c.opcode)
+      OP_ROUTE_ADD, OP_ROUTE_MODIFY, OP_ROUTE_DELETE: begin
+        max_length = c.family ? 128 : 32;
+        if (32'(c.length) > max_length) return 1;
+        for (int unsigned i = 0; i < 128 - 32'(c.length); i++) begin
+          if (c.address[i]) return 1;
+        end
+        if ((c.opcode != OP_ROUTE_DELETE) && c.result.ecmp && (c.result.index >= 4096)) return 1;
+        return 0;
+      end
+      OP_NEXT_HOP_WRITE: return (c.operand_lo[31:18] != 0) || (c.operand_lo[17:16] == 2'd3);
+      OP_ECMP_MEMBER_REPLACE: return (c.operand_lo[31:18] != 0) || (c.operand_hi[31:16] != 0);
+      OP_ECMP_WEIGHT_WRITE: return c.operand_lo[31:21] != 0;
+      OP_VRF_CONFIGURE: begin
+        if (c.operand_lo[31:6] != 0) return 1;
+        if ((c.operand_lo[5:4] != 2'd1) && (c.operand_lo[5:4] != 2'd2)) return 1;
+        if (!c.operand_lo[1] && (c.operand_lo[3:2] != 0)) return 1;
+        return 0;
+      end
+      OP_TXN_BEGIN, OP_TXN_COMMIT: return 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  // vrf, family, root flag and /16 of a route change
+  function automatic logic [KEY_W-1:0] spec_key(command_t c);
+    bit root;
+    root = c.length <= 16;
+    return {c.vrf, c.family, root, root ? 16'h0 : c.address[127:112]};
+  endfunction
+
+  function automatic bit is_route(opcode_e opcode);
+    return (opcode == OP_ROUTE_ADD) || (opcode == OP_ROUTE_MODIFY) || (opcode == OP_ROUTE_DELETE);
+  endfunction
+
+  function automatic bit is_result(opcode_e opcode);
+    return (opcode == OP_NEXT_HOP_WRITE) || (opcode == OP_ECMP_MEMBER_REPLACE) ||
+        (opcode == OP_ECMP_WEIGHT_WRITE);
+  endfunction
+
+  // one command and the outcome the specification gives it
+  class kl_item;
+    int unsigned seq;
+    command_t cmd;
+    bit ecc;
+    bit bad;
+    bit good_route;
+    unit_e unit;
+    status_e unit_status;
+    status_e expected;
+    logic [KEY_W-1:0] key;
+    bit staged;
+    bit issued;
+    bit unit_done;
+    bit completed;
+    longint unsigned accepted_edge;
+  endclass
+
+  // sequential model of the dispatcher's vrf state
+  class kl_spec_model;
+    bit enabled[int unsigned];
+    bit open[int unsigned];
+
+    function void reset();
+      enabled.delete();
+      open.delete();
+    endfunction
+
+    function bit is_enabled(int unsigned vrf, bit family);
+      int unsigned index;
+      index = 2 * vrf + 32'(family);
+      return enabled.exists(index) && enabled[index];
+    endfunction
+
+    function bit is_open(int unsigned vrf);
+      return open.exists(vrf) && open[vrf];
+    endfunction
+
+    // decide where the command goes and what it completes with, in command order
+    function void resolve(kl_item item);
+      command_t c;
+      c = item.cmd;
+      item.unit = UNIT_NONE;
+      item.bad = spec_bad(c);
+      item.good_route = 0;
+      item.key = spec_key(c);
+      if (item.ecc) begin
+        item.expected = STATUS_ECC;
+      end else if (item.bad) begin
+        item.expected = STATUS_BAD_COMMAND;
+      end else if (is_route(c.opcode)) begin
+        if (!is_enabled(32'(c.vrf), c.family)) begin
+          item.expected = STATUS_BAD_COMMAND;
+        end else begin
+          item.good_route = 1;
+          item.unit = UNIT_ENGINE;
+          item.staged = is_open(32'(c.vrf));
+          item.expected = item.unit_status;
+        end
+      end else if (is_result(c.opcode)) begin
+        item.unit = UNIT_WRITER;
+        item.expected = item.unit_status;
+      end else if ((c.opcode == OP_TXN_BEGIN) && is_open(32'(c.vrf))) begin
+        item.expected = STATUS_TXN_ORDER;
+      end else if ((c.opcode == OP_TXN_COMMIT) && !is_open(32'(c.vrf))) begin
+        item.expected = STATUS_TXN_ORDER;
+      end else begin
+        item.unit = UNIT_PUBLISHER;
+        item.expected = item.unit_status;
+        if (item.unit_status == STATUS_OK) begin
+          case (c.opcode)
+            OP_VRF_CONFIGURE: enabled[2*32'(c.vrf)+32'(c.family)] = c.operand_lo[0];
+            OP_TXN_BEGIN: open[32'(c.vrf)] = 1;
+            default: open[32'(c.vrf)] = 0;
+          endcase
+        end
+      end
+    endfunction
+  endclass
+
+  // command mix and generator
+  class kl_generator;
+    kl_spec_model spec;
+    int unsigned seq;
+    int unsigned vrf_pool[$];
+    logic [15:0] prefix_pool[$];
+    int unsigned route_percent;
+    int unsigned control_percent;
+    int unsigned bad_percent;
+    int unsigned ecc_percent;
+    int unsigned engine_fail_percent;
+    int unsigned publisher_fail_percent;
+    int unsigned writer_fail_percent;
+    int unsigned disable_percent;
+
+    function new();
+      spec = new();
+      seq = 0;
+      vrf_pool = '{0, 1, 5, 1023};
+      prefix_pool = '{16'h0a01, 16'h0a02, 16'hc0a8};
+      defaults();
+    endfunction
+
+    function void defaults();
+      route_percent = 70;
+      control_percent = 12;
+      bad_percent = 5;
+      ecc_percent = 2;
+      engine_fail_percent = 25;
+      publisher_fail_percent = 10;
+      writer_fail_percent = 10;
+      disable_percent = 10;
+    endfunction
+
+    function int unsigned pick_vrf();
+      return vrf_pool[$urandom_range(vrf_pool.size() - 1)];
+    endfunction
+
+    function command_t route_command();
+      command_t c;
+      int unsigned max_length;
+      int unsigned length;
+      logic [127:0] mask;
+      c = '0;
+      case ($urandom_range(2))
+        0: c.opcode = OP_ROUTE_ADD;
+        1: c.opcode = OP_ROUTE_MODIFY;
+        default: c.opcode = OP_ROUTE_DELETE;
+      endcase
+      c.vrf = VRF_W'(pick_vrf());
+      c.family = 1'($urandom_range(1));
+      max_length = c.family ? 128 : 32;
+      length = ($urandom_range(1) == 0) ? $urandom_range(16) : $urandom_range(max_length, 17);
+      c.length = 8'(length);
+      c.address = {$urandom(), $urandom(), $urandom(), $urandom()};
+      c.address[127:112] = prefix_pool[$urandom_range(prefix_pool.size() - 1)];
+      mask = (length == 0) ? '0 : ~(128'(0)) << (128 - length);
+      c.address = c.address & mask;
+      c.result.ecmp = ($urandom_range(4) == 0);
+      c.result.index = c.result.ecmp ? 16'($urandom_range(4095)) : 16'($urandom());
+      return c;
+    endfunction
+
+    function command_t control_command();
+      command_t c;
+      c = '0;
+      c.vrf = VRF_W'(pick_vrf());
+      c.family = 1'($urandom_range(1));
+      case ($urandom_range(3))
+        0: begin
+          c.opcode = OP_VRF_CONFIGURE;
+          c.operand_lo[0] = ($urandom_range(99) >= disable_percent);
+          c.operand_lo[1] = 1'($urandom_range(1));
+          if (c.operand_lo[1]) c.operand_lo[3:2] = 2'($urandom_range(3));
+          c.operand_lo[5:4] = 2'($urandom_range(2, 1));
+        end
+        1, 2: c.opcode = OP_TXN_BEGIN;
+        default: c.opcode = OP_TXN_COMMIT;
+      endcase
+      return c;
+    endfunction
+
+    function command_t result_command();
+      command_t c;
+      c = '0;
+      c.vrf = VRF_W'($urandom());
+      case ($urandom_range(2))
+        0: begin
+          c.opcode = OP_NEXT_HOP_WRITE;
+          c.operand_lo[15:0] = 16'($urandom());
+          c.operand_lo[17:16] = 2'($urandom_range(2));
+        end
+        1: begin
+          c.opcode = OP_ECMP_MEMBER_REPLACE;
+          c.operand_lo[17:0] = 18'($urandom());
+          c.operand_hi[15:0] = 16'($urandom());
+        end
+        default: begin
+          c.opcode = OP_ECMP_WEIGHT_WRITE;
+          c.operand_lo[20:0] = 21'($urandom());
+          c.address = {$urandom(), $urandom(), $urandom(), $urandom()};
+        end
+      endcase
+      return c;
+    endfunction
+
+    // one field of a good command broken
+    function command_t corrupt(command_t c);
+      case ($urandom_range(9))
+        0: c.reserved_op = 4'($urandom_range(15, 1));
+        1: c.reserved_0 = 1'b1;
+        2: c.reserved_1 = 3'($urandom_range(7, 1));
+        3: c.opcode = opcode_e'(($urandom_range(1) == 0) ? 0 : $urandom_range(15, 10));
+        4: begin
+          if (is_route(c.opcode)) c.length = 8'($urandom_range(255, c.family ? 129 : 33));
+          else c.reserved_op = 4'h1;
+        end
+        5: begin
+          if (is_route(c.opcode) && (c.length < (c.family ? 128 : 32))) begin
+            c.address[127-$urandom_range(127, 32'(c.length))] = 1'b1;
+          end else begin
+            c.reserved_1 = 3'h4;
+          end
+        end
+        6: begin
+          if (is_route(c.opcode) && (c.opcode != OP_ROUTE_DELETE)) begin
+            c.result.ecmp  = 1'b1;
+            c.result.index = 16'($urandom_range(65535, 4096));
+          end else begin
+            c.reserved_0 = 1'b1;
+          end
+        end
+        7: begin
+          c.opcode = OP_NEXT_HOP_WRITE;
+          c.operand_lo[31:16] = 16'h0003;
+        end
+        8: begin
+          if (c.opcode == OP_VRF_CONFIGURE) begin
+            c.operand_lo[5:4] = ($urandom_range(1) == 0) ? 2'd0 : 2'd3;
+          end else begin
+            c.opcode = OP_ECMP_MEMBER_REPLACE;
+            c.operand_hi[31:16] = 16'($urandom_range(65535, 1));
+          end
+        end
+        default: begin
+          c.opcode = OP_VRF_CONFIGURE;
+          c.operand_lo = 32'h0000_001d;
+        end
+      endcase
+      return c;
+    endfunction
+
+    function status_e unit_status(unit_e unit);
+      status_e failures[$];
+      int unsigned percent;
+      case (unit)
+        UNIT_ENGINE: begin
+          percent = engine_fail_percent;
+          failures = '{STATUS_EXISTS, STATUS_NOT_FOUND, STATUS_CAPACITY, STATUS_HOST_MEMORY};
+        end
+        UNIT_PUBLISHER: begin
+          percent = publisher_fail_percent;
+          failures = '{STATUS_BUSY, STATUS_CAPACITY};
+        end
+        default: begin
+          percent = writer_fail_percent;
+          failures = '{STATUS_BAD_COMMAND};
+        end
+      endcase
+      if ($urandom_range(99) >= percent) return STATUS_OK;
+      return failures[$urandom_range(failures.size() - 1)];
+    endfunction
+
+    function kl_item make(command_t c, bit ecc);
+      kl_item item;
+      item = new();
+      seq++;
+      item.seq = seq;
+      c.tag = 16'(seq);
+      item.cmd = c;
+      item.ecc = ecc;
+      if (is_route(c.opcode)) item.unit_status = unit_status(UNIT_ENGINE);
+      else if (is_result(c.opcode)) item.unit_status = unit_status(UNIT_WRITER);
+      else item.unit_status = unit_status(UNIT_PUBLISHER);
+      spec.resolve(item);
+      return item;
+    endfunction
+
+    function kl_item next();
+      command_t c;
+      int unsigned roll;
+      roll = $urandom_range(99);
+      if (roll < route_percent) c = route_command();
+      else if (roll < route_percent + control_percent) c = control_command();
+      else c = result_command();
+      if ($urandom_range(99) < bad_percent) c = corrupt(c);
+      return make(c, $urandom_range(99) < ecc_percent);
+    endfunction
+
+    function kl_item configure(int unsigned vrf, bit family, bit enable);
+      command_t c;
+      kl_item item;
+      c = '0;
+      c.opcode = OP_VRF_CONFIGURE;
+      c.vrf = VRF_W'(vrf);
+      c.family = family;
+      c.operand_lo = {26'h0, 2'd1, 2'd0, 1'b0, enable};
+      item = make(c, 0);
+      return item;
+    endfunction
+  endclass
+
+  // one lookup in flight
+  class kl_lookup;
+    longint unsigned admitted;
+    longint unsigned due;
+    epoch_t epoch;
+  endclass
+
+  class kl_env;
+    virtual kl_cmd_dispatch_if vif;
+    kl_generator gen;
+    longint unsigned edge_number;
+
+    // commands
+    kl_item source[$];
+    kl_item items[int unsigned];
+    kl_item engine_expected[$];
+    kl_item publisher_expected[$];
+    kl_item writer_expected[$];
+    int unsigned push_percent;
+    int unsigned cpl_ready_percent;
+    bit presenting;
+    longint unsigned completed;
+    int unsigned last_seq_of_key[logic [KEY_W-1:0]];
+
+    // engine model
+    context_state_e context_state[CONTEXTS];
+    longint unsigned context_due[CONTEXTS];
+    longint unsigned context_tail_end[CONTEXTS];
+    longint unsigned context_flip_at[CONTEXTS];
+    kl_item context_item[CONTEXTS];
+    bit done_presenting;
+    int unsigned done_context;
+    int unsigned change_ready_percent;
+    int unsigned delay_min;
+    int unsigned delay_max;
+    int unsigned running;
+    int unsigned max_running;
+
+    // publisher and result writer models
+    bit publisher_busy;
+    longint unsigned publisher_due;
+    longint unsigned publisher_flip_at;
+    longint unsigned publisher_idle_at;
+    kl_item publisher_item;
+    bit writer_busy;
+    longint unsigned writer_due;
+    kl_item writer_item;
+    int unsigned unit_ready_percent;
+
+    // flips and lookups
+    kl_lookup flight[$];
+    int release_index;
+    int unsigned admit_percent;
+    bit flipped_ever;
+    longint unsigned last_flip_edge;
+
+    bit release_pending;
+
+    // fatal state
+    bit fatal;
+    longint unsigned fatal_edge;
+
+    // statistics
+    int unsigned barrier_checks;
+    int unsigned drain_waits;
+    int unsigned fatal_completions;
+
+    function new(virtual kl_cmd_dispatch_if vif_handle);
+      vif = vif_handle;
+      gen = new();
+      edge_number = 0;
+      push_percent = 80;
+      cpl_ready_percent = 70;
+      change_ready_percent = 70;
+      unit_ready_percent = 60;
+      delay_min = 2;
+      delay_max = 60;
+      admit_percent = 90;
+      barrier_checks = 0;
+      drain_waits = 0;
+      fatal_completions = 0;
+      max_running = 0;
+      release_pending = 0;
+      clear();
+    endfunction
+
+    // model state after a reset
+    function void clear();
+      source.delete();
+      items.delete();
+      engine_expected.delete();
+      publisher_expected.delete();
+      writer_expected.delete();
+      last_seq_of_key.delete();
+      presenting = 0;
+      completed = 0;
+      foreach (context_state[c]) context_state[c] = CONTEXT_IDLE;
+      done_presenting = 0;
+      running = 0;
+      publisher_busy = 0;
+      publisher_idle_at = 0;
+      writer_busy = 0;
+      flight.delete();
+      release_index = -1;
+      flipped_ever = 0;
+      fatal = 0;
+      gen.spec.reset();
+    endfunction
+
+    function void idle_inputs();
+      vif.cmd_valid = 0;
+      vif.cmd = '0;
+      vif.cmd_ecc_error = 0;
+      vif.cpl_ready = 0;
+      vif.context_busy = '0;
+      vif.change_ready = 0;
+      vif.done_valid = 0;
+      vif.done_context = '0;
+      vif.done_status = STATUS_OK;
+      vif.control_ready = 0;
+      vif.control_done = 0;
+      vif.control_status = STATUS_OK;
+      vif.publisher_idle = 1;
+      vif.result_ready = 0;
+      vif.result_done = 0;
+      vif.result_status = STATUS_OK;
+      vif.flip = 0;
+      vif.admit = 0;
+      vif.release_valid = 0;
+      vif.release_epoch = '0;
+      vif.fatal = 0;
+    endfunction
+
+    function void add(kl_item item);
+      source.push_back(item);
+      items[item.seq] = item;
+      case (item.unit)
+        UNIT_ENGINE: engine_expected.push_back(item);
+        UNIT_PUBLISHER: publisher_expected.push_back(item);
+        UNIT_WRITER: writer_expected.push_back(item);
+        default: ;
+      endcase
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return $urandom_range(99) < percent;
+    endfunction
+
+    // inputs for the coming edge
+    function void drive();
+      bit flip;
+      longint unsigned best_due;
+
+      // command source, held until taken
+      if (!presenting && (source.size() != 0) && chance(push_percent)) presenting = 1;
+      vif.cmd_valid = presenting;
+      if (presenting) begin
+        vif.cmd = source[0].cmd;
+        vif.cmd_ecc_error = source[0].ecc;
+      end else begin
+        vif.cmd = command_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                              $urandom(), $urandom(), $urandom()});
+        vif.cmd_ecc_error = 1'($urandom_range(1));
+      end
+      vif.cpl_ready = chance(cpl_ready_percent);
+
+      // engine
+      vif.change_ready = chance(change_ready_percent);
+      if (!done_presenting) begin
+        foreach (context_state[c]) begin
+          if ((context_state[c] == CONTEXT_RUN) && (context_due[c] <= edge_number) &&
+              (!done_presenting || chance(50))) begin
+            done_presenting = 1;
+            done_context = c;
+          end
+        end
+      end
+      vif.done_valid = done_presenting;
+      vif.done_context = CONTEXT_W'(done_context);
+      vif.done_status = done_presenting ? context_item[done_context].unit_status : STATUS_OK;
+      flip = 0;
+      foreach (context_state[c]) begin
+        vif.context_busy[c] = (context_state[c] != CONTEXT_IDLE);
+        if ((context_state[c] == CONTEXT_RUN) && (context_flip_at[c] == edge_number)) flip = 1;
+      end
+
+      // publisher
+      vif.control_ready = chance(unit_ready_percent);
+      vif.control_done = publisher_busy && (publisher_due == edge_number);
+      vif.control_status = vif.control_done ? publisher_item.unit_status : STATUS_OK;
+      vif.publisher_idle = !publisher_busy && (edge_number >= publisher_idle_at);
+      if (publisher_busy && (publisher_flip_at == edge_number)) flip = 1;
+
+      // result writer
+      vif.result_ready = chance(unit_ready_percent);
+      vif.result_done = writer_busy && (writer_due == edge_number);
+      vif.result_status = vif.result_done ? writer_item.unit_status : STATUS_OK;
+
+      vif.flip = flip;
+      vif.fatal = fatal;
+
+      // lookups: the earliest due one leaves
+      release_index = -1;
+      best_due = 0;
+      foreach (flight[i]) begin
+        if ((flight[i].due <= edge_number) && ((release_index < 0) || (flight[i].due < best_due))) begin
+          release_index = i;
+          best_due = flight[i].due;
+        end
+      end
+      vif.release_valid = (release_index >= 0);
+      vif.release_epoch = (release_index >= 0) ? flight[release_index].epoch : '0;
+      vif.admit = (flight.size() < IN_FLIGHT_LIMIT) && chance(admit_percent);
+    endfunction
+
+    // every earlier command finished, nothing running, for a command run alone
+    function void check_alone(kl_item item, string what);
+      kl_tally::check(running == 0, $sformatf("%s %0d handed over with %0d changes running", what,
+                                              item.seq, running));
+      kl_tally::check(vif.context_busy == '0, $sformatf(
+                      "%s %0d handed over with a busy context", what, item.seq));
+      kl_tally::check(vif.publisher_idle, $sformatf(
+                      "%s %0d handed over while the publisher is busy", what, item.seq));
+      kl_tally::check(!publisher_busy && !writer_busy, $sformatf(
+                      "%s %0d handed over while another runs alone", what, item.seq));
+      // changes left behind by a fatal status are never issued
+      while (fatal && (engine_expected.size() != 0) && (engine_expected[0].seq < item.seq)) begin
+        void'(engine_expected.pop_front());
+      end
+      if (engine_expected.size() != 0) begin
+        kl_tally::check(engine_expected[0].seq > item.seq, $sformatf(
+                        "%s %0d handed over before change %0d", what, item.seq,
+                        engine_expected[0].seq));
+      end
+      barrier_checks++;
+    endfunction
+
+    function void check_drained(kl_item item);
+      if (!flipped_ever) return;
+      foreach (flight[i]) begin
+        kl_tally::check(flight[i].admitted > last_flip_edge, $sformatf(
+                        "result write %0d handed over while a lookup admitted at edge %0d, before the flip at edge %0d, is in flight",
+                        item.seq, flight[i].admitted, last_flip_edge));
+      end
+    endfunction
+
+    // handshakes at the coming edge, against the models
+    function void sample();
+      kl_item item;
+      completion_t cpl;
+      int unsigned c;
+      kl_lookup lookup;
+
+      // command taken
+      if (vif.cmd_valid && vif.cmd_ready) begin
+        source[0].accepted_edge = edge_number;
+        void'(source.pop_front());
+        presenting = 0;
+      end
+
+      // change issued
+      if (vif.change_valid && vif.change_ready) begin
+        c = 32'(vif.change_context);
+        kl_tally::check(context_state[c] == CONTEXT_IDLE, $sformatf(
+                        "change issued to busy context %0d", c));
+        kl_tally::check(!publisher_busy && !writer_busy,
+                        "change issued while a command runs alone");
+        // after a fatal status, changes not yet issued are skipped and must complete FATAL
+        while (fatal && (engine_expected.size() != 0) &&
+               (engine_expected[0].cmd.tag != vif.change.tag)) begin
+          void'(engine_expected.pop_front());
+        end
+        if (engine_expected.size() == 0) begin
+          kl_tally::check(0, "change issued that no command asked for");
+        end else begin
+          item = engine_expected.pop_front();
+          kl_tally::check(vif.change.tag == item.cmd.tag, $sformatf(
+                          "change tag %0h, expected %0h (order)", vif.change.tag, item.cmd.tag));
+          kl_tally::check((vif.change.opcode == item.cmd.opcode) &&
+                              (vif.change.vrf == item.cmd.vrf) &&
+                              (vif.change.family == item.cmd.family) &&
+                              (vif.change.length == item.cmd.length) &&
+                              (vif.change.address == item.cmd.address) &&
+                              (vif.change.result == item.cmd.result),
+                          $sformatf("change %0d fields", item.seq));
+          kl_tally::check(vif.change.staged == item.staged, $sformatf(
+                          "change %0d staged %0b, expected %0b", item.seq, vif.change.staged,
+                          item.staged));
+          if (fatal) begin
+            kl_tally::check(item.accepted_edge < fatal_edge, $sformatf(
+                            "change %0d issued though taken after the fatal status", item.seq));
+          end
+          foreach (context_state[d]) begin
+            if (context_state[d] == CONTEXT_RUN) begin
+              kl_tally::check(context_item[d].key != item.key, $sformatf(
+                              "change %0d issued while change %0d holds its key", item.seq,
+                              context_item[d].seq));
+            end
+          end
+          item.issued = 1;
+          context_state[c] = CONTEXT_RUN;
+          context_item[c] = item;
+          context_due[c] = edge_number + 64'($urandom_range(delay_max, delay_min));
+          context_flip_at[c] = chance(60) ?
+              context_due[c] - 64'($urandom_range(32'(context_due[c] - edge_number) - 1)) : 0;
+          running++;
+          if (running > max_running) max_running = running;
+        end
+      end
+
+      // change done
+      if (vif.done_valid && vif.done_ready) begin
+        c = done_context;
+        context_item[c].unit_done = 1;
+        context_state[c] = CONTEXT_TAIL;
+        context_tail_end[c] = edge_number + 64'($urandom_range(3));
+        done_presenting = 0;
+        running--;
+      end
+      foreach (context_state[d]) begin
+        if ((context_state[d] == CONTEXT_TAIL) && (context_tail_end[d] <= edge_number)) begin
+          context_state[d] = CONTEXT_IDLE;
+        end
+      end
+
+      // control command handed over
+      if (vif.control_valid && vif.control_ready) begin
+        if (publisher_expected.size() == 0) begin
+          kl_tally::check(0, "control command that no command asked for");
+        end else begin
+          item = publisher_expected.pop_front();
+          check_alone(item, "control command");
+          case (item.cmd.opcode)
+            OP_TXN_BEGIN: kl_tally::check(vif.control.op == CONTROL_BEGIN, "begin op");
+            OP_TXN_COMMIT: kl_tally::check(vif.control.op == CONTROL_COMMIT, "commit op");
+            default: kl_tally::check(vif.control.op == CONTROL_CONFIGURE, "configure op");
+          endcase
+          kl_tally::check(vif.control.vrf == item.cmd.vrf, $sformatf(
+                          "control %0d vrf %0d, expected %0d", item.seq, vif.control.vrf,
+                          item.cmd.vrf));
+          if (item.cmd.opcode == OP_VRF_CONFIGURE) begin
+            kl_tally::check((vif.control.family == item.cmd.family) &&
+                                (vif.control.enable == item.cmd.operand_lo[0]) &&
+                                (vif.control.direct == item.cmd.operand_lo[1]) &&
+                                (vif.control.direct_index == item.cmd.operand_lo[3:2]) &&
+                                (vif.control.miss_action == action_e'(item.cmd.operand_lo[5:4])),
+                            $sformatf("configure %0d fields", item.seq));
+          end
+          item.issued = 1;
+          publisher_item = item;
+          publisher_busy = 1;
+          publisher_due = edge_number + 64'($urandom_range(30, 1));
+          publisher_flip_at = chance(60) ? edge_number + 64'($urandom_range(
+              32'(publisher_due - edge_number), 1)) : 0;
+        end
+      end
+      if (vif.control_done) begin
+        publisher_item.unit_done = 1;
+        publisher_busy = 0;
+        publisher_idle_at = edge_number + 64'($urandom_range(8));
+      end
+
+      // result command handed over
+      if (vif.result_valid && vif.result_ready) begin
+        if (writer_expected.size() == 0) begin
+          kl_tally::check(0, "result command that no command asked for");
+        end else begin
+          item = writer_expected.pop_front();
+          check_alone(item, "result write");
+          check_drained(item);
+          kl_tally::check((vif.result.opcode == item.cmd.opcode) &&
+                              (vif.result.operand_lo == item.cmd.operand_lo) &&
+                              (vif.result.operand_hi == item.cmd.operand_hi) &&
+                              (vif.result.address == item.cmd.address),
+                          $sformatf("result write %0d fields", item.seq));
+          item.issued = 1;
+          writer_item = item;
+          writer_busy = 1;
+          writer_due = edge_number + 64'($urandom_range(40, 1));
+        end
+      end
+      if (vif.result_done) begin
+        writer_item.unit_done = 1;
+        writer_busy = 0;
+      end
+
+      // completion
+      if (vif.cpl_valid && vif.cpl_ready) begin
+        cpl = vif.cpl;
+        if (!items.exists(32'(cpl.tag))) begin
+          kl_tally::check(0, $sformatf("completion with unknown tag %0h", cpl.tag));
+        end else begin
+          item = items[32'(cpl.tag)];
+          check_completion(item, cpl);
+        end
+      end
+
+      // flips and lookups
+      if (vif.flip) begin
+        flipped_ever = 1;
+        last_flip_edge = edge_number;
+      end
+      if (vif.admit) begin
+        lookup = new();
+        lookup.admitted = edge_number;
+        lookup.epoch = vif.epoch;
+        lookup.due = edge_number + 64'($urandom_range(90, 44));
+        flight.push_back(lookup);
+      end
+      if (release_index >= 0) flight.delete(release_index);
+    endfunction
+
+    function void check_completion(kl_item item, completion_t cpl);
+      kl_tally::check(!item.completed, $sformatf("second completion of command %0d", item.seq));
+      kl_tally::check(cpl.opcode == item.cmd.opcode, $sformatf(
+                      "completion %0d opcode %0h, expected %0h", item.seq, cpl.opcode,
+                      item.cmd.opcode));
+      kl_tally::check((cpl.detail == 0) && (cpl.reserved == 0), $sformatf(
+                      "completion %0d detail not zero", item.seq));
+      if (item.good_route && fatal && !item.issued) begin
+        kl_tally::check(cpl.status == STATUS_FATAL, $sformatf(
+                        "change %0d not issued after the fatal status completed with %0h",
+                        item.seq, cpl.status));
+        fatal_completions++;
+        foreach (engine_expected[i]) begin
+          if (engine_expected[i] == item) begin
+            engine_expected.delete(i);
+            break;
+          end
+        end
+      end else begin
+        kl_tally::check(cpl.status == item.expected, $sformatf(
+                        "command %0d (opcode %0h) completed with status %0h, expected %0h",
+                        item.seq, item.cmd.opcode, cpl.status, item.expected));
+      end
+      if (item.unit != UNIT_NONE && item.issued) begin
+        kl_tally::check(item.unit_done, $sformatf(
+                        "command %0d completed before its unit reported", item.seq));
+      end
+      if (item.good_route) begin
+        if (last_seq_of_key.exists(item.key)) begin
+          kl_tally::check(last_seq_of_key[item.key] < item.seq, $sformatf(
+                          "change %0d completed after a later change %0d of its key", item.seq,
+                          last_seq_of_key[item.key]));
+        end
+        last_seq_of_key[item.key] = item.seq;
+      end
+      item.completed = 1;
+      completed++;
+    endfunction
+
+    // one cycle: drive for the coming edge, let the design settle, then take its handshakes
+    task cycle();
+      @(negedge vif.clk);
+      edge_number++;
+      if (release_pending) begin
+        vif.rst_n = 1;
+        release_pending = 0;
+      end
+      drive();
+      #1;
+      if (!vif.rst_n) begin
+        kl_tally::check(!vif.cmd_ready && !vif.done_ready && !vif.cpl_valid &&
+                            !vif.change_valid && !vif.control_valid && !vif.result_valid,
+                        "no transfer while in reset");
+        return;
+      end
+      sample();
+    endtask
+
+    task run(int unsigned cycles);
+      repeat (cycles) cycle();
+    endtask
+
+    // every command pushed has completed
+    task drain();
+      int unsigned waited;
+      waited = 0;
+      while (((source.size() != 0) || (completed != items.num())) && (waited < DRAIN_LIMIT)) begin
+        cycle();
+        waited++;
+      end
+      kl_tally::check(waited < DRAIN_LIMIT, $sformatf(
+                      "%0d of %0d commands never completed", items.num() - 32'(completed),
+                      items.num()));
+      if (waited >= DRAIN_LIMIT) begin
+        foreach (items[s]) begin
+          if (!items[s].completed) begin
+            $display("  pending command %0d opcode %0h issued %0b", s, items[s].cmd.opcode,
+                     items[s].issued);
+            break;
+          end
+        end
+      end
+    endtask
+
+    // the reset ends in the drive of the next cycle, so that cycle can already push
+    task reset(int unsigned cycles);
+      vif.rst_n = 0;
+      clear();
+      repeat (cycles) cycle();
+      release_pending = 1;
+    endtask
+
+    // command stream of n commands, kept a few deep in the source
+    task traffic(int unsigned count);
+      int unsigned made;
+      made = 0;
+      while (made < count) begin
+        while ((source.size() < 4) && (made < count)) begin
+          add(gen.next());
+          made++;
+        end
+        cycle();
+      end
+    endtask
+
+    function void enable_all();
+      int unsigned fail_percent;
+      fail_percent = gen.publisher_fail_percent;
+      gen.publisher_fail_percent = 0;
+      foreach (gen.vrf_pool[i]) begin
+        for (int f = 0; f < 2; f++) add(gen.configure(gen.vrf_pool[i], 1'(f), 1));
+      end
+      gen.publisher_fail_percent = fail_percent;
+    endfunction
+  endclass
+
+  class kl_cmd_dispatch_tests;
+    kl_env env;
+    int unsigned seed_offset;
+    int unsigned passed;
+    int unsigned failed;
+
+    function new(kl_env env_handle, int unsigned seed);
+      env = env_handle;
+      seed_offset = seed;
+      passed = 0;
+      failed = 0;
+    endfunction
+
+    task start();
+      env.reset(4);
+      env.gen.defaults();
+      env.push_percent = 80;
+      env.cpl_ready_percent = 70;
+      env.change_ready_percent = 70;
+      env.unit_ready_percent = 60;
+      env.delay_min = 2;
+      env.delay_max = 60;
+      env.max_running = 0;
+    endtask
+
+    // each field check of the command table, transaction order and a disabled vrf
+    task bad_commands();
+      command_t base;
+      command_t c;
+      kl_item item;
+      command_t cases[$];
+      start();
+      env.enable_all();
+      base = '0;
+      base.opcode = OP_ROUTE_ADD;
+      base.vrf = 10'd1;
+      base.length = 8'd24;
+      base.address[127:96] = 32'h0a01_0200;
+      base.result.index = 16'd7;
+      c = base;
+      c.reserved_op = 4'h8;
+      cases.push_back(c);
+      c = base;
+      c.reserved_0 = 1'b1;
+      cases.push_back(c);
+      c = base;
+      c.reserved_1 = 3'h1;
+      cases.push_back(c);
+      c = base;
+      c.opcode = OP_NOP;
+      cases.push_back(c);
+      c = base;
+      c.opcode = opcode_e'(4'hf);
+      cases.push_back(c);
+      c = base;
+      c.length = 8'd33;
+      cases.push_back(c);
+      c = base;
+      c.family = 1'b1;
+      c.length = 8'd129;
+      cases.push_back(c);
+      c = base;
+      c.address[103] = 1'b1;
+      cases.push_back(c);
+      c = base;
+      c.length = 8'd0;
+      cases.push_back(c);
+      c = base;
+      c.result.ecmp = 1'b1;
+      c.result.index = 16'd4096;
+      cases.push_back(c);
+      c = base;
+      c.opcode = OP_ROUTE_MODIFY;
+      c.result.ecmp = 1'b1;
+      c.result.index = 16'hffff;
+      cases.push_back(c);
+      c = '0;
+      c.opcode = OP_NEXT_HOP_WRITE;
+      c.operand_lo = 32'h0003_0005;
+      cases.push_back(c);
+      c.operand_lo = 32'h0004_0005;
+      cases.push_back(c);
+      c = '0;
+      c.opcode = OP_ECMP_MEMBER_REPLACE;
+      c.operand_hi = 32'h0001_0000;
+      cases.push_back(c);
+      c.operand_hi = 32'h0;
+      c.operand_lo = 32'h8000_0000;
+      cases.push_back(c);
+      c = '0;
+      c.opcode = OP_ECMP_WEIGHT_WRITE;
+      c.operand_lo = 32'h0020_0000;
+      cases.push_back(c);
+      c = '0;
+      c.opcode = OP_VRF_CONFIGURE;
+      c.operand_lo = 32'h0000_0001;
+      cases.push_back(c);
+      c.operand_lo = 32'h0000_0031;
+      cases.push_back(c);
+      c.operand_lo = 32'h0000_0015;
+      cases.push_back(c);
+      c.operand_lo = 32'h0000_0051;
+      cases.push_back(c);
+      foreach (cases[i]) begin
+        item = env.gen.make(cases[i], 0);
+        kl_tally::check(item.expected == STATUS_BAD_COMMAND, $sformatf(
+                        "directed case %0d is a bad command", i));
+        env.add(item);
+      end
+
+      // good commands that must pass the checks: ipv6 /128, length 32 with the last bit set
+      c = base;
+      c.family = 1'b1;
+      c.length = 8'd128;
+      c.address = {$urandom(), $urandom(), $urandom(), $urandom()};
+      c.address[127:112] = 16'h0a01;
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.unit == UNIT_ENGINE, "ipv6 /128 is a good change");
+      env.add(item);
+      c = base;
+      c.length = 8'd32;
+      c.address[96] = 1'b1;
+      c.result.ecmp = 1'b1;
+      c.result.index = 16'd4095;
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.unit == UNIT_ENGINE, "ipv4 /32 with group 4095 is a good change");
+      env.add(item);
+
+      // uncorrectable fifo entries
+      env.add(env.gen.make(base, 1));
+      c = '0;
+      c.opcode = OP_TXN_COMMIT;
+      env.add(env.gen.make(c, 1));
+
+      // transaction order
+      c = '0;
+      c.opcode = OP_TXN_COMMIT;
+      c.vrf = 10'd5;
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.expected == STATUS_TXN_ORDER, "commit without begin");
+      env.add(item);
+      c.opcode = OP_TXN_BEGIN;
+      env.gen.publisher_fail_percent = 0;
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.unit == UNIT_PUBLISHER, "first begin");
+      env.add(item);
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.expected == STATUS_TXN_ORDER, "second begin");
+      env.add(item);
+
+      // a vrf that was never enabled
+      c = base;
+      c.vrf = 10'd77;
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.expected == STATUS_BAD_COMMAND, "change of a disabled vrf");
+      env.add(item);
+      env.drain();
+    endtask
+
+    // mixed traffic with back-pressure on every port
+    task random_mix(int unsigned count, int unsigned ready_percent);
+      start();
+      env.cpl_ready_percent = ready_percent;
+      env.change_ready_percent = ready_percent;
+      env.unit_ready_percent = ready_percent;
+      env.enable_all();
+      env.traffic(count);
+      env.drain();
+      kl_tally::check(env.barrier_checks > 0, "some command ran alone");
+    endtask
+
+    // changes only, slow engine: all eight contexts fill, one key stays in order
+    task parallel();
+      start();
+      env.gen.route_percent = 100;
+      env.gen.bad_percent = 0;
+      env.gen.ecc_percent = 0;
+      env.delay_min = 100;
+      env.delay_max = 300;
+      env.push_percent = 100;
+      env.change_ready_percent = 100;
+      env.enable_all();
+      env.traffic(600);
+      env.drain();
+      kl_tally::check(env.max_running == CONTEXTS, $sformatf(
+                      "at most %0d changes ran together", env.max_running));
+    endtask
+
+    // result writes between changes whose flips precede them
+    task barriers();
+      start();
+      env.gen.route_percent = 50;
+      env.gen.control_percent = 5;
+      env.delay_min = 5;
+      env.delay_max = 30;
+      env.enable_all();
+      env.traffic(1500);
+      env.drain();
+    endtask
+
+    // a fatal status in mid-traffic
+    task fatal_stop();
+      start();
+      env.enable_all();
+      env.traffic(400);
+      env.fatal = 1;
+      env.fatal_edge = env.edge_number + 1;
+      env.traffic(400);
+      env.drain();
+      kl_tally::check(env.fatal_completions > 0, "changes completed with the fatal status");
+    endtask
+
+    // reset in mid-traffic, then a push in the first cycle after it
+    task reset_mid_traffic();
+      start();
+      env.enable_all();
+      env.traffic(300);
+      env.reset(3);
+      env.push_percent = 100;
+      env.enable_all();
+      env.traffic(300);
+      env.drain();
+    endtask
+
+    task run_test(string name);
+      int unsigned errors_before;
+      errors_before = kl_tally::errors;
+      void'($urandom(seed_offset * 7919 + name.len() * 104729 + passed + failed));
+      case (name)
+        "bad_commands": bad_commands();
+        "random_mix": random_mix(3000, 70);
+        "random_slow_host": random_mix(1500, 15);
+        "parallel": parallel();
+        "barriers": barriers();
+        "fatal": fatal_stop();
+        "reset_mid_traffic": reset_mid_traffic();
+        default: kl_tally::check(0, {"unknown test ", name});
+      endcase
+      if (kl_tally::errors == errors_before) begin
+        passed++;
+        $display("PASS %s", name);
+      end else begin
+        failed++;
+        $display("FAIL %s (%0d errors)", name, kl_tally::errors - errors_before);
+      end
+    endtask
+
+    task run_all();
+      string names[$];
+      names = '{
+          "bad_commands",
+          "random_mix",
+          "random_slow_host",
+          "parallel",
+          "barriers",
+          "fatal",
+          "reset_mid_traffic"
+      };
+      foreach (names[i]) run_test(names[i]);
+      $display("%0d barrier checks, %0d changes at most in parallel, %0d fatal completions",
+               env.barrier_checks, env.max_running, env.fatal_completions);
+      $display("%0d checks, %0d failed checks", kl_tally::checks, kl_tally::errors);
+      $display("%0d passed, %0d failed", passed, failed);
+    endtask
+  endclass
+
+endpackage
