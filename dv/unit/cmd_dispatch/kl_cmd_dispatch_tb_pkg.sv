@@ -391,6 +391,7 @@ package kl_cmd_dispatch_tb_pkg;
     int unsigned cpl_ready_percent;
     bit presenting;
     longint unsigned completed;
+    int unsigned oldest_open;
     int unsigned last_seq_of_key[logic [KEY_W-1:0]];
 
     // engine model
@@ -465,6 +466,7 @@ package kl_cmd_dispatch_tb_pkg;
       last_seq_of_key.delete();
       presenting = 0;
       completed = 0;
+      oldest_open = gen.seq + 1;
       foreach (context_state[c]) context_state[c] = CONTEXT_IDLE;
       done_presenting = 0;
       running = 0;
@@ -816,8 +818,14 @@ package kl_cmd_dispatch_tb_pkg;
         end
         last_seq_of_key[item.key] = item.seq;
       end
+      // a command that fails its checks, or runs alone, completes after every earlier one
+      if ((item.unit != UNIT_ENGINE) && !(is_route(item.cmd.opcode) && !item.bad && !item.ecc)) begin
+        kl_tally::check(oldest_open == item.seq, $sformatf(
+                        "command %0d completed before command %0d", item.seq, oldest_open));
+      end
       item.completed = 1;
       completed++;
+      while (items.exists(oldest_open) && items[oldest_open].completed) oldest_open++;
     endfunction
 
     // one cycle: drive for the coming edge, let the design settle, then take its handshakes
@@ -1097,6 +1105,23 @@ package kl_cmd_dispatch_tb_pkg;
       env.drain();
     endtask
 
+    // completions held back while failed commands and changes finish together
+    task completion_pressure();
+      start();
+      env.gen.bad_percent = 30;
+      env.gen.ecc_percent = 10;
+      env.gen.disable_percent = 40;
+      env.gen.control_percent = 20;
+      env.cpl_ready_percent = 8;
+      env.change_ready_percent = 100;
+      env.push_percent = 100;
+      env.delay_min = 2;
+      env.delay_max = 8;
+      env.enable_all();
+      env.traffic(2000);
+      env.drain();
+    endtask
+
     // a fatal status in mid-traffic
     task fatal_stop();
       start();
@@ -1130,6 +1155,7 @@ package kl_cmd_dispatch_tb_pkg;
         "random_mix": random_mix(3000, 70);
         "random_slow_host": random_mix(1500, 15);
         "parallel": parallel();
+        "completion_pressure": completion_pressure();
         "barriers": barriers();
         "fatal": fatal_stop();
         "reset_mid_traffic": reset_mid_traffic();
@@ -1151,6 +1177,7 @@ package kl_cmd_dispatch_tb_pkg;
           "random_mix",
           "random_slow_host",
           "parallel",
+          "completion_pressure",
           "barriers",
           "fatal",
           "reset_mid_traffic"
