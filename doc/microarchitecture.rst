@@ -338,20 +338,133 @@ to the dispatcher, which posts the completion. Types shared by these units are i
 Dispatch and ordering
 ~~~~~~~~~~~~~~~~~~~~~
 
-The dispatcher takes commands in FIFO order and never reorders them. A route change is issued to an
-idle context together with its lock key, which is the VRF, the family and the first 16 address bits
-for a length above 16, and the VRF, the family and a root flag for a length of 16 or less. A change
-whose key is held by a busy context waits at the head of the FIFO, and so does every later command,
-because the lock is granted in command order. Changes with different keys run in parallel in up to
-eight contexts. A route change to a VRF and family that is not enabled fails with ``BAD_COMMAND``
-at the dispatcher. VRF configuration, begin, commit, and next-hop and ECMP writes wait until every
-earlier command has completed, run alone, and complete before any later command is issued. A
-next-hop or ECMP write also waits for the drained flag, which is cleared by every flip and set when
-the epoch that was current at the last flip retires.
+The dispatcher takes commands in FIFO order and never reorders them. One command at a time sits in
+its head register. The field checks of the command table are made as the command enters the head,
+and the decision is made in the next cycle from the head and the dispatcher's own state. A command
+leaves the head when it is issued to a change context, when its completion is posted, or, for a
+command that runs alone, when its unit reports done. The next command can enter at the same edge,
+so a route change leaves the head in two cycles when a context is free.
 
-A change of a VRF with an open transaction is issued with its staged flag set. The dispatcher keeps
-the enable bit of every VRF and family and the open-transaction bit of every VRF, updated from the
-completions of configuration, begin and commit.
+A route change is issued to an idle context together with its lock key, which is the VRF, the family
+and the first 16 address bits for a length above 16, and the VRF, the family and a root flag for a
+length of 16 or less. A context is idle when the dispatcher holds no key for it and its
+``i_context_busy`` bit is low, and the lowest idle context is chosen when the change is decided. A
+change whose key is held by a context waits at the head of the FIFO, and so does every later command,
+because the lock is granted in command order. Changes with different keys run in parallel in up to
+eight contexts. The dispatcher keeps the key, tag and opcode of each context, and when the engine
+reports the context done it posts the completion with the engine's status and frees the key. A
+change of a VRF with an open transaction is issued with its staged flag set.
+
+VRF configuration, begin, commit, and next-hop and ECMP writes run alone. Such a command waits
+until no context holds a key, every ``i_context_busy`` bit is low and ``i_publisher_idle`` is high,
+and no later command is decided before its completion is posted. A begin while the VRF's
+transaction is open, and a commit while it is not, complete with ``TXN_ORDER`` at that point and are
+never sent to the publisher. Any other control command is sent to the publisher, and its
+completion carries the publisher's status. The dispatcher keeps the enable bit of every VRF and
+family (2,048 bits) and the open-transaction bit of every VRF (1,024 bits), all cleared by reset.
+A configuration that completes with ``OK`` sets the enable bit of its VRF and family to the
+command's enable bit, a successful begin sets the open bit and a successful commit clears it. A
+command that fails leaves both unchanged.
+
+A next-hop or ECMP write also waits for the drained flag. The flag is set by reset, cleared by
+every flip, and set again when the epoch tracker reports the drain of the epoch that was current at
+the last flip. The epoch is recorded at the flip, and the flag is set by the drain report that
+carries that number. Reports of older epochs cannot carry it, because live epochs form one window of
+at most four, and the flag never compares epoch numbers later. A flip in the same cycle as a
+matching report clears the flag. The write is then handed to the result writer, and its completion
+carries the writer's status. Flips from background work while the write waits also clear the flag,
+so the wait ends only when the pipeline has been free of flips for one grace period.
+
+Commands that fail at the dispatcher post their completion without reaching a unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - Posted
+   * - FIFO entry read with an uncorrectable error
+     - ``ECC``
+     - After every earlier command has completed
+   * - Field check of the command table failed
+     - ``BAD_COMMAND``
+     - After every earlier command has completed
+   * - Route change of a VRF and family that is not enabled
+     - ``BAD_COMMAND``
+     - At once
+   * - Route change while ``i_fatal`` is high
+     - ``FATAL``
+     - Once no context holds its key
+   * - Begin with the transaction open, commit without one
+     - ``TXN_ORDER``
+     - When the command would run alone
+
+The field checks cover the reserved bits of words 0 and 1 for every opcode, and for each opcode the
+fields it uses. Opcode 0 and opcodes above 9 are unknown. A route change must have a length of at
+most 32 (IPv4) or 128 (IPv6) and no address bit set below its prefix, and an add or modify with an
+ECMP result must name a group below 4,096. In a used operand word every bit not assigned to a field
+is reserved, so a next-hop write needs operand bits 31:18 clear and an action other than 3, a member
+replacement operand bits 31:18 and operand high bits 31:16 clear, a weight write operand bits 31:21
+clear, and a configuration operand bits 31:6 clear, a miss action of drop or punt, and a direct-root
+number of 0 when the direct bit is clear. Words that an opcode does not use are not checked, so the
+host can leave old values in the staging words. The ECC case keeps the tag and opcode as read,
+which may be wrong.
+
+A failed command waits for the earlier commands so that its completion keeps command order. A route
+change of a disabled VRF can complete at once because no context can hold a key of that VRF and
+family: the configuration that disabled it ran alone. ``i_fatal`` is checked when a route change is
+decided, so a change decided before the fatal status rose is still issued and completes with the
+engine's status. Commands other than route changes are not affected by ``i_fatal``.
+
+Completions from the engine and from the head can arrive in the same cycle, so they enter a queue of
+four entries in front of ``o_cpl``. ``o_done_ready`` is high while the queue has a free entry, a
+completion from the head is posted only while two entries are free, and a command that runs alone is
+started only while one entry is free. The publisher's and the writer's done pulses have no ready, and
+that free entry is theirs, because no change can finish while such a command runs. A held
+completion port therefore stops the dispatcher without losing a completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Transfer
+   * - ``i_cmd_valid``, ``o_cmd_ready``, ``i_cmd``, ``i_cmd_ecc_error``
+     - From ``kl_csr``, at an edge with valid and ready high
+   * - ``o_cpl_valid``, ``i_cpl_ready``, ``o_cpl``
+     - To ``kl_csr``, held stable until taken
+   * - ``o_change_valid``, ``i_change_ready``, ``o_change_context``, ``o_change``
+     - To the change engine, held stable until taken; the context is idle while offered
+   * - ``i_done_valid``, ``o_done_ready``, ``i_done_context``, ``i_done_status``
+     - From the change engine, for a context that holds a key
+   * - ``o_control_valid``, ``i_control_ready``, ``o_control``, then ``i_control_done`` with
+       ``i_control_status``
+     - To the publisher, done as a pulse in the cycle of the handshake or later
+   * - ``o_result_valid``, ``i_result_ready``, ``o_result``, then ``i_result_done`` with
+       ``i_result_status``
+     - To the result writer, done as a pulse in the cycle of the handshake or later
+   * - ``i_flip``, ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
+     - From the scheduler's flip pulse and the epoch tracker's ``o_epoch`` and drain report
+   * - ``i_publisher_idle``, ``i_context_busy``, ``i_fatal``
+     - Levels
+
+Result writer
+~~~~~~~~~~~~~
+
+``kl_result_writer`` carries out one next-hop or ECMP write at a time through scheduler port
+``SLOT_PORT_RESULT``. A next-hop write is one write of the next-hop word with the command's action.
+A member replacement reads the group line, replaces the member's next-hop word and writes all 72
+words back in one write. A weight write stores its 16 boundaries in a staging line of 63 boundaries
+(byte 15 of chunk 3 is dropped) and, with apply set, checks the staged boundaries, reads the group
+line, replaces all boundaries and the last member, and writes the line back in one write. Words of
+the line that read uncorrectable and are not replaced are written poisoned. The staging line is
+shared by all groups, is cleared by reset, and keeps its values after an apply, a failed one
+included.
+
+The apply fails with ``BAD_COMMAND`` and writes nothing when a staged boundary b[i] with 0 < i < L is
+below b[i - 1], where L is the apply command's last member. After its write the writer reads the
+same line once more and reports done when that read returns. The scheduler serves each memory's
+queue in order, so the write has been performed by then, and a lookup admitted after the
+completion reads the new value.
 
 Shadow records
 ~~~~~~~~~~~~~~
