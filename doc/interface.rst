@@ -548,7 +548,9 @@ rewrites the words that change.
      - Address, word 7 holding bits 127:96 (the IPv4 address)
 
 Reserved bits must be zero. A command with a reserved bit set, an unknown opcode, or a field out of
-range fails with ``BAD_COMMAND`` and has no effect.
+range fails with ``BAD_COMMAND`` and has no effect. Word 0 bits 7:4 and word 1 bits 11 and 31:29 are
+reserved for every opcode. In an operand word that the opcode uses, every bit not assigned to a field
+below is reserved. Words that the opcode does not use are ignored. Opcode 0 is unknown.
 
 .. list-table::
    :header-rows: 1
@@ -587,7 +589,8 @@ range fails with ``BAD_COMMAND`` and has no effect.
      - Stores 16 boundaries of the chunk in a staging line. With apply set, the staged boundaries
        and the last member are written to the group line in one write, members unchanged.
        Boundaries that decrease below the last member fail with ``BAD_COMMAND`` and write nothing.
-       Boundary 63 (chunk 3, byte 15) is ignored.
+       Boundary 63 (chunk 3, byte 15) is ignored. One staging line serves all groups. Reset clears
+       it, and an apply leaves it unchanged.
    * - 0x7
      - ``VRF_CONFIGURE``
      - VRF, operand bit 0 enable, bit 1 direct, bits 3:2 direct root, bits 5:4 miss action
@@ -700,6 +703,10 @@ Every rule below holds while lookups run at full rate.
      - Applied after every earlier command has completed and after every lookup admitted before the
        last earlier publication has left the block, and before any later command starts. A lookup
        that matched a route before a modify therefore never reads the rewritten next hop.
+   * - A command that fails its field checks or reads uncorrectable from the FIFO
+     - Completed after every earlier command has completed.
+   * - A lookup after a next-hop or ECMP write's completion was readable in ``CPL_WORD0``
+     - Sees the write.
    * - Next-hop and ECMP writes inside a transaction
      - Applied at once as above. They are not versioned and are not held for the commit.
    * - A lookup during a change
