@@ -22,6 +22,7 @@ $(eval $(call unit_tb,walk1,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb
 $(eval $(call unit_tb,result,kl_result_stage_tb,dv/unit/result/kl_result_stage_tb.f,))
 $(eval $(call unit_tb,walk2,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=2))
 $(eval $(call unit_tb,cmd_dispatch,kl_cmd_dispatch_tb,dv/unit/cmd_dispatch/kl_cmd_dispatch_tb.f,))
+$(eval $(call unit_tb,result_writer,kl_result_writer_tb,dv/unit/result_writer/kl_result_writer_tb.f,))
 
 # top-level testbench: one build, one run per line of dv/tests/top.list (name seed [known])
 TOP_BIN := $(BUILD)/top/Vkl_tb_top

@@ -192,7 +192,7 @@ package kl_cmd_dispatch_tb_pkg;
     endfunction
 
     function int unsigned pick_vrf();
-      return vrf_pool[$urandom_range(vrf_pool.size() - 1)];
+      return vrf_pool[$urandom_range(vrf_pool.size()-1)];
     endfunction
 
     function command_t route_command();
@@ -201,7 +201,9 @@ package kl_cmd_dispatch_tb_pkg;
       int unsigned length;
       logic [127:0] mask;
       c = '0;
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: c.opcode = OP_ROUTE_ADD;
         1: c.opcode = OP_ROUTE_MODIFY;
         default: c.opcode = OP_ROUTE_DELETE;
@@ -212,7 +214,7 @@ package kl_cmd_dispatch_tb_pkg;
       length = ($urandom_range(1) == 0) ? $urandom_range(16) : $urandom_range(max_length, 17);
       c.length = 8'(length);
       c.address = {$urandom(), $urandom(), $urandom(), $urandom()};
-      c.address[127:112] = prefix_pool[$urandom_range(prefix_pool.size() - 1)];
+      c.address[127:112] = prefix_pool[$urandom_range(prefix_pool.size()-1)];
       mask = (length == 0) ? '0 : ~(128'(0)) << (128 - length);
       c.address = c.address & mask;
       c.result.ecmp = ($urandom_range(4) == 0);
@@ -225,7 +227,9 @@ package kl_cmd_dispatch_tb_pkg;
       c = '0;
       c.vrf = VRF_W'(pick_vrf());
       c.family = 1'($urandom_range(1));
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: begin
           c.opcode = OP_VRF_CONFIGURE;
           c.operand_lo[0] = ($urandom_range(99) >= disable_percent);
@@ -243,7 +247,9 @@ package kl_cmd_dispatch_tb_pkg;
       command_t c;
       c = '0;
       c.vrf = VRF_W'($urandom());
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: begin
           c.opcode = OP_NEXT_HOP_WRITE;
           c.operand_lo[15:0] = 16'($urandom());
@@ -265,7 +271,9 @@ package kl_cmd_dispatch_tb_pkg;
 
     // one field of a good command broken
     function command_t corrupt(command_t c);
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: c.reserved_op = 4'($urandom_range(15, 1));
         1: c.reserved_0 = 1'b1;
         2: c.reserved_1 = 3'($urandom_range(7, 1));
@@ -314,20 +322,20 @@ package kl_cmd_dispatch_tb_pkg;
       int unsigned percent;
       case (unit)
         UNIT_ENGINE: begin
-          percent = engine_fail_percent;
+          percent  = engine_fail_percent;
           failures = '{STATUS_EXISTS, STATUS_NOT_FOUND, STATUS_CAPACITY, STATUS_HOST_MEMORY};
         end
         UNIT_PUBLISHER: begin
-          percent = publisher_fail_percent;
+          percent  = publisher_fail_percent;
           failures = '{STATUS_BUSY, STATUS_CAPACITY};
         end
         default: begin
-          percent = writer_fail_percent;
+          percent  = writer_fail_percent;
           failures = '{STATUS_BAD_COMMAND};
         end
       endcase
       if ($urandom_range(99) >= percent) return STATUS_OK;
-      return failures[$urandom_range(failures.size() - 1)];
+      return failures[$urandom_range(failures.size()-1)];
     endfunction
 
     function kl_item make(command_t c, bit ecc);
@@ -358,7 +366,7 @@ package kl_cmd_dispatch_tb_pkg;
 
     function kl_item configure(int unsigned vrf, bit family, bit enable);
       command_t c;
-      kl_item item;
+      kl_item   item;
       c = '0;
       c.opcode = OP_VRF_CONFIGURE;
       c.vrf = VRF_W'(vrf);
@@ -464,8 +472,8 @@ package kl_cmd_dispatch_tb_pkg;
       publisher_expected.delete();
       writer_expected.delete();
       last_seq_of_key.delete();
-      presenting = 0;
-      completed = 0;
+      presenting  = 0;
+      completed   = 0;
       oldest_open = gen.seq + 1;
       foreach (context_state[c]) context_state[c] = CONTEXT_IDLE;
       done_presenting = 0;
@@ -531,8 +539,16 @@ package kl_cmd_dispatch_tb_pkg;
         vif.cmd = source[0].cmd;
         vif.cmd_ecc_error = source[0].ecc;
       end else begin
-        vif.cmd = command_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                              $urandom(), $urandom(), $urandom()});
+        vif.cmd = command_t'({
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        });
         vif.cmd_ecc_error = 1'($urandom_range(1));
       end
       vif.cpl_ready = chance(cpl_ready_percent);
@@ -542,7 +558,9 @@ package kl_cmd_dispatch_tb_pkg;
       if (!done_presenting) begin
         foreach (context_state[c]) begin
           if ((context_state[c] == CONTEXT_RUN) && (context_due[c] <= edge_number) &&
-              (!done_presenting || chance(50))) begin
+              (!done_presenting || chance(
+                  50
+              ))) begin
             done_presenting = 1;
             done_context = c;
           end
@@ -558,8 +576,8 @@ package kl_cmd_dispatch_tb_pkg;
       end
 
       // publisher
-      vif.control_ready = chance(unit_ready_percent);
-      vif.control_done = publisher_busy && (publisher_due == edge_number);
+      vif.control_ready  = chance(unit_ready_percent);
+      vif.control_done   = publisher_busy && (publisher_due == edge_number);
       vif.control_status = vif.control_done ? publisher_item.unit_status : STATUS_OK;
       vif.publisher_idle = !publisher_busy && (edge_number >= publisher_idle_at);
       if (publisher_busy && (publisher_flip_at == edge_number)) flip = 1;
@@ -588,8 +606,8 @@ package kl_cmd_dispatch_tb_pkg;
 
     // every earlier command finished, nothing running, for a command run alone
     function void check_alone(kl_item item, string what);
-      kl_tally::check(running == 0, $sformatf("%s %0d handed over with %0d changes running", what,
-                                              item.seq, running));
+      kl_tally::check(running == 0, $sformatf(
+                      "%s %0d handed over with %0d changes running", what, item.seq, running));
       kl_tally::check(vif.context_busy == '0, $sformatf(
                       "%s %0d handed over with a busy context", what, item.seq));
       kl_tally::check(vif.publisher_idle, $sformatf(
@@ -601,9 +619,9 @@ package kl_cmd_dispatch_tb_pkg;
         void'(engine_expected.pop_front());
       end
       if (engine_expected.size() != 0) begin
-        kl_tally::check(engine_expected[0].seq > item.seq, $sformatf(
-                        "%s %0d handed over before change %0d", what, item.seq,
-                        engine_expected[0].seq));
+        kl_tally::check(
+            engine_expected[0].seq > item.seq, $sformatf(
+            "%s %0d handed over before change %0d", what, item.seq, engine_expected[0].seq));
       end
       barrier_checks++;
     endfunction
@@ -613,12 +631,15 @@ package kl_cmd_dispatch_tb_pkg;
       foreach (flight[i]) begin
         kl_tally::check(flight[i].admitted > last_flip_edge, $sformatf(
                         "result write %0d handed over while a lookup admitted at edge %0d, before the flip at edge %0d, is in flight",
-                        item.seq, flight[i].admitted, last_flip_edge));
+                        item.seq,
+                        flight[i].admitted,
+                        last_flip_edge
+                        ));
       end
     endfunction
 
     // handshakes at the coming edge, against the models
-    function void sample();
+    function void sample ();
       kl_item item;
       completion_t cpl;
       int unsigned c;
@@ -649,25 +670,27 @@ package kl_cmd_dispatch_tb_pkg;
           item = engine_expected.pop_front();
           kl_tally::check(vif.change.tag == item.cmd.tag, $sformatf(
                           "change tag %0h, expected %0h (order)", vif.change.tag, item.cmd.tag));
-          kl_tally::check((vif.change.opcode == item.cmd.opcode) &&
+          kl_tally::check(
+              (vif.change.opcode == item.cmd.opcode) &&
                               (vif.change.vrf == item.cmd.vrf) &&
                               (vif.change.family == item.cmd.family) &&
                               (vif.change.length == item.cmd.length) &&
                               (vif.change.address == item.cmd.address) &&
                               (vif.change.result == item.cmd.result),
-                          $sformatf("change %0d fields", item.seq));
-          kl_tally::check(vif.change.staged == item.staged, $sformatf(
-                          "change %0d staged %0b, expected %0b", item.seq, vif.change.staged,
-                          item.staged));
+              $sformatf("change %0d fields", item.seq));
+          kl_tally::check(
+              vif.change.staged == item.staged, $sformatf(
+              "change %0d staged %0b, expected %0b", item.seq, vif.change.staged, item.staged));
           if (fatal) begin
             kl_tally::check(item.accepted_edge < fatal_edge, $sformatf(
                             "change %0d issued though taken after the fatal status", item.seq));
           end
           foreach (context_state[d]) begin
             if (context_state[d] == CONTEXT_RUN) begin
-              kl_tally::check(context_item[d].key != item.key, $sformatf(
-                              "change %0d issued while change %0d holds its key", item.seq,
-                              context_item[d].seq));
+              kl_tally::check(
+                  context_item[d].key != item.key, $sformatf(
+                  "change %0d issued while change %0d holds its key", item.seq, context_item[d].seq
+                  ));
             end
           end
           item.issued = 1;
@@ -708,23 +731,24 @@ package kl_cmd_dispatch_tb_pkg;
             OP_TXN_COMMIT: kl_tally::check(vif.control.op == CONTROL_COMMIT, "commit op");
             default: kl_tally::check(vif.control.op == CONTROL_CONFIGURE, "configure op");
           endcase
-          kl_tally::check(vif.control.vrf == item.cmd.vrf, $sformatf(
-                          "control %0d vrf %0d, expected %0d", item.seq, vif.control.vrf,
-                          item.cmd.vrf));
+          kl_tally::check(
+              vif.control.vrf == item.cmd.vrf, $sformatf(
+              "control %0d vrf %0d, expected %0d", item.seq, vif.control.vrf, item.cmd.vrf));
           if (item.cmd.opcode == OP_VRF_CONFIGURE) begin
-            kl_tally::check((vif.control.family == item.cmd.family) &&
+            kl_tally::check(
+                (vif.control.family == item.cmd.family) &&
                                 (vif.control.enable == item.cmd.operand_lo[0]) &&
                                 (vif.control.direct == item.cmd.operand_lo[1]) &&
                                 (vif.control.direct_index == item.cmd.operand_lo[3:2]) &&
                                 (vif.control.miss_action == action_e'(item.cmd.operand_lo[5:4])),
-                            $sformatf("configure %0d fields", item.seq));
+                $sformatf("configure %0d fields", item.seq));
           end
           item.issued = 1;
           publisher_item = item;
           publisher_busy = 1;
           publisher_due = edge_number + 64'($urandom_range(30, 1));
-          publisher_flip_at = chance(60) ? edge_number + 64'($urandom_range(
-              32'(publisher_due - edge_number), 1)) : 0;
+          publisher_flip_at = chance(60) ?
+              edge_number + 64'($urandom_range(32'(publisher_due - edge_number), 1)) : 0;
         end
       end
       if (vif.control_done) begin
@@ -741,15 +765,16 @@ package kl_cmd_dispatch_tb_pkg;
           item = writer_expected.pop_front();
           check_alone(item, "result write");
           check_drained(item);
-          kl_tally::check((vif.result.opcode == item.cmd.opcode) &&
+          kl_tally::check(
+              (vif.result.opcode == item.cmd.opcode) &&
                               (vif.result.operand_lo == item.cmd.operand_lo) &&
                               (vif.result.operand_hi == item.cmd.operand_hi) &&
                               (vif.result.address == item.cmd.address),
-                          $sformatf("result write %0d fields", item.seq));
+              $sformatf("result write %0d fields", item.seq));
           item.issued = 1;
           writer_item = item;
           writer_busy = 1;
-          writer_due = edge_number + 64'($urandom_range(40, 1));
+          writer_due  = edge_number + 64'($urandom_range(40, 1));
         end
       end
       if (vif.result_done) begin
@@ -770,7 +795,7 @@ package kl_cmd_dispatch_tb_pkg;
 
       // flips and lookups
       if (vif.flip) begin
-        flipped_ever = 1;
+        flipped_ever   = 1;
         last_flip_edge = edge_number;
       end
       if (vif.admit) begin
@@ -785,15 +810,16 @@ package kl_cmd_dispatch_tb_pkg;
 
     function void check_completion(kl_item item, completion_t cpl);
       kl_tally::check(!item.completed, $sformatf("second completion of command %0d", item.seq));
-      kl_tally::check(cpl.opcode == item.cmd.opcode, $sformatf(
-                      "completion %0d opcode %0h, expected %0h", item.seq, cpl.opcode,
-                      item.cmd.opcode));
+      kl_tally::check(
+          cpl.opcode == item.cmd.opcode, $sformatf(
+          "completion %0d opcode %0h, expected %0h", item.seq, cpl.opcode, item.cmd.opcode));
       kl_tally::check((cpl.detail == 0) && (cpl.reserved == 0), $sformatf(
                       "completion %0d detail not zero", item.seq));
       if (item.good_route && fatal && !item.issued) begin
-        kl_tally::check(cpl.status == STATUS_FATAL, $sformatf(
-                        "change %0d not issued after the fatal status completed with %0h",
-                        item.seq, cpl.status));
+        kl_tally::check(
+            cpl.status == STATUS_FATAL, $sformatf(
+            "change %0d not issued after the fatal status completed with %0h", item.seq, cpl.status
+            ));
         fatal_completions++;
         foreach (engine_expected[i]) begin
           if (engine_expected[i] == item) begin
@@ -804,7 +830,11 @@ package kl_cmd_dispatch_tb_pkg;
       end else begin
         kl_tally::check(cpl.status == item.expected, $sformatf(
                         "command %0d (opcode %0h) completed with status %0h, expected %0h",
-                        item.seq, item.cmd.opcode, cpl.status, item.expected));
+                        item.seq,
+                        item.cmd.opcode,
+                        cpl.status,
+                        item.expected
+                        ));
       end
       if (item.unit != UNIT_NONE && item.issued) begin
         kl_tally::check(item.unit_done, $sformatf(
@@ -813,13 +843,17 @@ package kl_cmd_dispatch_tb_pkg;
       if (item.good_route) begin
         if (last_seq_of_key.exists(item.key)) begin
           kl_tally::check(last_seq_of_key[item.key] < item.seq, $sformatf(
-                          "change %0d completed after a later change %0d of its key", item.seq,
-                          last_seq_of_key[item.key]));
+                          "change %0d completed after a later change %0d of its key",
+                          item.seq,
+                          last_seq_of_key[item.key]
+                          ));
         end
         last_seq_of_key[item.key] = item.seq;
       end
       // a command that fails its checks, or runs alone, completes after every earlier one
-      if ((item.unit != UNIT_ENGINE) && !(is_route(item.cmd.opcode) && !item.bad && !item.ecc)) begin
+      if ((item.unit != UNIT_ENGINE) && !(is_route(
+              item.cmd.opcode
+          ) && !item.bad && !item.ecc)) begin
         kl_tally::check(oldest_open == item.seq, $sformatf(
                         "command %0d completed before command %0d", item.seq, oldest_open));
       end
@@ -839,12 +873,13 @@ package kl_cmd_dispatch_tb_pkg;
       drive();
       #1;
       if (!vif.rst_n) begin
-        kl_tally::check(!vif.cmd_ready && !vif.done_ready && !vif.cpl_valid &&
+        kl_tally::check(
+            !vif.cmd_ready && !vif.done_ready && !vif.cpl_valid &&
                             !vif.change_valid && !vif.control_valid && !vif.result_valid,
-                        "no transfer while in reset");
+            "no transfer while in reset");
         return;
       end
-      sample();
+      sample ();
     endtask
 
     task run(int unsigned cycles);
@@ -859,9 +894,9 @@ package kl_cmd_dispatch_tb_pkg;
         cycle();
         waited++;
       end
-      kl_tally::check(waited < DRAIN_LIMIT, $sformatf(
-                      "%0d of %0d commands never completed", items.num() - 32'(completed),
-                      items.num()));
+      kl_tally::check(
+          waited < DRAIN_LIMIT, $sformatf(
+          "%0d of %0d commands never completed", items.num() - 32'(completed), items.num()));
       if (waited >= DRAIN_LIMIT) begin
         foreach (items[s]) begin
           if (!items[s].completed) begin
@@ -934,7 +969,7 @@ package kl_cmd_dispatch_tb_pkg;
     task bad_commands();
       command_t base;
       command_t c;
-      kl_item item;
+      kl_item   item;
       command_t cases[$];
       start();
       env.enable_all();
@@ -1172,6 +1207,7 @@ package kl_cmd_dispatch_tb_pkg;
 
     task run_all();
       string names[$];
+      @(posedge env.vif.clk);
       names = '{
           "bad_commands",
           "random_mix",
