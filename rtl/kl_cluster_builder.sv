@@ -11,6 +11,7 @@ module kl_cluster_builder
     localparam int unsigned POSITION_BEAT_W = POSITION_W - LANE_W,
     localparam int unsigned CHILD_BEAT_W = STRIDE_BITS - LANE_W,
     localparam int unsigned ENTRY_COUNT_W = $clog2(2 * ADDRESSES + 1),
+    localparam int unsigned RUN_COUNT_W = $clog2(ADDRESSES + 1),
     localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
 ) (
     input logic i_clk,
@@ -41,6 +42,8 @@ module kl_cluster_builder
     output logic         [RUN_LINE_COUNT_W-1:0] o_result_run_lines,
     output logic                                o_result_capacity,
     output logic                                o_result_error,
+    output logic                                o_result_leaf,
+    output logic         [ENTRIES_PER_LINE-1:0] o_result_leaf_lines,
 
     // emission
     input  logic                                    i_emit_valid,
@@ -70,6 +73,7 @@ module kl_cluster_builder
     output logic                  o_line_valid,
     input  logic                  i_line_ready,
     output logic                  o_line_fence,
+    output logic                  o_line_leaf,
     output logic [    LINE_W-1:0] o_line_number,
     output logic [RUN_LINE_W-1:0] o_line_data,
     output logic [  QUARTERS-1:0] o_line_wmask,
@@ -86,11 +90,9 @@ module kl_cluster_builder
   localparam int unsigned REL_LENGTH_W = unsigned'($bits(walk_leaf_t)) - RESULT_W;
   localparam int unsigned LAYOUT_LINES = ENTRIES_PER_LINE;
   localparam int unsigned LAYOUT_ADDR_W = $clog2(LAYOUT_LINES);
-  localparam int unsigned PACK_SLOT_W = $clog2(ENTRIES_PER_LINE + 1);
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned CREDIT_W = QUEUE_LEVEL_W + 1;
-  localparam int unsigned EMIT_ITEM_W = $clog2(LAYOUT_LINES + 2);
 
   typedef enum logic [1:0] {
     STATE_IDLE,
@@ -99,8 +101,19 @@ module kl_cluster_builder
     STATE_EMIT
   } state_e;
 
+  typedef enum logic [1:0] {
+    EMIT_RUN,
+    EMIT_LEAF,
+    EMIT_FENCE,
+    EMIT_DONE
+  } emit_item_e;
+
   if ((FENCE_LINE_W != RUN_LINE_W) || (RUN_LINE_W % QUARTERS != 0)) begin : g_width_check
     $error("fence and run lines must have the same width, in four quarters");
+  end
+
+  if (LEAF_LINE_W > RUN_LINE_W) begin : g_leaf_width_check
+    $error("a leaf line must fit the line data");
   end
 
   // quarters of a node whose first quarter is quarter 0
@@ -210,88 +223,63 @@ module kl_cluster_builder
     else if (decode_error) expand_error_nxt = 1'b1;
   end
 
-  // packing into the run lines of a fence node
-  logic [LAYOUT_ADDR_W-1:0] pack_line_r;
-  logic [LAYOUT_ADDR_W-1:0] pack_line_nxt;
-  logic [PACK_SLOT_W-1:0] pack_slot_r;
-  logic [PACK_SLOT_W-1:0] pack_slot_nxt;
-  logic pack_overflow_r;
-  logic pack_overflow_nxt;
-  logic [ENTRY_COUNT_W-1:0] entry_count_r;
-  logic [ENTRY_COUNT_W-1:0] entry_count_nxt;
-  logic [LAYOUT_LINES-1:0][PACK_SLOT_W-1:0] fill_r;
-  logic [LAYOUT_LINES-1:0][PACK_SLOT_W-1:0] fill_nxt;
-  logic [LAYOUT_LINES-1:0][STRIDE_BITS-1:0] first_boundary_r;
-  logic [PACK_SLOT_W-1:0] item_size;
-  logic pack_wrap;
-  logic [LAYOUT_ADDR_W:0] place_line;
-  logic [PACK_SLOT_W-1:0] place_slot;
-  logic [PACK_SLOT_W-1:0] place_end;
-  logic place_fits;
-  logic pack_write;
-  logic [RUN_LINE_W-1:0] pack_wdata;
-  logic [ENTRIES_PER_LINE-1:0] pack_wmask;
+  // fence and packed layouts
+  logic [RUN_COUNT_W-1:0] layout_runs;
+  logic [ENTRY_COUNT_W-1:0] layout_packed_entries;
+  logic [ENTRIES_PER_LINE-1:0] layout_leaf_lines;
+  logic [ENTRIES_PER_LINE-1:0][STRIDE_BITS-1:0] layout_first_boundary;
+  logic layout_overflow;
+  logic layout_read;
+  logic [LAYOUT_ADDR_W-1:0] layout_read_line;
+  logic [RUN_LINE_W-1:0] layout_run_data;
+  walk_leaf_line_t layout_leaf_data;
+  logic layout_run_corrected;
+  logic layout_run_error;
+  logic layout_leaf_corrected;
+  logic layout_leaf_error;
+  logic emit_small;
 
-  // an attached entry and its child never straddle two run lines
-  assign item_size  = item_pair ? PACK_SLOT_W'(2'd2) : PACK_SLOT_W'(1'b1);
-  assign pack_wrap  = (pack_slot_r + item_size) > PACK_SLOT_W'(ENTRIES_PER_LINE);
-  assign place_line = {1'b0, pack_line_r} + (LAYOUT_ADDR_W + 1)'(pack_wrap);
-  assign place_slot = pack_wrap ? '0 : pack_slot_r;
-  assign place_end  = place_slot + item_size;
-  assign place_fits = !pack_overflow_r && (place_line < (LAYOUT_ADDR_W + 1)'(LAYOUT_LINES));
-  assign pack_write = item_valid && place_fits;
-
-  for (genvar s = 0; s < ENTRIES_PER_LINE; s++) begin : g_pack_slot
-    localparam logic [PACK_SLOT_W-1:0] SLOT = PACK_SLOT_W'(s);
-
-    assign pack_wdata[WALK_ENTRY_W*s+:WALK_ENTRY_W] = (item_pair && (SLOT != place_slot)) ?
-        item_high : item_low;
-    assign pack_wmask[s] = (SLOT >= place_slot) && (SLOT < place_end);
-  end
-
-  always_comb begin
-    pack_line_nxt = pack_line_r;
-    pack_slot_nxt = pack_slot_r;
-    pack_overflow_nxt = pack_overflow_r;
-    entry_count_nxt = entry_count_r;
-    fill_nxt = fill_r;
-    if (start_accept) begin
-      pack_line_nxt = '0;
-      pack_slot_nxt = '0;
-      pack_overflow_nxt = 1'b0;
-      entry_count_nxt = '0;
-      fill_nxt = '0;
-    end else if (item_valid) begin
-      entry_count_nxt = entry_count_r + ENTRY_COUNT_W'(item_size);
-      if (place_fits) begin
-        pack_line_nxt = place_line[LAYOUT_ADDR_W-1:0];
-        pack_slot_nxt = place_end;
-        fill_nxt[place_line[LAYOUT_ADDR_W-1:0]] = place_end;
-      end else begin
-        pack_overflow_nxt = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pack_write && (place_slot == '0)) begin
-      first_boundary_r[place_line[LAYOUT_ADDR_W-1:0]] <= item_low.boundary;
-    end
-  end
+  kl_cluster_layout u_layout (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start_accept),
+      .i_item_valid    (item_valid),
+      .i_item_pair     (item_pair),
+      .i_item_low      (item_low),
+      .i_item_high     (item_high),
+      .o_runs          (layout_runs),
+      .o_packed_entries(layout_packed_entries),
+      .o_leaf_lines    (layout_leaf_lines),
+      .o_first_boundary(layout_first_boundary),
+      .o_overflow      (layout_overflow),
+      .i_read          (layout_read),
+      .i_read_packed   (emit_small),
+      .i_read_line     (layout_read_line),
+      .o_run_data      (layout_run_data),
+      .o_leaf_data     (layout_leaf_data),
+      .o_run_corrected (layout_run_corrected),
+      .o_run_error     (layout_run_error),
+      .o_leaf_corrected(layout_leaf_corrected),
+      .o_leaf_error    (layout_leaf_error)
+  );
 
   // analysis
   logic expand_drained;
   logic [ENTRY_COUNT_W-1:0] small_entries;
   node_format_e format_nxt;
+  logic [RUN_LINE_COUNT_W-1:0] fence_run_lines;
   logic header_valid_r;
   result_t header_result_r;
   logic [ENTRY_COUNT_W-1:0] result_entries_r;
   node_format_e result_format_r;
   logic [RUN_LINE_COUNT_W-1:0] result_run_lines_r;
+  logic [ENTRIES_PER_LINE-1:0] result_leaf_lines_r;
   logic result_capacity_r;
 
   assign expand_drained = !expand_busy;
-  assign small_entries  = entry_count_r + ENTRY_COUNT_W'(header_valid_r);
+  assign small_entries = layout_packed_entries + ENTRY_COUNT_W'(header_valid_r);
+  assign fence_run_lines = RUN_LINE_COUNT_W'((layout_runs + RUN_COUNT_W'(ENTRIES_PER_LINE - 1)) >>
+                                             $clog2(ENTRIES_PER_LINE));
 
   always_comb begin
     if (small_entries <= ENTRY_COUNT_W'(ENTRIES_PER_QUARTER)) format_nxt = FORMAT_QUARTER;
@@ -307,64 +295,92 @@ module kl_cluster_builder
     end
     if ((state_r == STATE_EXPAND) && expand_drained) begin
       result_format_r   <= format_nxt;
-      result_capacity_r <= pack_overflow_r;
+      result_capacity_r <= layout_overflow;
       if (format_nxt == FORMAT_FENCE) begin
-        result_entries_r   <= entry_count_r;
-        result_run_lines_r <= pack_overflow_r ? '0 : RUN_LINE_COUNT_W'(pack_line_r) + 1'b1;
+        result_entries_r    <= ENTRY_COUNT_W'(layout_runs);
+        result_run_lines_r  <= fence_run_lines;
+        result_leaf_lines_r <= layout_leaf_lines;
       end else begin
-        result_entries_r   <= small_entries;
-        result_run_lines_r <= '0;
+        result_entries_r    <= small_entries;
+        result_run_lines_r  <= '0;
+        result_leaf_lines_r <= '0;
       end
     end
   end
 
-  // emission
+  // emission order: each run line, its leaf line when it has one, then the fence line
   logic [LINE_W-1:0] emit_line_r;
   logic [QUARTER_W-1:0] emit_quarter_r;
   logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] emit_run_line_r;
-  logic [EMIT_ITEM_W-1:0] emit_items_r;
-  logic [EMIT_ITEM_W-1:0] emit_index_r;
-  logic [EMIT_ITEM_W-1:0] emit_index_nxt;
+  emit_item_e emit_item_r;
+  emit_item_e emit_item_nxt;
+  logic [LAYOUT_ADDR_W-1:0] emit_index_r;
+  logic [LAYOUT_ADDR_W-1:0] emit_index_nxt;
   logic [QUEUE_LEVEL_W-1:0] emit_in_flight_r;
   logic [QUEUE_LEVEL_W-1:0] emit_in_flight_nxt;
   logic emit_error_r;
   logic emit_error_nxt;
+  logic emit_final_line;
   logic emit_issue;
-  logic emit_issue_fence;
-  logic emit_read;
   logic queue_pop;
   logic queue_push;
   logic emit_fetch_valid_r;
-  logic emit_fetch_fence_r;
-  logic [EMIT_ITEM_W-1:0] emit_fetch_index_r;
+  emit_item_e emit_fetch_item_r;
+  logic [LAYOUT_ADDR_W-1:0] emit_fetch_index_r;
   logic emit_decode_valid_r;
-  logic emit_decode_fence_r;
-  logic [EMIT_ITEM_W-1:0] emit_decode_index_r;
+  emit_item_e emit_decode_item_r;
+  logic [LAYOUT_ADDR_W-1:0] emit_decode_index_r;
+
+  assign emit_small = (result_format_r != FORMAT_FENCE);
+  assign emit_final_line = (RUN_LINE_COUNT_W'(emit_index_r) + 1'b1) >= result_run_lines_r;
 
   always_ff @(posedge i_clk) begin
     if (emit_go) begin
       emit_line_r <= i_emit_line;
       emit_quarter_r <= i_emit_quarter;
       emit_run_line_r <= i_emit_run_line;
-      emit_items_r <= (result_format_r == FORMAT_FENCE) ?
-          result_run_lines_r + EMIT_ITEM_W'(1'b1) : EMIT_ITEM_W'(1'b1);
     end
   end
 
   // a read is issued only when the queue has room for everything in flight
-  assign emit_issue = (state_r == STATE_EMIT) && (emit_index_r < emit_items_r) &&
+  assign emit_issue = (state_r == STATE_EMIT) && (emit_item_r != EMIT_DONE) &&
       ((CREDIT_W'(queue_level) + CREDIT_W'(emit_in_flight_r)) <
        (CREDIT_W'(QUEUE_DEPTH) + CREDIT_W'(queue_pop)));
-  assign emit_issue_fence = (result_format_r == FORMAT_FENCE) &&
-      (emit_index_r == result_run_lines_r);
-  assign emit_read = emit_issue && !emit_issue_fence;
+  assign layout_read = emit_issue && (emit_item_r != EMIT_FENCE);
+  assign layout_read_line = emit_index_r;
 
   always_comb begin
+    emit_item_nxt = emit_item_r;
     emit_index_nxt = emit_index_r;
     emit_in_flight_nxt = emit_in_flight_r + QUEUE_LEVEL_W'(emit_issue) -
         QUEUE_LEVEL_W'(emit_decode_valid_r);
-    if (emit_go) emit_index_nxt = '0;
-    else if (emit_issue) emit_index_nxt = emit_index_r + EMIT_ITEM_W'(1'b1);
+    if (emit_go) begin
+      emit_item_nxt  = EMIT_RUN;
+      emit_index_nxt = '0;
+    end else if (emit_issue) begin
+      unique case (emit_item_r)
+        EMIT_RUN: begin
+          if (emit_small) begin
+            emit_item_nxt = EMIT_DONE;
+          end else if (result_leaf_lines_r[emit_index_r]) begin
+            emit_item_nxt = EMIT_LEAF;
+          end else if (emit_final_line) begin
+            emit_item_nxt = EMIT_FENCE;
+          end else begin
+            emit_index_nxt = emit_index_r + LAYOUT_ADDR_W'(1'b1);
+          end
+        end
+        EMIT_LEAF: begin
+          if (emit_final_line) begin
+            emit_item_nxt = EMIT_FENCE;
+          end else begin
+            emit_item_nxt  = EMIT_RUN;
+            emit_index_nxt = emit_index_r + LAYOUT_ADDR_W'(1'b1);
+          end
+        end
+        EMIT_FENCE, EMIT_DONE: emit_item_nxt = EMIT_DONE;
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -378,67 +394,27 @@ module kl_cluster_builder
   end
 
   always_ff @(posedge i_clk) begin
-    emit_fetch_fence_r  <= emit_issue_fence;
+    emit_fetch_item_r   <= emit_item_r;
     emit_fetch_index_r  <= emit_index_r;
-    emit_decode_fence_r <= emit_fetch_fence_r;
+    emit_decode_item_r  <= emit_fetch_item_r;
     emit_decode_index_r <= emit_fetch_index_r;
   end
 
-  // layout memory: the run lines of a fence node, or the entries of a smaller node in line 0
-  logic layout_ram_en;
-  logic [LAYOUT_ADDR_W-1:0] layout_ram_addr;
-  logic [RUN_LINE_W-1:0] layout_ram_rdata;
-  logic [ENTRIES_PER_LINE-1:0] layout_ram_corrected;
-  logic [ENTRIES_PER_LINE-1:0] layout_ram_uncorrectable;
-
-  assign layout_ram_en = pack_write || emit_read;
-  assign layout_ram_addr = pack_write ? place_line[LAYOUT_ADDR_W-1:0] :
-      emit_index_r[LAYOUT_ADDR_W-1:0];
-
-  kl_ram #(
-      .DEPTH (LAYOUT_LINES),
-      .WORDS (ENTRIES_PER_LINE),
-      .WORD_W(WALK_ENTRY_W)
-  ) u_layout_ram (
-      .i_clk          (i_clk),
-      .i_en           (layout_ram_en),
-      .i_we           (pack_write),
-      .i_addr         (layout_ram_addr),
-      .i_wdata        (pack_wdata),
-      .i_wmask        (pack_wmask),
-      .i_poison       ('0),
-      .o_rdata        (layout_ram_rdata),
-      .o_corrected    (layout_ram_corrected),
-      .o_uncorrectable(layout_ram_uncorrectable)
-  );
-
   // emitted line
-  logic [LAYOUT_ADDR_W-1:0] emit_layout_line;
-  logic [ENTRIES_PER_LINE-1:0] layout_used;
-  logic [RUN_LINE_W-1:0] run_data;
   logic [RUN_LINE_W-1:0] small_data;
   walk_entry_t header_entry;
   walk_fence_line_t fence_line;
-  logic emit_small;
   logic emit_last;
   logic emit_line_error;
+  logic emit_line_corrected;
   logic emit_out_fence;
+  logic emit_out_leaf;
   logic [LINE_W-1:0] emit_out_number;
   logic [RUN_LINE_W-1:0] emit_out_data;
   logic [QUARTERS-1:0] emit_out_quarters;
   logic [QUARTER_W-1:0] emit_out_shift;
 
-  assign emit_layout_line = emit_decode_index_r[LAYOUT_ADDR_W-1:0];
-  assign emit_small = (result_format_r != FORMAT_FENCE);
-  assign emit_last = (emit_decode_index_r == (emit_items_r - EMIT_ITEM_W'(1'b1)));
-
-  for (genvar s = 0; s < ENTRIES_PER_LINE; s++) begin : g_emit_slot
-    localparam logic [PACK_SLOT_W-1:0] SLOT = PACK_SLOT_W'(s);
-
-    assign layout_used[s] = (SLOT < fill_r[emit_layout_line]);
-    assign run_data[WALK_ENTRY_W*s+:WALK_ENTRY_W] = layout_used[s] ?
-        layout_ram_rdata[WALK_ENTRY_W*s+:WALK_ENTRY_W] : '0;
-  end
+  assign emit_last = (emit_decode_item_r == EMIT_FENCE) || emit_small;
 
   always_comb begin
     header_entry = '0;
@@ -447,8 +423,8 @@ module kl_cluster_builder
   end
 
   // a header takes entry 0 of a small node and moves the runs up by one
-  assign small_data = header_valid_r ? {run_data[RUN_LINE_W-WALK_ENTRY_W-1:0], header_entry} :
-      run_data;
+  assign small_data = header_valid_r ?
+      {layout_run_data[RUN_LINE_W-WALK_ENTRY_W-1:0], header_entry} : layout_run_data;
 
   always_comb begin
     fence_line = '0;
@@ -457,51 +433,58 @@ module kl_cluster_builder
     for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
       if (RUN_LINE_COUNT_W'(j) < result_run_lines_r) begin
         fence_line.entry[j].valid = 1'b1;
-        fence_line.entry[j].boundary = first_boundary_r[j];
+        fence_line.entry[j].boundary = layout_first_boundary[j];
         fence_line.entry[j].line = emit_run_line_r[j];
       end
     end
   end
 
+  // a leaf line carries only its own errors, because its run line has already carried the
+  // errors of the entries it shares with it
   always_comb begin
     emit_line_error = 1'b0;
-    if (emit_decode_fence_r) begin
-      emit_out_fence = 1'b1;
-      emit_out_number = emit_line_r;
-      emit_out_data = fence_line;
-      emit_out_quarters = '1;
-      emit_out_shift = '0;
-    end else begin
-      emit_line_error = |(layout_ram_uncorrectable & layout_used);
-      emit_out_fence  = 1'b0;
-      if (emit_small) begin
+    emit_line_corrected = 1'b0;
+    emit_out_fence = 1'b0;
+    emit_out_leaf = 1'b0;
+    emit_out_number = emit_run_line_r[emit_decode_index_r];
+    emit_out_data = layout_run_data;
+    emit_out_quarters = '1;
+    emit_out_shift = '0;
+    unique case (emit_decode_item_r)
+      EMIT_FENCE: begin
+        emit_out_fence  = 1'b1;
         emit_out_number = emit_line_r;
-        emit_out_data = small_data;
-        emit_out_quarters = format_quarters(result_format_r);
-        emit_out_shift = emit_quarter_r;
-      end else begin
-        emit_out_number = emit_run_line_r[emit_layout_line];
-        emit_out_data = run_data;
-        emit_out_quarters = '1;
-        emit_out_shift = '0;
+        emit_out_data   = fence_line;
       end
-    end
+      EMIT_LEAF: begin
+        emit_line_error = layout_leaf_error;
+        emit_line_corrected = layout_leaf_corrected;
+        emit_out_leaf = 1'b1;
+        emit_out_data = RUN_LINE_W'(layout_leaf_data);
+      end
+      EMIT_RUN, EMIT_DONE: begin
+        emit_line_error = layout_run_error;
+        emit_line_corrected = layout_run_corrected;
+        if (emit_small) begin
+          emit_out_number = emit_line_r;
+          emit_out_data = small_data;
+          emit_out_quarters = format_quarters(result_format_r);
+          emit_out_shift = emit_quarter_r;
+        end
+      end
+    endcase
   end
 
   // memory error events, for the counters
-  logic emit_corrected;
   logic ecc_corrected_r;
   logic ecc_uncorrectable_r;
-
-  assign emit_corrected = emit_decode_valid_r && !emit_decode_fence_r &&
-      ((layout_ram_corrected & layout_used) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ecc_corrected_r <= 1'b0;
       ecc_uncorrectable_r <= 1'b0;
     end else begin
-      ecc_corrected_r <= decode_corrected || emit_corrected;
+      ecc_corrected_r <= decode_corrected || (emit_decode_valid_r && emit_line_corrected);
       ecc_uncorrectable_r <= decode_error || (emit_decode_valid_r && emit_line_error);
     end
   end
@@ -546,6 +529,7 @@ module kl_cluster_builder
 
   // line queue, small nodes turned into their quarters on the way in
   logic queue_in_fence;
+  logic queue_in_leaf;
   logic [LINE_W-1:0] queue_in_number;
   logic [RUN_LINE_W-1:0] queue_in_data;
   logic [QUARTERS-1:0] queue_in_quarters;
@@ -559,6 +543,7 @@ module kl_cluster_builder
   always_comb begin
     if (emit_decode_valid_r) begin
       queue_in_fence = emit_out_fence;
+      queue_in_leaf = emit_out_leaf;
       queue_in_number = emit_out_number;
       queue_in_data = emit_out_data;
       queue_in_quarters = emit_out_quarters;
@@ -567,6 +552,7 @@ module kl_cluster_builder
       queue_in_rebuild = emit_last && (emit_error_r || emit_line_error);
     end else begin
       queue_in_fence = i_copy_fence;
+      queue_in_leaf = 1'b0;
       queue_in_number = i_copy_line;
       queue_in_data = copy_data;
       queue_in_quarters = copy_used;
@@ -583,6 +569,7 @@ module kl_cluster_builder
       .i_rst_n  (i_rst_n),
       .i_push   (queue_push),
       .i_fence  (queue_in_fence),
+      .i_leaf   (queue_in_leaf),
       .i_number (queue_in_number),
       .i_data   (rotate_line(queue_in_data, queue_in_shift)),
       .i_wmask  (rotate_mask(queue_in_quarters, queue_in_shift)),
@@ -592,6 +579,7 @@ module kl_cluster_builder
       .o_valid  (o_line_valid),
       .i_ready  (i_line_ready),
       .o_fence  (o_line_fence),
+      .o_leaf   (o_line_leaf),
       .o_number (o_line_number),
       .o_data   (o_line_data),
       .o_wmask  (o_line_wmask),
@@ -614,22 +602,14 @@ module kl_cluster_builder
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
       expand_error_r <= 1'b0;
-      pack_line_r <= '0;
-      pack_slot_r <= '0;
-      pack_overflow_r <= 1'b0;
-      entry_count_r <= '0;
-      fill_r <= '0;
+      emit_item_r <= EMIT_DONE;
       emit_index_r <= '0;
       emit_in_flight_r <= '0;
       emit_error_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       expand_error_r <= expand_error_nxt;
-      pack_line_r <= pack_line_nxt;
-      pack_slot_r <= pack_slot_nxt;
-      pack_overflow_r <= pack_overflow_nxt;
-      entry_count_r <= entry_count_nxt;
-      fill_r <= fill_nxt;
+      emit_item_r <= emit_item_nxt;
       emit_index_r <= emit_index_nxt;
       emit_in_flight_r <= emit_in_flight_nxt;
       emit_error_r <= emit_error_nxt;
@@ -647,6 +627,8 @@ module kl_cluster_builder
   assign o_result_run_lines = result_run_lines_r;
   assign o_result_capacity = result_capacity_r;
   assign o_result_error = expand_error_r;
+  assign o_result_leaf = (result_leaf_lines_r != '0);
+  assign o_result_leaf_lines = result_leaf_lines_r;
   assign o_ecc_corrected = ecc_corrected_r;
   assign o_ecc_uncorrectable = ecc_uncorrectable_r;
 
@@ -730,8 +712,32 @@ module kl_cluster_builder
   // line stream
   a_line_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_line_valid |-> !$isunknown(
-      {o_line_fence, o_line_number, o_line_wmask, o_line_last, o_line_rebuild}
+      {o_line_fence, o_line_leaf, o_line_number, o_line_wmask, o_line_last, o_line_rebuild}
   ));
+
+  a_line_one_memory :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_line_valid |-> !(o_line_fence &&
+      o_line_leaf));
+
+  a_leaf_line_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_line_valid && o_line_leaf |-> (o_line_wmask == '1) &&
+      (o_line_data[RUN_LINE_W-1:LEAF_LINE_W] == '0));
+
+  // a leaf line follows its run line, with the same line number
+  logic previous_run_r;
+  logic [LINE_W-1:0] previous_number_r;
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      previous_run_r <= !queue_in_fence && !queue_in_leaf;
+      previous_number_r <= queue_in_number;
+    end
+  end
+
+  a_leaf_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_push && queue_in_leaf |-> previous_run_r && (previous_number_r == queue_in_number));
 
   // queue and read credits
   a_queue_level :
@@ -741,42 +747,43 @@ module kl_cluster_builder
   a_queue_single_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit_decode_valid_r && copy_accept));
 
-  // memories see one user at a time
-  a_layout_single_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pack_write && emit_read));
-
-  // packing keeps pairs whole and never passes 16 run lines
-  a_pack_within_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pack_write |-> place_end <= PACK_SLOT_W'(ENTRIES_PER_LINE));
-
-  a_pack_overflow_entries :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !pack_overflow_r |-> entry_count_r <= ENTRY_COUNT_W'(LAYOUT_LINES * ENTRIES_PER_LINE));
+  // at most 256 runs always fill at most 16 run lines, so entry count never refuses a node
+  a_no_capacity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_result_valid |-> !o_result_capacity);
 
   // analysis results
   a_result_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && !emit_accept |=> o_result_valid && $stable(
-      {o_result_entries, o_result_format, o_result_run_lines, o_result_capacity, o_result_error}
+      {
+        o_result_entries,
+        o_result_format,
+        o_result_run_lines,
+        o_result_capacity,
+        o_result_error,
+        o_result_leaf,
+        o_result_leaf_lines
+      }
   ));
 
   a_result_small :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && (o_result_format != FORMAT_FENCE) |->
       (o_result_entries <= ENTRY_COUNT_W'(ENTRIES_PER_LINE)) && !o_result_capacity &&
-      (o_result_run_lines == '0));
+      (o_result_run_lines == '0) && !o_result_leaf && (o_result_leaf_lines == '0));
 
   a_result_fence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && (o_result_format == FORMAT_FENCE) && !o_result_capacity |->
       (o_result_entries <= ENTRY_COUNT_W'(LAYOUT_LINES * ENTRIES_PER_LINE)) &&
-      (o_result_run_lines != '0));
+      (o_result_run_lines != '0) &&
+      (RUN_LINE_COUNT_W'(o_result_run_lines - 1'b1) == RUN_LINE_COUNT_W'((o_result_entries - 1'b1) >>
+      $clog2(ENTRIES_PER_LINE))) && ((o_result_leaf_lines >> o_result_run_lines) == '0));
 
   a_header_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      emit_decode_valid_r && !emit_decode_fence_r && emit_small && header_valid_r |->
-      !layout_used[ENTRIES_PER_LINE-1]);
+      emit_decode_valid_r && (emit_decode_item_r == EMIT_RUN) && emit_small && header_valid_r |->
+      (layout_run_data[RUN_LINE_W-1-:WALK_ENTRY_W] == '0));
 
   // copy and emission share the line stream without interleaving
   a_copy_not_emitting :

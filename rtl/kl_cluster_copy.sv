@@ -36,7 +36,9 @@ module kl_cluster_copy
     walk_entry_t entry_out;
 
     assign entry = walk_entry_t'(i_data[WALK_ENTRY_W*i+:WALK_ENTRY_W]);
-    assign match[i] = !i_fence && i_used[i/ENTRIES_PER_QUARTER] && (entry.kind == ENTRY_CHILD) &&
+    // a child with leaf keeps its kind, and its leaf line is copied outside the builder
+    assign match[i] = !i_fence && i_used[i/ENTRIES_PER_QUARTER] &&
+        ((entry.kind == ENTRY_CHILD) || (entry.kind == ENTRY_CHILD_LEAF)) &&
         (entry.boundary == i_address);
 
     always_comb begin

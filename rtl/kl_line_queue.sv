@@ -11,6 +11,7 @@ module kl_line_queue
 
     input logic                  i_push,
     input logic                  i_fence,
+    input logic                  i_leaf,
     input logic [    LINE_W-1:0] i_number,
     input logic [RUN_LINE_W-1:0] i_data,
     input logic [  QUARTERS-1:0] i_wmask,
@@ -22,6 +23,7 @@ module kl_line_queue
     output logic                  o_valid,
     input  logic                  i_ready,
     output logic                  o_fence,
+    output logic                  o_leaf,
     output logic [    LINE_W-1:0] o_number,
     output logic [RUN_LINE_W-1:0] o_data,
     output logic [  QUARTERS-1:0] o_wmask,
@@ -39,6 +41,7 @@ module kl_line_queue
   logic [LEVEL_W-1:0] level_r;
   logic [LEVEL_W-1:0] level_nxt;
   logic fence_r[DEPTH];
+  logic leaf_r[DEPTH];
   logic [LINE_W-1:0] number_r[DEPTH];
   logic [RUN_LINE_W-1:0] data_r[DEPTH];
   logic [QUARTERS-1:0] wmask_r[DEPTH];
@@ -71,6 +74,7 @@ module kl_line_queue
   always_ff @(posedge i_clk) begin
     if (i_push) begin
       fence_r[tail_r]   <= i_fence;
+      leaf_r[tail_r]    <= i_leaf;
       number_r[tail_r]  <= i_number;
       data_r[tail_r]    <= i_data;
       wmask_r[tail_r]   <= i_wmask;
@@ -82,6 +86,7 @@ module kl_line_queue
   assign o_level = level_r;
   assign o_valid = (level_r != '0);
   assign o_fence = fence_r[head_r];
+  assign o_leaf = leaf_r[head_r];
   assign o_number = number_r[head_r];
   assign o_data = data_r[head_r];
   assign o_wmask = wmask_r[head_r];
@@ -105,7 +110,7 @@ module kl_line_queue
   a_head_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && !i_ready |=> o_valid && $stable(
-      {o_fence, o_number, o_data, o_wmask, o_last, o_rebuild}
+      {o_fence, o_leaf, o_number, o_data, o_wmask, o_last, o_rebuild}
   ));
 
   a_push_known :

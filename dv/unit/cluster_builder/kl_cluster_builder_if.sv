@@ -33,6 +33,8 @@ interface kl_cluster_builder_if (
   logic [4:0] result_run_lines;
   logic result_capacity;
   logic result_error;
+  logic result_leaf;
+  logic [ENTRIES_PER_LINE-1:0] result_leaf_lines;
 
   // emission
   logic emit_valid;
@@ -62,6 +64,7 @@ interface kl_cluster_builder_if (
   logic line_valid;
   logic line_ready;
   logic line_fence;
+  logic line_leaf;
   logic [LINE_W-1:0] line_number;
   logic [RUN_LINE_W-1:0] line_data;
   logic [QUARTERS-1:0] line_wmask;

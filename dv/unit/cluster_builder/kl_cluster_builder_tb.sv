@@ -34,6 +34,8 @@ module kl_cluster_builder_tb;
       .o_result_run_lines   (vif.result_run_lines),
       .o_result_capacity    (vif.result_capacity),
       .o_result_error       (vif.result_error),
+      .o_result_leaf        (vif.result_leaf),
+      .o_result_leaf_lines  (vif.result_leaf_lines),
       .i_emit_valid         (vif.emit_valid),
       .o_emit_ready         (vif.emit_ready),
       .i_emit_discard       (vif.emit_discard),
@@ -57,6 +59,7 @@ module kl_cluster_builder_tb;
       .o_line_valid         (vif.line_valid),
       .i_line_ready         (vif.line_ready),
       .o_line_fence         (vif.line_fence),
+      .o_line_leaf          (vif.line_leaf),
       .o_line_number        (vif.line_number),
       .o_line_data          (vif.line_data),
       .o_line_wmask         (vif.line_wmask),
@@ -72,7 +75,9 @@ module kl_cluster_builder_tb;
       case (memory)
         MEMORY_RESULT: u_dut.u_expand.u_result_ram.mem_r[line][index] ^= 1'b1;
         MEMORY_CHILD: u_dut.u_expand.u_child_ram.mem_r[line][index] ^= 1'b1;
-        default: u_dut.u_layout_ram.mem_r[line][index] ^= 1'b1;
+        MEMORY_PACKED: u_dut.u_layout.u_packed_ram.mem_r[line][index] ^= 1'b1;
+        MEMORY_FENCE: u_dut.u_layout.u_fence_ram.mem_r[line][index] ^= 1'b1;
+        default: u_dut.u_layout.u_leaf_ram.mem_r[line][index] ^= 1'b1;
       endcase
     endfunction
   endclass

@@ -8,9 +8,11 @@ package kl_cluster_builder_tb_pkg;
   localparam int unsigned QUARTER_BITS = RUN_LINE_W / QUARTERS;
   localparam int unsigned POSITION_BEATS = 2 * ADDRESSES / LANES;
   localparam int unsigned CHILD_BEATS = ADDRESSES / LANES;
-  localparam int unsigned ENTRY_LIMIT = 256;
   localparam int unsigned FENCE_RUN_LINES = 16;
   localparam int unsigned LINE_SPACE = 1 << LINE_W;
+  // run lines below this number stand for the leaf-backed class
+  localparam int unsigned LEAF_BACKED_LINES = 8192;
+  localparam int unsigned LEAF_WORDS = 4;
 
   typedef bit [RUN_LINE_W-1:0] line_t;
   typedef bit [QUARTERS-1:0] quarter_mask_t;
@@ -29,10 +31,13 @@ package kl_cluster_builder_tb_pkg;
     node_format_e format;
     int unsigned run_lines;
     bit capacity;
+    bit leaf;
+    bit [FENCE_RUN_LINES-1:0] leaf_lines;
   } analysis_t;
 
   typedef struct {
     bit fence;
+    bit leaf;
     int unsigned number;
     line_t data;
     quarter_mask_t wmask;
@@ -44,6 +49,7 @@ package kl_cluster_builder_tb_pkg;
     bit fence;
     line_t data;
     quarter_mask_t rerror;
+    int unsigned source;
     int unsigned target;
   } copy_source_t;
 
@@ -51,7 +57,9 @@ package kl_cluster_builder_tb_pkg;
   typedef enum {
     MEMORY_RESULT,
     MEMORY_CHILD,
-    MEMORY_LAYOUT
+    MEMORY_PACKED,
+    MEMORY_FENCE,
+    MEMORY_LEAF
   } memory_e;
 
   virtual class kl_cb_backdoor;
@@ -229,29 +237,20 @@ package kl_cluster_builder_tb_pkg;
       end
     endfunction
 
+    // packed formats count an attached entry per child with a shorter match, and the header;
+    // a fence node takes one entry per run and keeps those leaves in leaf lines
     static function analysis_t analyse(kl_cb_cluster cluster);
       analysis_t result;
       int unsigned sizes[$];
-      int unsigned entries;
+      int unsigned packed_entries;
       int unsigned with_header;
-      int unsigned lines;
-      int unsigned slot;
       items(cluster, sizes);
-      entries = 0;
-      foreach (sizes[i]) entries += sizes[i];
-      with_header = entries + cluster.header_valid;
-      // run lines split only between runs, never inside a pair
-      lines = 0;
-      slot = ENTRIES_PER_LINE;
-      foreach (sizes[i]) begin
-        if (slot + sizes[i] > ENTRIES_PER_LINE) begin
-          lines++;
-          slot = 0;
-        end
-        slot += sizes[i];
-      end
-      result.capacity  = 1'b0;
+      packed_entries = 0;
+      foreach (sizes[i]) packed_entries += sizes[i];
+      with_header = packed_entries + cluster.header_valid;
+      result.capacity = 1'b0;
       result.run_lines = 0;
+      result.leaf_lines = '0;
       if (with_header <= QUARTER_ENTRIES) begin
         result.format  = FORMAT_QUARTER;
         result.entries = with_header;
@@ -263,10 +262,11 @@ package kl_cluster_builder_tb_pkg;
         result.entries = with_header;
       end else begin
         result.format = FORMAT_FENCE;
-        result.entries = entries;
-        result.capacity = (entries > ENTRY_LIMIT) || (lines > FENCE_RUN_LINES);
-        result.run_lines = result.capacity ? 0 : lines;
+        result.entries = sizes.size();
+        result.run_lines = (sizes.size() + ENTRIES_PER_LINE - 1) / ENTRIES_PER_LINE;
+        foreach (sizes[i]) if (sizes[i] == 2) result.leaf_lines[i/ENTRIES_PER_LINE] = 1'b1;
       end
+      result.leaf = (result.leaf_lines != '0);
       return result;
     endfunction
   endclass
@@ -275,6 +275,22 @@ package kl_cluster_builder_tb_pkg;
   class kl_cb_memory;
     line_t fence_line[int unsigned];
     line_t run_line[int unsigned];
+    walk_leaf_line_t leaf_line[int unsigned];
+
+    function walk_leaf_line_t read_leaf(int unsigned number);
+      if (!leaf_line.exists(number)) leaf_line[number] = walk_leaf_line_t'(random_line());
+      return leaf_line[number];
+    endfunction
+
+    // a leaf line is four words of four leaves
+    function void write_leaf(int unsigned number, walk_leaf_line_t data, quarter_mask_t wmask);
+      walk_leaf_line_t line;
+      line = read_leaf(number);
+      for (int unsigned q = 0; q < LEAF_WORDS; q++) begin
+        if (wmask[q]) line[LEAF_WORD_LEAVES*q+:LEAF_WORD_LEAVES] = data[LEAF_WORD_LEAVES*q+:LEAF_WORD_LEAVES];
+      end
+      leaf_line[number] = line;
+    endfunction
 
     function line_t read(bit fence, int unsigned number);
       if (fence) begin
@@ -310,9 +326,9 @@ package kl_cluster_builder_tb_pkg;
       endcase
     endfunction
 
-    static function bit selectable(walk_entry_t entry);
+    static function bit selectable(walk_entry_t entry, bit fence);
       return (entry.kind == ENTRY_NO_MATCH) || (entry.kind == ENTRY_LEAF) ||
-          (entry.kind == ENTRY_CHILD);
+          (entry.kind == ENTRY_CHILD) || (fence && (entry.kind == ENTRY_CHILD_LEAF));
     endfunction
 
     // entries of a quarter, half or line node, entry 0 first
@@ -331,8 +347,10 @@ package kl_cluster_builder_tb_pkg;
     static function outcome_t search(kl_cb_memory memory, node_ptr_t node, int unsigned key);
       outcome_t result;
       walk_entry_t entries[$];
+      walk_leaf_line_t leaves;
       int selected;
       result = '{best_set: 1'b0, best: '0, next_valid: 1'b0, next: '0};
+      leaves = '0;
       if (node.format == FORMAT_FENCE) begin
         walk_fence_line_t fence;
         line_t line;
@@ -347,6 +365,7 @@ package kl_cluster_builder_tb_pkg;
         end
         if (selected < 0) return result;
         line = memory.read(1'b0, fence.entry[selected].line);
+        leaves = memory.read_leaf(fence.entry[selected].line);
         for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) entries.push_back(entry_of(line, i));
       end else begin
         small_node(memory, node, entries);
@@ -357,7 +376,9 @@ package kl_cluster_builder_tb_pkg;
       end
       selected = -1;
       foreach (entries[i]) begin
-        if (selectable(entries[i]) && (entries[i].boundary <= key)) selected = i;
+        if (selectable(entries[i], node.format == FORMAT_FENCE) && (entries[i].boundary <= key)) begin
+          selected = i;
+        end
       end
       if (selected < 0) return result;
       if (entries[selected].kind == ENTRY_LEAF) begin
@@ -371,6 +392,11 @@ package kl_cluster_builder_tb_pkg;
         end
         result.next_valid = 1'b1;
         result.next = node_ptr_t'(entries[selected].payload);
+      end else if (entries[selected].kind == ENTRY_CHILD_LEAF) begin
+        result.best_set = 1'b1;
+        result.best = leaves[selected];
+        result.next_valid = 1'b1;
+        result.next = node_ptr_t'(entries[selected].payload);
       end
       return result;
     endfunction
@@ -380,7 +406,9 @@ package kl_cluster_builder_tb_pkg;
                                    analysis_t summary, ref string errors[$]);
       walk_entry_t lines  [$][$];
       int unsigned stored;
-      if (node.format == FORMAT_FENCE) begin
+      bit fence_node;
+      fence_node = (node.format == FORMAT_FENCE);
+      if (fence_node) begin
         walk_fence_line_t fence;
         int unsigned valid_count;
         fence = walk_fence_line_t'(memory.read(1'b1, node.line));
@@ -403,8 +431,35 @@ package kl_cluster_builder_tb_pkg;
         for (int unsigned j = 0; j < valid_count; j++) begin
           walk_entry_t entries[$];
           line_t line;
+          bit holds_leaf;
           line = memory.read(1'b0, fence.entry[j].line);
-          for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) entries.push_back(entry_of(line, i));
+          holds_leaf = 1'b0;
+          for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+            entries.push_back(entry_of(line, i));
+            // one entry per run, packed from entry 0 of run line 0
+            if ((entries[i].kind != ENTRY_EMPTY) != (ENTRIES_PER_LINE * j + i < summary.entries)) begin
+              errors.push_back($sformatf("fence run line %0d entry %0d is not packed", j, i));
+            end
+            holds_leaf |= (entries[i].kind == ENTRY_CHILD_LEAF);
+          end
+          if (holds_leaf != summary.leaf_lines[j]) begin
+            errors.push_back($sformatf("run line %0d holds a child with leaf: %0d, leaf mask %0d", j,
+                                       holds_leaf, summary.leaf_lines[j]));
+          end
+          if (holds_leaf && (fence.entry[j].line >= LEAF_BACKED_LINES)) begin
+            errors.push_back($sformatf("run line %0d with a child with leaf is not leaf-backed", j));
+          end
+          // leaves of other entries are written as zero
+          if (holds_leaf) begin
+            walk_leaf_line_t leaves;
+            leaves = memory.read_leaf(fence.entry[j].line);
+            for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+              if ((entries[i].kind != ENTRY_CHILD_LEAF) && (leaves[i] != '0)) begin
+                errors.push_back($sformatf("leaf line %0d: leaf %0d of a %s entry is not zero", j,
+                                           i, entries[i].kind.name()));
+              end
+            end
+          end
           if (entries[0].kind == ENTRY_EMPTY) errors.push_back($sformatf("run line %0d empty", j));
           if (fence.entry[j].boundary != entries[0].boundary) begin
             errors.push_back($sformatf(
@@ -440,9 +495,17 @@ package kl_cluster_builder_tb_pkg;
       foreach (lines[j]) begin
         foreach (lines[j][i]) begin
           walk_entry_t entry;
+          bit allowed;
           entry = lines[j][i];
           if (entry.kind != ENTRY_EMPTY) stored++;
-          if (entry.kind > ENTRY_HEADER) errors.push_back($sformatf("bad kind in %0d.%0d", j, i));
+          // attached entries only in packed nodes, children with leaf only in fence nodes
+          case (entry.kind)
+            ENTRY_EMPTY, ENTRY_NO_MATCH, ENTRY_LEAF, ENTRY_CHILD: allowed = 1'b1;
+            ENTRY_ATTACHED, ENTRY_HEADER: allowed = !fence_node;
+            ENTRY_CHILD_LEAF: allowed = fence_node;
+            default: allowed = 1'b0;
+          endcase
+          if (!allowed) errors.push_back($sformatf("bad kind in %0d.%0d", j, i));
           // an attached leaf sits right below its child, in the same run line
           if (entry.kind == ENTRY_ATTACHED) begin
             if ((i + 1 >= lines[j].size()) || (lines[j][i+1].kind != ENTRY_CHILD) ||
@@ -545,6 +608,7 @@ package kl_cluster_builder_tb_pkg;
         vif.line_ready = chance(ready_percent);
         pending = vif.rst_n && vif.line_valid && vif.line_ready;
         line.fence = vif.line_fence;
+        line.leaf = vif.line_leaf;
         line.number = vif.line_number;
         line.data = vif.line_data;
         line.wmask = vif.line_wmask;
@@ -718,6 +782,8 @@ package kl_cluster_builder_tb_pkg;
       summary.format = vif.result_format;
       summary.run_lines = vif.result_run_lines;
       summary.capacity = vif.result_capacity;
+      summary.leaf = vif.result_leaf;
+      summary.leaf_lines = vif.result_leaf_lines;
       error = vif.result_error;
     endtask
 
@@ -800,6 +866,9 @@ package kl_cluster_builder_tb_pkg;
     int unsigned format_count[4];
     int unsigned capacity_count;
     int unsigned copy_count;
+    int unsigned next_leaf_line;
+    int unsigned leaf_node_count;
+    int unsigned leaf_line_count;
 
     function new(virtual kl_cluster_builder_if vif, kl_cb_backdoor backdoor);
       driver = new(vif);
@@ -811,6 +880,9 @@ package kl_cluster_builder_tb_pkg;
       next_line = $urandom_range(0, 1000);
       capacity_count = 0;
       copy_count = 0;
+      next_leaf_line = $urandom_range(0, LEAF_BACKED_LINES - 1);
+      leaf_node_count = 0;
+      leaf_line_count = 0;
       foreach (format_count[i]) format_count[i] = 0;
     endfunction
 
@@ -832,10 +904,15 @@ package kl_cluster_builder_tb_pkg;
       errors.delete();
     endfunction
 
-    // fresh line numbers, never reused within a run
+    // fresh line numbers, reused only after thousands of nodes
     function int unsigned new_line();
       next_line += $urandom_range(1, 7);
-      return next_line % LINE_SPACE;
+      return LEAF_BACKED_LINES + (next_line % (LINE_SPACE - LEAF_BACKED_LINES));
+    endfunction
+
+    function int unsigned new_leaf_line();
+      next_leaf_line += $urandom_range(1, 3);
+      return next_leaf_line % LEAF_BACKED_LINES;
     endfunction
 
     function void check_outcomes(kl_cb_cluster cluster, node_ptr_t node, int changed_address,
@@ -879,6 +956,13 @@ package kl_cluster_builder_tb_pkg;
       foreach (want[i]) begin
         if (i >= got.size()) break;
         check(got[i].fence == want[i].fence, $sformatf("line %0d: fence flag", i));
+        check(got[i].leaf == want[i].leaf, $sformatf(
+              "line %0d: leaf flag %0d, want %0d", i, got[i].leaf, want[i].leaf));
+        check(!(got[i].leaf && got[i].fence), $sformatf("line %0d: fence and leaf flags", i));
+        if (got[i].leaf) begin
+          check(got[i].data[RUN_LINE_W-1:LEAF_LINE_W] == '0, $sformatf(
+                "line %0d: leaf line data above bit %0d", i, LEAF_LINE_W));
+        end
         check(got[i].number == want[i].number, $sformatf(
               "line %0d: number %0d, want %0d", i, got[i].number, want[i].number));
         check(got[i].wmask == want[i].wmask, $sformatf(
@@ -892,7 +976,14 @@ package kl_cluster_builder_tb_pkg;
     endfunction
 
     function void apply(line_out_t got[$]);
-      foreach (got[i]) memory.write(got[i].fence, got[i].number, got[i].data, got[i].wmask);
+      foreach (got[i]) begin
+        if (got[i].leaf) begin
+          memory.write_leaf(got[i].number, walk_leaf_line_t'(got[i].data[LEAF_LINE_W-1:0]),
+                            got[i].wmask);
+        end else begin
+          memory.write(got[i].fence, got[i].number, got[i].data, got[i].wmask);
+        end
+      end
     endfunction
 
     // load, expand and check the result; the cluster may already be loaded
@@ -912,18 +1003,23 @@ package kl_cluster_builder_tb_pkg;
             "entries %0d, want %0d", got.entries, want.entries));
       check(got.capacity == want.capacity, $sformatf(
             "capacity %0d, want %0d", got.capacity, want.capacity));
-      if (!want.capacity) begin
-        check(got.run_lines == want.run_lines, $sformatf(
-              "run lines %0d, want %0d", got.run_lines, want.run_lines));
-      end
+      check(got.run_lines == want.run_lines, $sformatf(
+            "run lines %0d, want %0d", got.run_lines, want.run_lines));
+      check(got.leaf == want.leaf, $sformatf("leaf %0d, want %0d", got.leaf, want.leaf));
+      check(got.leaf_lines == want.leaf_lines, $sformatf(
+            "leaf lines %b, want %b", got.leaf_lines, want.leaf_lines));
       usable = !timeout && !error && !got.capacity && !want.capacity;
       format_count[want.format]++;
-      capacity_count += want.capacity;
+      capacity_count += got.capacity;
+      leaf_node_count += want.leaf;
+      leaf_line_count += $countones(want.leaf_lines);
     endtask
 
-    // emit to fresh lines, then search the image for every key
-    task automatic place(kl_cb_cluster cluster, analysis_t summary, bit usable,
+    // emit to fresh lines, then search the image for every key; the expected lines come from the
+    // model, and run lines with a child with leaf are taken from the leaf-backed range
+    task automatic place(kl_cb_cluster cluster, bit usable,
                          output node_ptr_t node);
+      analysis_t model;
       line_list_t run_lines;
       line_out_t want[$];
       line_out_t got[$];
@@ -933,36 +1029,43 @@ package kl_cluster_builder_tb_pkg;
         driver.emit(1'b1, 0, 0, run_lines);
         return;
       end
-      node.format = summary.format;
+      model = kl_cb_model::analyse(cluster);
+      node.format = model.format;
       node.line   = LINE_W'(new_line());
-      case (summary.format)
+      case (model.format)
         FORMAT_QUARTER: node.quarter = 2'($urandom_range(0, 3));
         FORMAT_HALF: node.quarter = 2'(2 * $urandom_range(0, 1));
         default: node.quarter = '0;
       endcase
       for (int unsigned j = 0; j < FENCE_RUN_LINES; j++) begin
-        run_lines[j] = (j < summary.run_lines) ? new_line() : $urandom_range(0, LINE_SPACE - 1);
+        if (j >= model.run_lines) run_lines[j] = $urandom_range(0, LINE_SPACE - 1);
+        else if (model.leaf_lines[j]) run_lines[j] = new_leaf_line();
+        else run_lines[j] = new_line();
       end
-      if (summary.format == FORMAT_FENCE) begin
-        for (int unsigned j = 0; j < summary.run_lines; j++) begin
-          want.push_back('{fence: 1'b0, number: run_lines[j], data: '0, wmask: '1, last: 1'b0,
-                         rebuild: 1'b0});
+      if (model.format == FORMAT_FENCE) begin
+        for (int unsigned j = 0; j < model.run_lines; j++) begin
+          want.push_back('{fence: 1'b0, leaf: 1'b0, number: run_lines[j], data: '0, wmask: '1,
+                         last: 1'b0, rebuild: 1'b0});
+          if (model.leaf_lines[j]) begin
+            want.push_back('{fence: 1'b0, leaf: 1'b1, number: run_lines[j], data: '0, wmask: '1,
+                           last: 1'b0, rebuild: 1'b0});
+          end
         end
-        want.push_back('{fence: 1'b1, number: node.line, data: '0, wmask: '1, last: 1'b1,
-                       rebuild: 1'b0});
+        want.push_back('{fence: 1'b1, leaf: 1'b0, number: node.line, data: '0, wmask: '1,
+                       last: 1'b1, rebuild: 1'b0});
       end else begin
         quarter_mask_t mask;
-        mask = (summary.format == FORMAT_QUARTER) ? 4'b0001 :
-            (summary.format == FORMAT_HALF) ? 4'b0011 : 4'b1111;
+        mask = (model.format == FORMAT_QUARTER) ? 4'b0001 :
+            (model.format == FORMAT_HALF) ? 4'b0011 : 4'b1111;
         mask = quarter_mask_t'((mask << node.quarter) | (mask >> (QUARTERS - node.quarter)));
-        want.push_back('{fence: 1'b0, number: node.line, data: '0, wmask: mask, last: 1'b1,
-                       rebuild: 1'b0});
+        want.push_back('{fence: 1'b0, leaf: 1'b0, number: node.line, data: '0, wmask: mask,
+                       last: 1'b1, rebuild: 1'b0});
       end
       driver.emit(1'b0, node.line, node.quarter, run_lines);
       driver.collect(want.size(), got, timeout);
       check_lines(got, want, timeout, 1'b1);
       apply(got);
-      kl_cb_searcher::structure(memory, node, cluster, summary, errors);
+      kl_cb_searcher::structure(memory, node, cluster, model, errors);
       check_outcomes(cluster, node, -1, '0);
     endtask
 
@@ -970,7 +1073,7 @@ package kl_cluster_builder_tb_pkg;
       analysis_t want;
       bit usable;
       analyse(cluster, 1'b0, want, summary, usable);
-      place(cluster, summary, usable, node);
+      place(cluster, usable, node);
     endtask
 
     // the source lines of a placed node, in the order the copy takes them
@@ -981,16 +1084,17 @@ package kl_cluster_builder_tb_pkg;
       if (node.format == FORMAT_FENCE) begin
         walk_fence_line_t fence;
         fence = walk_fence_line_t'(memory.read(1'b1, node.line));
-        sources.push_back('{fence: 1'b1, data: line_t'(fence), rerror: '0, target: 0});
+        sources.push_back('{fence: 1'b1, data: line_t'(fence), rerror: '0, source: node.line,
+                          target: 0});
         for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
           if (!fence.entry[j].valid) continue;
           sources.push_back('{fence: 1'b0, data: memory.read(1'b0, fence.entry[j].line),
-                            rerror: '0, target: 0});
+                            rerror: '0, source: fence.entry[j].line, target: 0});
           run_count++;
         end
       end else begin
         sources.push_back('{fence: 1'b0, data: memory.read(1'b0, node.line), rerror: '0,
-                          target: 0});
+                          source: node.line, target: 0});
       end
     endfunction
 
@@ -1036,8 +1140,11 @@ package kl_cluster_builder_tb_pkg;
         FORMAT_HALF: copy.quarter = 2'(2 * $urandom_range(0, 1));
         default: copy.quarter = '0;
       endcase
+      // a leaf-backed run line is copied into a leaf-backed line
       for (int unsigned j = 0; j < FENCE_RUN_LINES; j++) begin
-        run_lines[j] = (j < run_count) ? new_line() : $urandom_range(0, LINE_SPACE - 1);
+        if (j >= run_count) run_lines[j] = $urandom_range(0, LINE_SPACE - 1);
+        else if (sources[j+1].source < LEAF_BACKED_LINES) run_lines[j] = new_leaf_line();
+        else run_lines[j] = new_line();
       end
       used = (node.format == FORMAT_QUARTER) ? 4'b0001 :
           (node.format == FORMAT_HALF) ? 4'b0011 : 4'b1111;
@@ -1070,7 +1177,7 @@ package kl_cluster_builder_tb_pkg;
         if (!sources[i].fence && (node.format != FORMAT_FENCE)) begin
           mask = quarter_mask_t'((used << copy.quarter) | (used >> (QUARTERS - copy.quarter)));
         end
-        want.push_back('{fence: sources[i].fence, number: sources[i].target, data: '0,
+        want.push_back('{fence: sources[i].fence, leaf: 1'b0, number: sources[i].target, data: '0,
                        wmask: mask, last: (i == sources.size() - 1), rebuild: expect_rebuild});
       end
 
@@ -1082,6 +1189,12 @@ package kl_cluster_builder_tb_pkg;
       check_lines(got, want, timeout, 1'b0);
       if (!expect_rebuild) begin
         apply(got);
+        // the leaf lines are copied by the engine, here by the testbench
+        foreach (sources[i]) begin
+          if (!sources[i].fence && (sources[i].source < LEAF_BACKED_LINES)) begin
+            memory.write_leaf(sources[i].target, memory.read_leaf(sources[i].source), '1);
+          end
+        end
         check_outcomes(cluster, copy, address, child);
       end
       copy_count++;
@@ -1098,7 +1211,7 @@ package kl_cluster_builder_tb_pkg;
       int unsigned child_density;
       int unsigned profile;
       cluster = new(name);
-      profile = $urandom_range(0, 5);
+      profile = $urandom_range(0, 6);
       for (int unsigned length = 1; length <= STRIDE_BITS; length++) begin
         case (profile)
           0: density[length] = $urandom_range(0, 3);
@@ -1108,7 +1221,10 @@ package kl_cluster_builder_tb_pkg;
               $urandom_range(0, 100);
           3: density[length] = $urandom_range(0, 1000);
           4: density[length] = (length <= 3) ? $urandom_range(0, 1000) : $urandom_range(0, 20);
-          default: density[length] = 1000;
+          5: density[length] = 1000;
+          default:
+          density[length] = (length == STRIDE_BITS) ? $urandom_range(0, 100) :
+              $urandom_range(0, 1000);
         endcase
       end
       case ($urandom_range(
@@ -1131,6 +1247,8 @@ package kl_cluster_builder_tb_pkg;
         5: child_density = 500;
         default: child_density = 1000;
       endcase
+      // dense children under covering prefixes, the case that needs leaf lines
+      if (profile == 6) child_density = $urandom_range(500, 1000);
       for (int unsigned length = 1; length <= STRIDE_BITS; length++) begin
         for (int unsigned value = 0; value < (1 << length); value++) begin
           if ($urandom_range(0, 999) < density[length]) begin
@@ -1166,8 +1284,36 @@ package kl_cluster_builder_tb_pkg;
       return cluster;
     endfunction
 
+    // pairs children with a shorter match on the last addresses, covered by the fewest aligned
+    // prefixes; a covered address without a child and the singles below get distinct /8 leaves
+    function kl_cb_cluster tail_pairs(string name, int unsigned pairs, int unsigned singles);
+      kl_cb_cluster cluster;
+      int unsigned first;
+      int unsigned covered;
+      int unsigned address;
+      cluster = new(name);
+      first = ADDRESSES - pairs;
+      covered = first & ~1;
+      address = covered;
+      while (address < ADDRESSES) begin
+        int unsigned size;
+        size = 2;
+        while ((size < ADDRESSES / 2) && (address % (2 * size) == 0) &&
+               (address + 2 * size <= ADDRESSES)) begin
+          size *= 2;
+        end
+        cluster.add_prefix(STRIDE_BITS - $clog2(size), address / size, random_result());
+        address += size;
+      end
+      for (int unsigned a = first; a < ADDRESSES; a++) cluster.add_child(a, random_pointer());
+      for (int unsigned a = covered - singles; a < first; a++) begin
+        cluster.add_prefix(STRIDE_BITS, a, result_t'(a + 1));
+      end
+      return cluster;
+    endfunction
+
     task automatic directed_case(kl_cb_cluster cluster, node_format_e format, int unsigned entries,
-                                 bit capacity, bit copy_too);
+                                 bit [FENCE_RUN_LINES-1:0] leaf_lines, bit copy_too);
       node_ptr_t node;
       analysis_t got;
       analysis_t want;
@@ -1176,10 +1322,11 @@ package kl_cluster_builder_tb_pkg;
             "model format %s, case expects %s", format_name(want.format), format_name(format)));
       check(want.entries == entries, $sformatf(
             "model entries %0d, case expects %0d", want.entries, entries));
-      check(want.capacity == capacity, "model capacity differs from the case");
+      check(want.leaf_lines == leaf_lines, $sformatf(
+            "model leaf lines %b, case expects %b", want.leaf_lines, leaf_lines));
       build(cluster, node, got);
       close(cluster.name);
-      if (copy_too && !capacity) begin
+      if (copy_too) begin
         bit done;
         copy_node(cluster, node, COPY_REPLACE, done);
         if (done) close({cluster.name, " copy"});
@@ -1190,12 +1337,14 @@ package kl_cluster_builder_tb_pkg;
       kl_cb_cluster cluster;
       int unsigned runs[$];
       int unsigned entries[$];
+      result_t odd;
+      result_t even;
 
       cluster = new("empty cluster");
-      directed_case(cluster, FORMAT_QUARTER, 0, 1'b0, 1'b0);
+      directed_case(cluster, FORMAT_QUARTER, 0, '0, 1'b0);
       cluster = new("header only");
       cluster.set_header(random_result());
-      directed_case(cluster, FORMAT_QUARTER, 1, 1'b0, 1'b0);
+      directed_case(cluster, FORMAT_QUARTER, 1, '0, 1'b0);
 
       // quarter to half to line to fence and back
       entries = '{1, 4, 5, 8, 9, 16, 17, 16, 9, 8, 5, 4};
@@ -1204,41 +1353,102 @@ package kl_cluster_builder_tb_pkg;
         format = (entries[i] <= 4) ? FORMAT_QUARTER : (entries[i] <= 8) ? FORMAT_HALF :
             (entries[i] <= 16) ? FORMAT_LINE : FORMAT_FENCE;
         cluster = matched_runs($sformatf("%0d entries", entries[i]), entries[i]);
-        directed_case(cluster, format, entries[i], 1'b0, 1'b0);
+        directed_case(cluster, format, entries[i], '0, 1'b0);
       end
 
       // 15, 16, 17 runs and back, without and with a header
       runs = '{15, 16, 17, 16, 15};
       foreach (runs[i]) begin
         cluster = matched_runs($sformatf("%0d runs", runs[i]), runs[i]);
-        directed_case(cluster, (runs[i] > 16) ? FORMAT_FENCE : FORMAT_LINE, runs[i], 1'b0, 1'b0);
+        directed_case(cluster, (runs[i] > 16) ? FORMAT_FENCE : FORMAT_LINE, runs[i], '0, 1'b0);
       end
       foreach (runs[i]) begin
         cluster = matched_runs($sformatf("%0d runs and a header", runs[i]), runs[i]);
         cluster.set_header(random_result());
         directed_case(cluster, (runs[i] >= 16) ? FORMAT_FENCE : FORMAT_LINE,
-                      (runs[i] >= 16) ? runs[i] : runs[i] + 1, 1'b0, 1'b0);
+                      (runs[i] >= 16) ? runs[i] : runs[i] + 1, '0, 1'b0);
       end
 
-      // 256 runs with a header fit, the header goes into the fence line
+      // children with a shorter match around 16 packed entries
+      cluster = tail_pairs("7 pairs and 1 leaf run, 15 entries", 7, 0);
+      directed_case(cluster, FORMAT_LINE, 15, '0, 1'b1);
+      cluster.name = "7 pairs, 1 leaf run and a header, 16 entries";
+      cluster.set_header(random_result());
+      directed_case(cluster, FORMAT_LINE, 16, '0, 1'b1);
+      cluster = tail_pairs("7 pairs and 2 leaf runs, 16 entries", 7, 1);
+      directed_case(cluster, FORMAT_LINE, 16, '0, 1'b1);
+      cluster.name = "7 pairs, 2 leaf runs and a header, 9 runs";
+      cluster.set_header(random_result());
+      directed_case(cluster, FORMAT_FENCE, 9, 16'h0001, 1'b1);
+      cluster = tail_pairs("8 pairs, 16 entries", 8, 0);
+      directed_case(cluster, FORMAT_LINE, 16, '0, 1'b1);
+      cluster.name = "8 pairs and a header, 8 runs";
+      cluster.set_header(random_result());
+      directed_case(cluster, FORMAT_FENCE, 8, 16'h0001, 1'b1);
+      cluster = tail_pairs("8 pairs and 1 leaf run, 9 runs", 8, 1);
+      directed_case(cluster, FORMAT_FENCE, 9, 16'h0001, 1'b1);
+      cluster = tail_pairs("9 pairs and 1 leaf run, 10 runs", 9, 0);
+      directed_case(cluster, FORMAT_FENCE, 10, 16'h0001, 1'b1);
+      cluster.name = "9 pairs, 1 leaf run and a header, 10 runs";
+      cluster.set_header(random_result());
+      directed_case(cluster, FORMAT_FENCE, 10, 16'h0001, 1'b1);
+      cluster = tail_pairs("17 pairs over two run lines", 17, 0);
+      directed_case(cluster, FORMAT_FENCE, 18, 16'h0003, 1'b1);
+
+      // 255 and 256 runs, and 256 runs with a header in the fence line
+      cluster = matched_runs("255 runs", ADDRESSES - 1);
+      directed_case(cluster, FORMAT_FENCE, 255, '0, 1'b0);
+      cluster = leaf_runs("256 runs", ADDRESSES);
+      directed_case(cluster, FORMAT_FENCE, 256, '0, 1'b0);
       cluster = leaf_runs("256 runs and a header", ADDRESSES);
       cluster.set_header(random_result());
-      directed_case(cluster, FORMAT_FENCE, 256, 1'b0, 1'b0);
+      directed_case(cluster, FORMAT_FENCE, 256, '0, 1'b0);
 
-      // 256 runs needing 257 entries: one address has a child and a shorter match
-      cluster = leaf_runs("256 runs, 257 entries", ADDRESSES - 1);
+      // 255 distinct /24 runs under a /16 beside one address with a child and a /17 match
+      cluster = leaf_runs("255 /24 runs and a child under a /17, 257 packed entries",
+                          ADDRESSES - 1);
       cluster.add_prefix(1, 1, random_result());
       cluster.add_child(ADDRESSES - 1, random_pointer());
-      directed_case(cluster, FORMAT_FENCE, 257, 1'b1, 1'b0);
+      directed_case(cluster, FORMAT_FENCE, 256, 16'h8000, 1'b1);
+
+      // 256 /32 runs of alternating next hops under a /24 header
+      cluster = new("256 alternating /32 runs under a header");
+      odd  = random_result();
+      even = odd ^ result_t'(1);
+      for (int unsigned a = 0; a < ADDRESSES; a++) cluster.add_prefix(STRIDE_BITS, a, a[0] ? odd : even);
+      cluster.set_header(random_result());
+      directed_case(cluster, FORMAT_FENCE, 256, '0, 1'b0);
+
+      // every address with a child and a covering match, 512 packed entries
+      cluster = new("a child and a covering match on every address");
+      for (int unsigned a = 0; a < ADDRESSES; a++) cluster.add_child(a, random_pointer());
+      for (int unsigned v = 0; v < ADDRESSES / 2; v++) begin
+        cluster.add_prefix(STRIDE_BITS - 1, v, random_result());
+      end
+      cluster.add_prefix(2, 1, random_result());
+      directed_case(cluster, FORMAT_FENCE, 256, 16'hffff, 1'b1);
+      cluster.name = "a child and a covering match on every address, and a header";
+      cluster.set_header(random_result());
+      directed_case(cluster, FORMAT_FENCE, 256, 16'hffff, 1'b1);
+
+      // leaf lines only where a child with a shorter match lies
+      cluster = leaf_runs("children with a shorter match in run lines 2 and 13", ADDRESSES);
+      runs = '{40, 215};
+      foreach (runs[i]) begin
+        cluster.present[STRIDE_BITS][runs[i]] = 1'b0;
+        cluster.add_prefix(STRIDE_BITS - 1, runs[i] / 2, random_result());
+        cluster.add_child(runs[i], random_pointer());
+      end
+      directed_case(cluster, FORMAT_FENCE, 256, 16'h2004, 1'b1);
 
       // a child on every address, with and without shorter matches
       cluster = new("256 children and a header");
       for (int unsigned a = 0; a < ADDRESSES; a++) cluster.add_child(a, random_pointer());
       cluster.set_header(random_result());
-      directed_case(cluster, FORMAT_FENCE, 256, 1'b0, 1'b1);
+      directed_case(cluster, FORMAT_FENCE, 256, '0, 1'b1);
       cluster.name = "256 children under a /1";
       cluster.add_prefix(1, 0, random_result());
-      directed_case(cluster, FORMAT_FENCE, 384, 1'b1, 1'b0);
+      directed_case(cluster, FORMAT_FENCE, 256, 16'h00ff, 1'b1);
 
       // children with full-length leaves take one entry each
       cluster = new("full-length leaves over children");
@@ -1246,17 +1456,17 @@ package kl_cluster_builder_tb_pkg;
         cluster.add_prefix(STRIDE_BITS, a, random_result());
         cluster.add_child(a, random_pointer());
       end
-      directed_case(cluster, FORMAT_FENCE, 40, 1'b0, 1'b1);
+      directed_case(cluster, FORMAT_FENCE, 40, '0, 1'b1);
 
-      // pairs that reach a line end: 255 entries fit, 256 do not
-      cluster = new("126 pairs, 255 entries");
+      // 255 and 256 packed entries, one entry per run in the fence node
+      cluster = new("126 pairs, 255 packed entries");
       cluster.add_prefix(STRIDE_BITS, 0, result_t'(17'h00001));
       cluster.add_prefix(1, 0, result_t'(17'h00002));
       for (int unsigned a = 1; a <= 126; a++) cluster.add_child(a, random_pointer());
-      directed_case(cluster, FORMAT_FENCE, 255, 1'b0, 1'b1);
-      cluster.name = "127 pairs, 256 entries over 17 run lines";
+      directed_case(cluster, FORMAT_FENCE, 129, 16'h00ff, 1'b1);
+      cluster.name = "127 pairs, 256 packed entries";
       cluster.add_child(127, random_pointer());
-      directed_case(cluster, FORMAT_FENCE, 256, 1'b1, 1'b0);
+      directed_case(cluster, FORMAT_FENCE, 129, 16'h00ff, 1'b1);
 
       // no-match runs: leading, between children, after a leaf
       cluster = new("no-match runs");
@@ -1266,7 +1476,7 @@ package kl_cluster_builder_tb_pkg;
       cluster.add_prefix(STRIDE_BITS, 101, random_result());
       cluster.add_prefix(7, 60, random_result());
       cluster.add_child(121, random_pointer());
-      directed_case(cluster, FORMAT_LINE, 9, 1'b0, 1'b1);
+      directed_case(cluster, FORMAT_LINE, 9, '0, 1'b1);
 
       // copies of every format, and the copy errors
       begin
@@ -1320,7 +1530,7 @@ package kl_cluster_builder_tb_pkg;
       driver.reset(3, errors);
       cluster = new("empty after reset");
       analyse(cluster, 1'b1, want, got, usable, 1'b1);
-      place(cluster, got, usable, node);
+      place(cluster, usable, node);
       close("reset while expanding forgets the cluster");
 
       cluster = leaf_runs("reset while emitting", 200);
@@ -1336,7 +1546,7 @@ package kl_cluster_builder_tb_pkg;
       end
       cluster = random_cluster("after reset while emitting");
       analyse(cluster, 1'b0, want, got, usable, 1'b1);
-      place(cluster, got, usable, node);
+      place(cluster, usable, node);
       close("reset while emitting");
 
       cluster = leaf_runs("reset while copying", 60);
@@ -1352,38 +1562,50 @@ package kl_cluster_builder_tb_pkg;
       end
       cluster = random_cluster("after reset while copying");
       analyse(cluster, 1'b0, want, got, usable, 1'b1);
-      place(cluster, got, usable, node);
+      place(cluster, usable, node);
       close("reset while copying");
     endtask
 
     // single-bit errors are corrected on the fly, double-bit errors make the builder refuse the
-    // node: in the result for the prefix and child memories, on the last line for the layout
+    // node: in the result for the prefix and child memories, on the last line for the layouts
     task automatic memory_errors();
       int unsigned result_code;
       int unsigned child_code;
-      int unsigned layout_code;
+      int unsigned entry_code;
+      int unsigned leaf_code;
       result_code = codeword_bits(RESULT_W);
       child_code  = codeword_bits(NODE_PTR_W);
-      layout_code = codeword_bits(WALK_ENTRY_W);
+      entry_code  = codeword_bits(WALK_ENTRY_W);
+      leaf_code   = codeword_bits(WALK_LEAF_W);
       for (int unsigned flips = 1; flips <= 2; flips++) begin
         memory_e targets[$];
-        targets = '{MEMORY_RESULT, MEMORY_CHILD, MEMORY_LAYOUT};
+        targets = '{MEMORY_RESULT, MEMORY_CHILD, MEMORY_PACKED, MEMORY_FENCE, MEMORY_LEAF};
         foreach (targets[t]) begin
           kl_cb_cluster cluster;
           analysis_t want;
           analysis_t got;
           bit error;
           bit timeout;
+          bit layout;
           int unsigned corrected_before;
           int unsigned uncorrectable_before;
           string name;
           name = $sformatf("%0d-bit error in the %s memory", flips, targets[t].name());
           cluster = new(name);
-          // prefix 3/5 is position 13: line 3, word 1; the child of address 9: line 2, word 1
-          cluster.add_prefix(3, 5, random_result());
-          cluster.add_prefix(STRIDE_BITS, 200, random_result());
-          cluster.add_child(9, random_pointer());
-          cluster.add_child(250, random_pointer());
+          layout = (targets[t] == MEMORY_PACKED) || (targets[t] == MEMORY_FENCE) ||
+              (targets[t] == MEMORY_LEAF);
+          if ((targets[t] == MEMORY_FENCE) || (targets[t] == MEMORY_LEAF)) begin
+            // a fence node whose first run is a child with a shorter match
+            for (int unsigned a = 0; a < ADDRESSES; a++) cluster.add_child(a, random_pointer());
+            cluster.add_prefix(STRIDE_BITS - 1, 0, random_result());
+            cluster.add_prefix(1, 1, random_result());
+          end else begin
+            // prefix 3/5 is position 13: line 3, word 1; the child of address 9: line 2, word 1
+            cluster.add_prefix(3, 5, random_result());
+            cluster.add_prefix(STRIDE_BITS, 200, random_result());
+            cluster.add_child(9, random_pointer());
+            cluster.add_child(250, random_pointer());
+          end
           want = kl_cb_model::analyse(cluster);
           corrected_before = driver.corrected_events;
           uncorrectable_before = driver.uncorrectable_events;
@@ -1396,27 +1618,34 @@ package kl_cluster_builder_tb_pkg;
           driver.start(cluster);
           driver.wait_result(got, error, timeout);
           check(!timeout, "no summary result");
-          if (targets[t] == MEMORY_LAYOUT) begin
-            // entry 0 of run line 0 is the first run
-            for (int unsigned f = 0; f < flips; f++) backdoor.flip(targets[t], 0, 2 + 7 * f);
+          // entry 0 of run line 0 is the first run, and its leaf is leaf 0 of leaf line 0
+          for (int unsigned f = 0; f < flips; f++) begin
+            if (targets[t] == MEMORY_PACKED) backdoor.flip(targets[t], 0, 2 + 7 * f);
+            if (targets[t] == MEMORY_FENCE) backdoor.flip(targets[t], 0, 2 + 7 * f);
+            if (targets[t] == MEMORY_LEAF) backdoor.flip(targets[t], 0, 1 + 9 * f);
           end
-          if ((flips == 2) && (targets[t] != MEMORY_LAYOUT)) begin
+          if ((flips == 2) && !layout) begin
             check(error, "double-bit error not reported in the summary");
             driver.emit(1'b1, 0, 0, '{default: 0});
           end else begin
             node_ptr_t node;
             line_out_t lines[$];
             line_list_t run_lines;
+            int unsigned count;
             check(!error, "error reported for a correctable word");
-            check((got.format == want.format) && (got.entries == want.entries), "summary differs");
-            node = '{format: got.format, line: LINE_W'(new_line()), quarter: '0};
-            foreach (run_lines[j]) run_lines[j] = new_line();
+            check((got.format == want.format) && (got.entries == want.entries) &&
+                  (got.leaf_lines == want.leaf_lines), "summary differs");
+            node = '{format: want.format, line: LINE_W'(new_line()), quarter: '0};
+            foreach (run_lines[j]) run_lines[j] = want.leaf_lines[j] ? new_leaf_line() : new_line();
+            count = (want.format == FORMAT_FENCE) ?
+                want.run_lines + $countones(want.leaf_lines) + 1 : 1;
             driver.emit(1'b0, node.line, 0, run_lines);
-            driver.collect(1, lines, timeout);
-            check(!timeout && (lines.size() == 1) && lines[0].last, "one last line expected");
-            if (lines.size() == 1) begin
-              check(lines[0].rebuild == (flips == 2), $sformatf("rebuild flag %0d", lines[0].rebuild
-                    ));
+            driver.collect(count, lines, timeout);
+            check(!timeout && (lines.size() == count), $sformatf("%0d lines expected", count));
+            if (lines.size() == count) begin
+              check(lines[count-1].last, "last line not marked");
+              check(lines[count-1].rebuild == (flips == 2), $sformatf(
+                    "rebuild flag %0d", lines[count-1].rebuild));
               if (flips == 1) begin
                 apply(lines);
                 check_outcomes(cluster, node, -1, '0);
@@ -1432,6 +1661,46 @@ package kl_cluster_builder_tb_pkg;
           end
           close(name);
         end
+      end
+
+      // a leaf word whose entry is not a child with leaf is neither used nor reported
+      begin
+        kl_cb_cluster cluster;
+        analysis_t want;
+        analysis_t got;
+        bit error;
+        bit timeout;
+        node_ptr_t node;
+        line_out_t lines[$];
+        line_list_t run_lines;
+        int unsigned count;
+        int unsigned uncorrectable_before;
+        cluster = new("2-bit error in an unused leaf word");
+        for (int unsigned a = 0; a < ADDRESSES; a++) cluster.add_child(a, random_pointer());
+        cluster.add_prefix(STRIDE_BITS - 1, 0, random_result());
+        want = kl_cb_model::analyse(cluster);
+        uncorrectable_before = driver.uncorrectable_events;
+        driver.load(cluster);
+        driver.start(cluster);
+        driver.wait_result(got, error, timeout);
+        // leaf 5 of line 0 belongs to a plain child entry
+        backdoor.flip(MEMORY_LEAF, 0, 5 * leaf_code + 1);
+        backdoor.flip(MEMORY_LEAF, 0, 5 * leaf_code + 8);
+        node = '{format: want.format, line: LINE_W'(new_line()), quarter: '0};
+        foreach (run_lines[j]) run_lines[j] = want.leaf_lines[j] ? new_leaf_line() : new_line();
+        count = want.run_lines + $countones(want.leaf_lines) + 1;
+        driver.emit(1'b0, node.line, 0, run_lines);
+        driver.collect(count, lines, timeout);
+        check(!timeout && (lines.size() == count), $sformatf("%0d lines expected", count));
+        if (lines.size() == count) begin
+          check(!lines[count-1].rebuild, "rebuild for an unused leaf word");
+          apply(lines);
+          kl_cb_searcher::structure(memory, node, cluster, want, errors);
+          check_outcomes(cluster, node, -1, '0);
+        end
+        repeat (4) @(negedge driver.vif.clk);
+        check(driver.uncorrectable_events == uncorrectable_before, "uncorrectable event");
+        close(cluster.name);
       end
     endtask
 
@@ -1468,11 +1737,12 @@ package kl_cluster_builder_tb_pkg;
         next = random_cluster($sformatf("random %0d", n + 1));
         overlap_load = driver.chance(50);
         fork
-          place(cluster, got, usable, node);
+          place(cluster, usable, node);
           if (overlap_load) driver.load(next);
         join
         name = $sformatf("%s (%s, %0d entries", name, format_name(want.format), want.entries);
         if (want.capacity) name = {name, ", capacity"};
+        if (want.leaf) name = {name, $sformatf(", leaf lines %h", want.leaf_lines)};
         if (cluster.header_valid) name = {name, ", header"};
         if (overlap_copy) name = {name, ", copy overlapped"};
         close({name, ")"});
@@ -1503,6 +1773,8 @@ package kl_cluster_builder_tb_pkg;
           "formats: %0d quarter, %0d half, %0d line, %0d fence, %0d capacity errors, %0d copies",
           format_count[FORMAT_QUARTER], format_count[FORMAT_HALF], format_count[FORMAT_LINE],
           format_count[FORMAT_FENCE], capacity_count, copy_count);
+      $display("leaf lines: %0d fence nodes with a child with leaf, %0d leaf lines",
+               leaf_node_count, leaf_line_count);
       $display("start edge to result edge: %0d to %0d cycles", driver.result_cycles_min,
                driver.result_cycles_max);
       if (driver.stalls != 0) begin
