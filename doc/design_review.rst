@@ -145,11 +145,13 @@ issues).
      - Dense ordinary clusters need 257 entries and are refused: 255 distinct /24s beside one address
        with a child and a /17 match, or 256 /32 runs under a /24 header.
      - Medium
-     - The header of a fence node is kept in the fence line, so 256 runs with a header fit. A run
-       with a child and a shorter match still takes two entries, so the first case is still
-       refused. A companion leaf bank read with the run line would hold it.
-     - ``walk_stage`` (fence header with a full line set). The refusal of the first case is a known
-       issue.
+     - The header of a fence node is kept in the fence line, and a fence node takes exactly one entry
+       per run. A run with a child and a shorter match is a child-with-leaf entry whose leaf lies in
+       the leaf line of its run line, so every cluster fits and entry count never gives
+       ``CAPACITY``.
+     - ``cluster_builder`` (both clusters, a child and a covering match on every address, 255 and
+       256 runs), ``walk_stage`` (fence header with a full line set). Planned: top-level
+       ``dense_cluster``.
    * - 19
      - Leaf lines (review of the leaf-line format): an ancestor copy rewrites a leaf-backed run line
        at a new address without its leaf line, so a child with leaf reads a stale leaf or the
@@ -159,8 +161,9 @@ issues).
        takes a leaf-backed line and writes its whole leaf line through the node port, so the flip
        waits for it. The walk stage asserts that a selected child with leaf lies in a leaf-backed
        line.
-     - ``walk_stage`` (assertion), ``cluster_builder`` (leaf lines emitted). Planned: top-level
-       ancestor copy onto a line whose leaf slot held another valid leaf.
+     - ``walk_stage`` (assertion), ``cluster_builder`` (leaf lines emitted after their run lines,
+       copies keep child-with-leaf entries). Planned: top-level ancestor copy onto a line whose leaf
+       slot held another valid leaf.
    * - 20
      - Leaf lines: a fence node with one child with leaf took all 16 of its run lines from the
        leaf-backed class, which then runs out while ordinary lines are free, and the class is closed

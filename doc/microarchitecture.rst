@@ -577,3 +577,48 @@ a leaf. The leaf-backed lines are closed to other nodes, so a table without such
 eighth of every stage's run lines unused, and a table with many of them can meet ``CAPACITY`` in the
 leaf-backed class while ordinary lines are free. One route
 change still rewrites at most two nodes, because a covering leaf stays inside its own cluster.
+
+Cluster builder
+~~~~~~~~~~~~~~~
+
+``kl_cluster_builder`` expands a loaded cluster in one pass over its 256 addresses, one address per
+cycle, and writes each run into two layouts at once: the packed line of a quarter, half or line node
+and the run lines of a fence node. The result is presented when the expansion has drained and stays
+until the emission request takes it.
+
+.. list-table:: Result
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - ``o_result_format``
+     - Quarter, half or line when the packed entries and the header number at most 4, 8 or 16,
+       otherwise fence.
+   * - ``o_result_entries``
+     - The packed entries with the header for a quarter, half or line node, the number of runs for a
+       fence node.
+   * - ``o_result_run_lines``
+     - Run lines of a fence node, one per 16 runs rounded up, and 0 otherwise.
+   * - ``o_result_leaf_lines``
+     - Bit j is set when run line j of a fence node holds a child with leaf. It is 0 for the other
+       formats.
+   * - ``o_result_leaf``
+     - At least one bit of ``o_result_leaf_lines`` is set.
+   * - ``o_result_capacity``
+     - Never set, because 256 runs always fill at most 16 run lines. The port is kept and asserted
+       low.
+   * - ``o_result_error``
+     - An uncorrectable error in the builder's prefix or child memory. The node must be discarded.
+
+The engine allocates the run lines flagged in ``o_result_leaf_lines`` from the leaf-backed class and
+the others from the line class, and passes all of them with the emission request. A fence node is
+emitted as its run lines in order, each flagged one followed at once by its leaf line, and then the
+fence line, which carries ``o_line_last``. A leaf line has ``o_line_leaf`` set, the number of its run
+line, the 336 leaf bits in the low bits of ``o_line_data`` with zeros above them, and all four word
+enables set. The leaf of every entry that is not a child with leaf is written as zero. A smaller
+node is emitted as one line with the enables of its quarters.
+
+An ancestor copy keeps the kind of every entry and replaces the pointer of the child or child-with-
+leaf entry at the changed address. The builder never emits a leaf line for a copy, so the engine
+copies the leaf line of every leaf-backed source run line into the leaf-backed line it allocated for
+the copy, and the flip waits for that write like any other.

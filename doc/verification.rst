@@ -318,8 +318,7 @@ memory model on the AXI4 master port.
        VRF, run with a shortened generation width in the testbench.
    * - ``dense_cluster``
      - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
-       256 alternating /32 routes under a /24: the second fits, the first is refused with
-       ``CAPACITY`` as the specification's limit says (a listed known issue).
+       256 alternating /32 routes under a /24: both fit, the first with a leaf line.
 
 Cover points
 ------------

@@ -90,6 +90,7 @@ module kl_cluster_builder
   localparam int unsigned REL_LENGTH_W = unsigned'($bits(walk_leaf_t)) - RESULT_W;
   localparam int unsigned LAYOUT_LINES = ENTRIES_PER_LINE;
   localparam int unsigned LAYOUT_ADDR_W = $clog2(LAYOUT_LINES);
+  localparam int unsigned LINE_ENTRY_SHIFT = $clog2(ENTRIES_PER_LINE);
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned CREDIT_W = QUEUE_LEVEL_W + 1;
@@ -279,7 +280,7 @@ module kl_cluster_builder
   assign expand_drained = !expand_busy;
   assign small_entries = layout_packed_entries + ENTRY_COUNT_W'(header_valid_r);
   assign fence_run_lines = RUN_LINE_COUNT_W'((layout_runs + RUN_COUNT_W'(ENTRIES_PER_LINE - 1)) >>
-                                             $clog2(ENTRIES_PER_LINE));
+                                             LINE_ENTRY_SHIFT);
 
   always_comb begin
     if (small_entries <= ENTRY_COUNT_W'(ENTRIES_PER_QUARTER)) format_nxt = FORMAT_QUARTER;
@@ -777,8 +778,9 @@ module kl_cluster_builder
       o_result_valid && (o_result_format == FORMAT_FENCE) && !o_result_capacity |->
       (o_result_entries <= ENTRY_COUNT_W'(LAYOUT_LINES * ENTRIES_PER_LINE)) &&
       (o_result_run_lines != '0) &&
-      (RUN_LINE_COUNT_W'(o_result_run_lines - 1'b1) == RUN_LINE_COUNT_W'((o_result_entries - 1'b1) >>
-      $clog2(ENTRIES_PER_LINE))) && ((o_result_leaf_lines >> o_result_run_lines) == '0));
+      (RUN_LINE_COUNT_W'(o_result_run_lines - 1'b1) ==
+       RUN_LINE_COUNT_W'((o_result_entries - 1'b1) >> LINE_ENTRY_SHIFT)) &&
+      ((o_result_leaf_lines >> o_result_run_lines) == '0));
 
   a_header_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

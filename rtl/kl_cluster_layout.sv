@@ -25,15 +25,15 @@ module kl_cluster_layout
     output logic                                       o_overflow,
 
     // emission reads, data in the second cycle after the request
-    input  logic                     i_read,
-    input  logic                     i_read_packed,
-    input  logic [LAYOUT_ADDR_W-1:0] i_read_line,
-    output logic [   RUN_LINE_W-1:0] o_run_data,
-    output walk_leaf_line_t          o_leaf_data,
-    output logic                     o_run_corrected,
-    output logic                     o_run_error,
-    output logic                     o_leaf_corrected,
-    output logic                     o_leaf_error
+    input  logic                                i_read,
+    input  logic                                i_read_packed,
+    input  logic            [LAYOUT_ADDR_W-1:0] i_read_line,
+    output logic            [   RUN_LINE_W-1:0] o_run_data,
+    output walk_leaf_line_t                     o_leaf_data,
+    output logic                                o_run_corrected,
+    output logic                                o_run_error,
+    output logic                                o_leaf_corrected,
+    output logic                                o_leaf_error
 );
 
   localparam int unsigned LINE_SLOT_W = $clog2(ENTRIES_PER_LINE);
@@ -57,11 +57,11 @@ module kl_cluster_layout
   logic [PACKED_COUNT_W-1:0] packed_end;
   logic packed_fits;
 
-  assign item_size = i_item_pair ? PACKED_SLOT_W'(2'd2) : PACKED_SLOT_W'(1'b1);
-  assign fence_line = run_count_r[LINE_SLOT_W+:LAYOUT_ADDR_W];
-  assign fence_slot = run_count_r[LINE_SLOT_W-1:0];
-  assign fence_fits = (run_count_r < RUN_LIMIT);
-  assign packed_end = packed_count_r + PACKED_COUNT_W'(item_size);
+  assign item_size   = i_item_pair ? PACKED_SLOT_W'(2'd2) : PACKED_SLOT_W'(1'b1);
+  assign fence_line  = run_count_r[LINE_SLOT_W+:LAYOUT_ADDR_W];
+  assign fence_slot  = run_count_r[LINE_SLOT_W-1:0];
+  assign fence_fits  = (run_count_r < RUN_LIMIT);
+  assign packed_end  = packed_count_r + PACKED_COUNT_W'(item_size);
   assign packed_fits = (packed_end <= PACKED_COUNT_W'(ENTRIES_PER_LINE));
 
   always_comb begin

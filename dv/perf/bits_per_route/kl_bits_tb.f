@@ -5,6 +5,7 @@ rtl/kl_ram.sv
 rtl/kl_line_queue.sv
 rtl/kl_cluster_copy.sv
 rtl/kl_cluster_expand.sv
+rtl/kl_cluster_layout.sv
 rtl/kl_cluster_builder.sv
 dv/perf/bits_per_route/kl_bits_tb_pkg.sv
 dv/perf/bits_per_route/kl_bits_tb.sv

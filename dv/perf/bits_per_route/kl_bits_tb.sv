@@ -43,6 +43,8 @@ module kl_bits_tb;
   logic [RUN_LINE_COUNT_W-1:0] result_run_lines;
   logic result_capacity;
   logic result_error;
+  logic result_leaf;
+  logic [ENTRIES_PER_LINE-1:0] result_leaf_lines;
 
   // emission, used only to discard
   logic emit_valid;
@@ -53,6 +55,7 @@ module kl_bits_tb;
   logic copy_ready;
   logic line_valid;
   logic line_fence;
+  logic line_leaf;
   logic [LINE_W-1:0] line_number;
   logic [RUN_LINE_W-1:0] line_data;
   logic [QUARTERS-1:0] line_wmask;
@@ -86,6 +89,8 @@ module kl_bits_tb;
       .o_result_run_lines   (result_run_lines),
       .o_result_capacity    (result_capacity),
       .o_result_error       (result_error),
+      .o_result_leaf        (result_leaf),
+      .o_result_leaf_lines  (result_leaf_lines),
       .i_emit_valid         (emit_valid),
       .o_emit_ready         (emit_ready),
       .i_emit_discard       (emit_discard),
@@ -109,6 +114,7 @@ module kl_bits_tb;
       .o_line_valid         (line_valid),
       .i_line_ready         (1'b1),
       .o_line_fence         (line_fence),
+      .o_line_leaf          (line_leaf),
       .o_line_number        (line_number),
       .o_line_data          (line_data),
       .o_line_wmask         (line_wmask),
@@ -221,6 +227,7 @@ module kl_bits_tb;
     got.format = result_format;
     got.run_lines = int'(result_run_lines);
     got.capacity = result_capacity;
+    got.leaf_lines = result_leaf_lines;
 
     emit_valid = 1'b1;
     emit_discard = 1'b1;

@@ -17,6 +17,7 @@ package kl_bits_tb_pkg;
   localparam bits_t LINE_NODE_BITS = 512;
   localparam bits_t FENCE_LINE_BITS = 512;
   localparam bits_t RUN_LINE_BITS = 512;
+  localparam bits_t LEAF_LINE_BITS = 336;
   localparam bits_t ROOT_ENTRY_BITS = 80;
   localparam bits_t ROOT_RUN_LINE_BITS = 1280;
   localparam bits_t ROOT_FENCE_LINE_BITS = 512;
@@ -41,6 +42,7 @@ package kl_bits_tb_pkg;
     node_format_e format;
     int unsigned run_lines;
     bit capacity;
+    bit [FENCE_RUN_LINES-1:0] leaf_lines;
   } analysis_t;
 
   function automatic string dotted(int unsigned address, int unsigned length);
@@ -62,7 +64,9 @@ package kl_bits_tb_pkg;
       FORMAT_QUARTER: return QUARTER_NODE_BITS;
       FORMAT_HALF: return HALF_NODE_BITS;
       FORMAT_LINE: return LINE_NODE_BITS;
-      default: return FENCE_LINE_BITS + RUN_LINE_BITS * bits_t'(node.run_lines);
+      default:
+      return FENCE_LINE_BITS + RUN_LINE_BITS * bits_t'(node.run_lines) +
+          LEAF_LINE_BITS * bits_t'($countones(node.leaf_lines));
     endcase
   endfunction
 
@@ -144,59 +148,51 @@ package kl_bits_tb_pkg;
       end
     endfunction
 
-    // independent count of entries, format and run lines
+    // independent count of entries, format, run lines and leaf lines: the packed formats take an
+    // attached entry for a child with a shorter match, a fence node one entry per run
     function analysis_t analyse(output int unsigned attached);
       leaf_t leaves[ADDRESSES];
       analysis_t node;
       int unsigned entries;
-      int unsigned line;
-      int unsigned slot;
-      bit overflow;
+      int unsigned runs;
+      bit [FENCE_RUN_LINES-1:0] leaf_lines;
       int unsigned small_entries;
 
       expand(leaves);
       entries = 0;
+      runs = 0;
       attached = 0;
-      line = 0;
-      slot = 0;
-      overflow = 1'b0;
+      leaf_lines = '0;
       for (int unsigned a = 0; a < ADDRESSES; a++) begin
         bit run_start;
-        int unsigned size;
         run_start = (a == 0) || child[a] || child[a-1] || !same_leaf(leaves[a], leaves[a-1]);
         if (!run_start) continue;
 
         // the leading run without a match is implicit
         if ((a == 0) && !child[a] && !leaves[a].valid) continue;
 
-        size = 1;
+        entries++;
         if (child[a] && leaves[a].valid && (leaves[a].length != STRIDE_BITS)) begin
-          size = 2;
+          entries++;
           attached++;
+          leaf_lines[runs/NODE_ENTRIES] = 1'b1;
         end
-        entries += size;
-
-        // an attached entry and its child stay in one run line
-        if (slot + size > NODE_ENTRIES) begin
-          line++;
-          slot = 0;
-        end
-        if (line >= FENCE_RUN_LINES) overflow = 1'b1;
-        else slot += size;
+        runs++;
       end
 
       small_entries  = entries + int'(header_valid);
       node.capacity  = 1'b0;
       node.run_lines = 0;
+      node.leaf_lines = '0;
       node.entries   = small_entries;
       if (small_entries <= NODE_ENTRIES / 4) node.format = FORMAT_QUARTER;
       else if (small_entries <= NODE_ENTRIES / 2) node.format = FORMAT_HALF;
       else if (small_entries <= NODE_ENTRIES) node.format = FORMAT_LINE;
       else begin
         node.format = FORMAT_FENCE;
-        node.entries = entries;
-        node.capacity = overflow;
-        node.run_lines = overflow ? 0 : line + 1;
+        node.entries = runs;
+        node.run_lines = (runs + NODE_ENTRIES - 1) / NODE_ENTRIES;
+        node.leaf_lines = leaf_lines;
       end
       return node;
     endfunction
@@ -371,6 +367,7 @@ package kl_bits_tb_pkg;
     int unsigned clusters[STAGES];
     int unsigned formats[STAGES][FORMATS];
     int unsigned run_lines[STAGES];
+    int unsigned leaf_lines[STAGES];
     int unsigned root_runs;
     bit direct;
     bits_t root_bits;
@@ -383,6 +380,7 @@ package kl_bits_tb_pkg;
         walk_bits[s] = 0;
         clusters[s]  = 0;
         run_lines[s] = 0;
+        leaf_lines[s] = 0;
         foreach (formats[s][f]) formats[s][f] = 0;
       end
       root_runs = 0;
@@ -401,20 +399,22 @@ package kl_bits_tb_pkg;
       model = cluster.analyse(attached);
       if (got != model) begin
         builder = $sformatf(
-            ", builder %s with %0d run lines%s",
+            ", builder %s with %0d run lines, leaf lines %h%s",
             format_name(
                 got.format
             ),
             got.run_lines,
+            got.leaf_lines,
             got.capacity ? " refused" : ""
         );
         expected = $sformatf(
-            ", model %0d entries, %s with %0d run lines%s",
+            ", model %0d entries, %s with %0d run lines, leaf lines %h%s",
             model.entries,
             format_name(
                 model.format
             ),
             model.run_lines,
+            model.leaf_lines,
             model.capacity ? " refused" : ""
         );
         mismatches.push_back({cluster.shape(got), builder, expected});
@@ -427,6 +427,7 @@ package kl_bits_tb_pkg;
       end
       formats[stage][got.format]++;
       run_lines[stage] += got.run_lines;
+      leaf_lines[stage] += $countones(got.leaf_lines);
       walk_bits[stage] += node_bits(got);
     endfunction
 
@@ -463,9 +464,9 @@ package kl_bits_tb_pkg;
       for (int unsigned s = 0; s < STAGES; s++) begin
         $display("  walk stage %0d: %0d clusters, %0d bits, %0.1f per route", s + 1, clusters[s],
                  walk_bits[s], real'(walk_bits[s]) / real'(routes));
-        $display("    quarter %0d, half %0d, line %0d, fence %0d over %0d run lines",
+        $display("    quarter %0d, half %0d, line %0d, fence %0d over %0d run lines, %0d leaf lines",
                  formats[s][FORMAT_QUARTER], formats[s][FORMAT_HALF], formats[s][FORMAT_LINE],
-                 formats[s][FORMAT_FENCE], run_lines[s]);
+                 formats[s][FORMAT_FENCE], run_lines[s], leaf_lines[s]);
       end
       if (direct) begin
         $display("  root: %0d runs, over %0d, so a direct root with an empty overlay, 0 bits",

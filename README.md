@@ -73,7 +73,7 @@ asap7 platform for synthesis.
 | --- | --- | --- | --- |
 | Single-pass latency, response port ready | 44 cycles | 44 on every response (30,000 lookups at full rate) | `make test` (`top_ipv4_full_rate_1`) |
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
-| Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 66.8 (worst of three tables), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
+| Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
 | Cycles per change over a 2,000-change burst | at most 1,440 | not measured (update path not built) | |
 | Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make mutants` |
@@ -93,9 +93,9 @@ asap7 platform for synthesis.
 - IPv6 recirculation is not built. An IPv6 lookup that still holds a child pointer after walk stage 8
   is answered with its best match so far.
 - The scrubber and build B (host-route table) are not built.
-- A cluster that needs more than 256 entries is refused, which includes some ordinary dense clusters
-  (255 distinct /24 runs beside one address with both a child and a /17 match). A fence node can also
-  lose a slot at the end of each run line, so only clusters of up to 241 entries are sure to fit.
+- The cluster builder fits every cluster, and a fence node keeps the leaf of a child with a shorter
+  match in a leaf line beside its run line. The walk stage does not read leaf lines yet, so such a
+  node cannot be looked up.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
