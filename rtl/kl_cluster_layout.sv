@@ -121,8 +121,8 @@ module kl_cluster_layout
     if (fence_write && (fence_slot == '0)) first_boundary_r[fence_line] <= i_item_low.boundary;
   end
 
-  // packed layout of a quarter, half or line node: the old two-entry form, written while the
-  // entries still fit one line
+  // packed layout of a quarter, half or line node, an attached entry below each child with a
+  // shorter match, written while the entries fit one line
   logic packed_write;
   logic [PACKED_SLOT_W-1:0] packed_slot;
   logic [RUN_LINE_W-1:0] packed_wdata;
@@ -227,7 +227,7 @@ module kl_cluster_layout
       .o_uncorrectable(packed_ram_uncorrectable)
   );
 
-  // slots that hold entries of this cluster; the rest are stale and read as empty
+  // slots that hold entries of this cluster, the others are stale and read as empty
   logic [RUN_COUNT_W-1:0] decode_first_run;
   logic [ENTRIES_PER_LINE-1:0] run_used;
   logic [ENTRIES_PER_LINE-1:0] leaf_used;
