@@ -41,8 +41,8 @@ package kl_bits_tb_pkg;
     int unsigned entries;
     node_format_e format;
     int unsigned run_lines;
-    int unsigned leaf_lines;
     bit capacity;
+    bit [FENCE_RUN_LINES-1:0] leaf_lines;
   } analysis_t;
 
   function automatic string dotted(int unsigned address, int unsigned length);
@@ -64,10 +64,9 @@ package kl_bits_tb_pkg;
       FORMAT_QUARTER: return QUARTER_NODE_BITS;
       FORMAT_HALF: return HALF_NODE_BITS;
       FORMAT_LINE: return LINE_NODE_BITS;
-      default: begin
-        return FENCE_LINE_BITS + RUN_LINE_BITS * bits_t'(node.run_lines) +
-            LEAF_LINE_BITS * bits_t'(node.leaf_lines);
-      end
+      default:
+      return FENCE_LINE_BITS + RUN_LINE_BITS * bits_t'(node.run_lines) +
+          LEAF_LINE_BITS * bits_t'($countones(node.leaf_lines));
     endcase
   endfunction
 
@@ -149,22 +148,21 @@ package kl_bits_tb_pkg;
       end
     endfunction
 
-    // Independent count of entries, format, run lines and leaf lines. A packed node holds a run
-    // with a child and a shorter match as two entries, and a fence node as one child with leaf
-    // whose leaf sits in the leaf line of its run line.
+    // independent count of entries, format, run lines and leaf lines: the packed formats take an
+    // attached entry for a child with a shorter match, a fence node one entry per run
     function analysis_t analyse(output int unsigned attached);
       leaf_t leaves[ADDRESSES];
       analysis_t node;
       int unsigned entries;
       int unsigned runs;
-      bit line_has_leaf[FENCE_RUN_LINES];
+      bit [FENCE_RUN_LINES-1:0] leaf_lines;
       int unsigned small_entries;
 
       expand(leaves);
       entries = 0;
       runs = 0;
       attached = 0;
-      foreach (line_has_leaf[l]) line_has_leaf[l] = 1'b0;
+      leaf_lines = '0;
       for (int unsigned a = 0; a < ADDRESSES; a++) begin
         bit run_start;
         run_start = (a == 0) || child[a] || child[a-1] || !same_leaf(leaves[a], leaves[a-1]);
@@ -177,16 +175,16 @@ package kl_bits_tb_pkg;
         if (child[a] && leaves[a].valid && (leaves[a].length != STRIDE_BITS)) begin
           entries++;
           attached++;
-          line_has_leaf[runs/NODE_ENTRIES] = 1'b1;
+          leaf_lines[runs/NODE_ENTRIES] = 1'b1;
         end
         runs++;
       end
 
-      small_entries   = entries + int'(header_valid);
-      node.capacity   = 1'b0;
-      node.run_lines  = 0;
-      node.leaf_lines = 0;
-      node.entries    = small_entries;
+      small_entries  = entries + int'(header_valid);
+      node.capacity  = 1'b0;
+      node.run_lines = 0;
+      node.leaf_lines = '0;
+      node.entries   = small_entries;
       if (small_entries <= NODE_ENTRIES / 4) node.format = FORMAT_QUARTER;
       else if (small_entries <= NODE_ENTRIES / 2) node.format = FORMAT_HALF;
       else if (small_entries <= NODE_ENTRIES) node.format = FORMAT_LINE;
@@ -194,7 +192,7 @@ package kl_bits_tb_pkg;
         node.format = FORMAT_FENCE;
         node.entries = runs;
         node.run_lines = (runs + NODE_ENTRIES - 1) / NODE_ENTRIES;
-        foreach (line_has_leaf[l]) node.leaf_lines += line_has_leaf[l];
+        node.leaf_lines = leaf_lines;
       end
       return node;
     endfunction
@@ -401,37 +399,36 @@ package kl_bits_tb_pkg;
       model = cluster.analyse(attached);
       if (got != model) begin
         builder = $sformatf(
-            ", builder %s with %0d run lines%s",
+            ", builder %s with %0d run lines, leaf lines %h%s",
             format_name(
                 got.format
             ),
             got.run_lines,
+            got.leaf_lines,
             got.capacity ? " refused" : ""
         );
-        if (got.leaf_lines != 0) builder = {builder, $sformatf(" and %0d leaf lines", got.leaf_lines)};
         expected = $sformatf(
-            ", model %0d entries, %s with %0d run lines%s",
+            ", model %0d entries, %s with %0d run lines, leaf lines %h%s",
             model.entries,
             format_name(
                 model.format
             ),
             model.run_lines,
+            model.leaf_lines,
             model.capacity ? " refused" : ""
         );
-        if (model.leaf_lines != 0) expected = {expected, $sformatf(" and %0d leaf lines", model.leaf_lines)};
         mismatches.push_back({cluster.shape(got), builder, expected});
       end
-      // the node memory is counted in the layout of the model, which the builder must match
       clusters[stage]++;
-      if (model.capacity) begin
-        misses.push_back(cluster.shape(model));
+      if (got.capacity) begin
+        misses.push_back(cluster.shape(got));
         miss_routes += cluster.routes;
         return;
       end
-      formats[stage][model.format]++;
-      run_lines[stage] += model.run_lines;
-      leaf_lines[stage] += model.leaf_lines;
-      walk_bits[stage] += node_bits(model);
+      formats[stage][got.format]++;
+      run_lines[stage] += got.run_lines;
+      leaf_lines[stage] += $countones(got.leaf_lines);
+      walk_bits[stage] += node_bits(got);
     endfunction
 
     function void set_root(int unsigned runs);
@@ -467,7 +464,7 @@ package kl_bits_tb_pkg;
       for (int unsigned s = 0; s < STAGES; s++) begin
         $display("  walk stage %0d: %0d clusters, %0d bits, %0.1f per route", s + 1, clusters[s],
                  walk_bits[s], real'(walk_bits[s]) / real'(routes));
-        $display("    quarter %0d, half %0d, line %0d, fence %0d over %0d run lines and %0d leaf lines",
+        $display("    quarter %0d, half %0d, line %0d, fence %0d over %0d run lines, %0d leaf lines",
                  formats[s][FORMAT_QUARTER], formats[s][FORMAT_HALF], formats[s][FORMAT_LINE],
                  formats[s][FORMAT_FENCE], run_lines[s], leaf_lines[s]);
       end
