@@ -1,0 +1,1353 @@
+package kl_root_publisher_tb_pkg;
+  import kl_pkg::*;
+  import kl_record_pkg::*;
+  import kl_slot_pkg::*;
+  import kl_update_pkg::*;
+
+  localparam int unsigned TB_FENCE_LINES = 64;
+  localparam int unsigned TB_RUN_LINES = 1024;
+  localparam int unsigned TB_CHAIN_DEPTH = 256;
+  localparam int unsigned TB_CHAINS = 4;
+
+  localparam int unsigned QUARTER_LINES = TB_RUN_LINES / 8;
+  localparam int unsigned HALF_LINES = TB_RUN_LINES / 4;
+  localparam int unsigned WHOLE_BASE = QUARTER_LINES + HALF_LINES;
+  localparam int unsigned ROOT_CLASSES = 4;
+  localparam int unsigned CLASS_CAPACITY[ROOT_CLASSES] = '{
+      4 * QUARTER_LINES,
+      2 * HALF_LINES,
+      TB_RUN_LINES - WHOLE_BASE,
+      TB_FENCE_LINES
+  };
+  localparam int unsigned VALUES = 1 << ROOT_BITS;
+  localparam int unsigned RUN_LIMIT = 256;
+  localparam int unsigned WAIT_LIMIT = 40000;
+
+  // what a lookup takes from the root for one 16-bit value
+  typedef struct packed {
+    logic leaf_valid;
+    result_t result;
+    logic [4:0] length;
+    logic child_valid;
+    node_ptr_t child;
+  } outcome_t;
+
+  typedef struct {
+    int unsigned boundary;
+    outcome_t outcome;
+  } run_t;
+
+  typedef struct {
+    record_status_e status;
+    int unsigned slot;
+    int unsigned beat;
+    bit [BEAT_DATA_W-1:0] data;
+    bit last;
+    longint unsigned due;
+  } record_reply_t;
+
+  typedef struct {
+    int unsigned vrf;
+    longint unsigned due;
+  } flip_event_t;
+
+  typedef struct {
+    int unsigned class_index;
+    int unsigned unit;
+    longint unsigned due;
+  } deferred_t;
+
+  typedef struct {
+    int unsigned class_index;
+    int unsigned unit;
+  } unit_ref_t;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(0, 99) < percent;
+  endfunction
+
+  function automatic result_t random_result();
+    return result_t'($urandom);
+  endfunction
+
+  function automatic node_ptr_t random_pointer();
+    node_ptr_t pointer;
+    pointer = node_ptr_t'($urandom);
+    return pointer;
+  endfunction
+
+  function automatic string status_name(status_e status);
+    return status.name();
+  endfunction
+
+  // the expected table of one vrf and family, kept as a route set
+  class kl_rp_table;
+    bit enabled;
+    action_e miss;
+    bit default_valid;
+    result_t default_result;
+    result_t prefix[ROOT_BITS+1][int unsigned];
+    node_ptr_t child[int unsigned];
+
+    function new();
+      enabled = 1'b0;
+      miss = ACTION_DROP;
+      default_valid = 1'b0;
+      default_result = '0;
+    endfunction
+
+    function kl_rp_table copy();
+      kl_rp_table other;
+      other = new();
+      other.enabled = enabled;
+      other.miss = miss;
+      other.default_valid = default_valid;
+      other.default_result = default_result;
+      other.prefix = prefix;
+      other.child = child;
+      return other;
+    endfunction
+
+    function bit empty();
+      if (default_valid || (child.num() != 0)) return 0;
+      for (int unsigned l = 1; l <= ROOT_BITS; l++) if (prefix[l].num() != 0) return 0;
+      return 1;
+    endfunction
+
+    // longest present prefix shorter than length that covers value
+    function void covering(int unsigned length, int unsigned value, output bit valid,
+                           output result_t result, output int unsigned found);
+      valid = 0;
+      result = '0;
+      found = 0;
+      for (int unsigned l = length - 1; l >= 1; l--) begin
+        int unsigned shorter;
+        shorter = value >> (length - l);
+        if (prefix[l].exists(shorter)) begin
+          valid = 1;
+          result = prefix[l][shorter];
+          found = l;
+          return;
+        end
+      end
+    endfunction
+
+    // paint every value, shortest prefixes first, and merge equal neighbours
+    function void runs(ref run_t list[$]);
+      outcome_t value_outcome[];
+      outcome_t blank;
+      value_outcome = new[VALUES];
+      blank = '0;
+      foreach (value_outcome[v]) value_outcome[v] = blank;
+      for (int unsigned l = 1; l <= ROOT_BITS; l++) begin
+        foreach (prefix[l][p]) begin
+          int unsigned first;
+          first = p << (ROOT_BITS - l);
+          for (int unsigned v = first; v < first + (1 << (ROOT_BITS - l)); v++) begin
+            value_outcome[v].leaf_valid = 1'b1;
+            value_outcome[v].result = prefix[l][p];
+            value_outcome[v].length = 5'(l);
+          end
+        end
+      end
+      foreach (child[k]) begin
+        value_outcome[k].child_valid = 1'b1;
+        value_outcome[k].child = child[k];
+      end
+      list.delete();
+      for (int unsigned v = 0; v < VALUES; v++) begin
+        if ((v == 0) || (value_outcome[v] != value_outcome[v-1])) begin
+          run_t run;
+          run.boundary = v;
+          run.outcome = value_outcome[v];
+          list.push_back(run);
+        end
+      end
+    endfunction
+
+    function int unsigned run_count();
+      run_t list[$];
+      runs(list);
+      return list.size();
+    endfunction
+  endclass
+
+  // record memory, write-slot scheduler and allocator models, driven from one loop
+  class kl_rp_env;
+    virtual kl_root_publisher_if vif;
+    longint unsigned now;
+    int unsigned errors;
+
+    // record memory
+    bit [BEAT_DATA_W-1:0] record_mem[int unsigned][int unsigned];
+    record_reply_t replies[$];
+    int unsigned open_count[int unsigned];
+    bit read_error_armed;
+    int unsigned record_reads;
+    int unsigned record_writes;
+
+    // scheduler
+    descriptor_t descriptor_mem[int unsigned];
+    bit [ROOT_RUN_LINE_W-1:0] run_mem[int unsigned];
+    bit [FENCE_LINE_W-1:0] fence_mem[int unsigned];
+    bit [3:0] run_written[int unsigned];
+    bit fence_written[int unsigned];
+    bit bank[int unsigned];
+    bit [1:0] descriptor_written[int unsigned];
+    int unsigned flips[int unsigned];
+    flip_event_t flip_queue[$];
+    bit flip_allowed[int unsigned];
+    int unsigned node_writes;
+    int unsigned vrfs[int unsigned];
+
+    // allocator
+    int unsigned free_list[ROOT_CLASSES][$];
+    deferred_t deferred[$];
+    int unsigned reserved[ROOT_CLASSES];
+    bit allocated[ROOT_CLASSES][int unsigned];
+    int unsigned engine_owner[int unsigned];
+    int unsigned engine_flips[int unsigned];
+    bit answer_granted;
+    bit answer_wait;
+    bit answer_capacity;
+    int unsigned deferred_frees;
+    int unsigned immediate_frees;
+
+    // stimulus
+    bit edit_pending;
+    root_edit_t edit_item;
+    bit edit_finished;
+    status_e edit_result;
+    bit control_pending;
+    control_t control_item;
+    bit control_finished;
+    status_e control_result;
+    chain_entry_t chain_items[$];
+
+    // readiness percentages
+    int unsigned node_ready_percent;
+    int unsigned record_ready_percent;
+
+    function new(virtual kl_root_publisher_if vif);
+      this.vif = vif;
+      now = 0;
+      errors = 0;
+      node_ready_percent = 60;
+      record_ready_percent = 70;
+      clear();
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      $display("ERROR at cycle %0d: %s", now, message);
+    endfunction
+
+    function void clear();
+      record_mem.delete();
+      replies.delete();
+      open_count.delete();
+      read_error_armed = 0;
+      descriptor_mem.delete();
+      run_mem.delete();
+      fence_mem.delete();
+      run_written.delete();
+      fence_written.delete();
+      bank.delete();
+      descriptor_written.delete();
+      flips.delete();
+      flip_queue.delete();
+      flip_allowed.delete();
+      vrfs.delete();
+      deferred.delete();
+      engine_owner.delete();
+      engine_flips.delete();
+      answer_granted = 0;
+      answer_wait = 0;
+      answer_capacity = 0;
+      edit_pending = 0;
+      control_pending = 0;
+      chain_items.delete();
+      for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
+        int unsigned units[$];
+        free_list[c].delete();
+        allocated[c].delete();
+        reserved[c] = 0;
+        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) units.push_back(u);
+        units.shuffle();
+        free_list[c] = units;
+      end
+    endfunction
+
+    // vrf bookkeeping
+    function bit bank_of(int unsigned vrf);
+      return bank.exists(vrf) ? bank[vrf] : 1'b0;
+    endfunction
+
+    function int unsigned flips_of(int unsigned vrf);
+      return flips.exists(vrf) ? flips[vrf] : 0;
+    endfunction
+
+    function bit [1:0] written_of(int unsigned vrf);
+      return descriptor_written.exists(vrf) ? descriptor_written[vrf] : 2'b00;
+    endfunction
+
+    function int unsigned descriptor_address(int unsigned vrf, bit family, bit which_bank);
+      return (int'(which_bank) << (VRF_W + 1)) | (vrf << 1) | int'(family);
+    endfunction
+
+    // lines and units of a root node
+    function void node_units(node_ptr_t root, ref unit_ref_t units[$]);
+      unit_ref_t unit;
+      case (root.format)
+        FORMAT_QUARTER: begin
+          unit.class_index = 0;
+          unit.unit = root.line * 4 + root.quarter;
+          units.push_back(unit);
+        end
+        FORMAT_HALF: begin
+          unit.class_index = 1;
+          unit.unit = (root.line - QUARTER_LINES) * 2 + root.quarter[1];
+          units.push_back(unit);
+        end
+        FORMAT_LINE: begin
+          unit.class_index = 2;
+          unit.unit = root.line - WHOLE_BASE;
+          units.push_back(unit);
+        end
+        default: begin
+          root_fence_line_t fence;
+          unit.class_index = 3;
+          unit.unit = root.line;
+          units.push_back(unit);
+          fence = fence_mem.exists(root.line) ? root_fence_line_t'(fence_mem[root.line]) : '0;
+          for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+            if (fence.entry[j].valid) begin
+              unit.class_index = 2;
+              unit.unit = fence.entry[j].line - WHOLE_BASE;
+              units.push_back(unit);
+            end
+          end
+        end
+      endcase
+    endfunction
+
+    function bit node_written(node_ptr_t root);
+      case (root.format)
+        FORMAT_QUARTER: return run_written.exists(root.line) && run_written[root.line][root.quarter];
+        FORMAT_HALF:
+        return run_written.exists(root.line) && run_written[root.line][root.quarter] &&
+            run_written[root.line][root.quarter+1];
+        FORMAT_LINE: return run_written.exists(root.line) && (run_written[root.line] == 4'hf);
+        default: begin
+          root_fence_line_t fence;
+          if (!(fence_written.exists(root.line) && fence_written[root.line])) return 0;
+          fence = root_fence_line_t'(fence_mem[root.line]);
+          for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+            if (fence.entry[j].valid && !(run_written.exists(fence.entry[j].line) &&
+                                          (run_written[fence.entry[j].line] == 4'hf))) begin
+              return 0;
+            end
+          end
+          return 1;
+        end
+      endcase
+    endfunction
+
+    // units reachable from the active bank, and from the pending bank when asked
+    function void reachable(bit pending, ref bit reach[ROOT_CLASSES][int unsigned]);
+      for (int unsigned c = 0; c < ROOT_CLASSES; c++) reach[c].delete();
+      foreach (vrfs[vrf]) begin
+        for (int unsigned which = 0; which < (pending ? 2 : 1); which++) begin
+          for (int unsigned f = 0; f < 2; f++) begin
+            int unsigned address;
+            address = descriptor_address(vrf, f[0], bank_of(vrf) ^ which[0]);
+            if (descriptor_mem.exists(address) && descriptor_mem[address].root_valid) begin
+              unit_ref_t units[$];
+              node_units(descriptor_mem[address].root, units);
+              foreach (units[i]) reach[units[i].class_index][units[i].unit] = 1;
+            end
+          end
+        end
+      end
+    endfunction
+
+    // the run list of a root node, as entries in order
+    function bit node_runs(node_ptr_t root, ref root_entry_t list[$], output string problem);
+      int unsigned first_entry;
+      int unsigned entries;
+      int unsigned lines[$];
+      list.delete();
+      problem = "";
+      case (root.format)
+        FORMAT_QUARTER: begin
+          first_entry = 4 * root.quarter;
+          entries = 4;
+          lines.push_back(root.line);
+        end
+        FORMAT_HALF: begin
+          first_entry = 4 * root.quarter;
+          entries = 8;
+          lines.push_back(root.line);
+        end
+        FORMAT_LINE: begin
+          first_entry = 0;
+          entries = 16;
+          lines.push_back(root.line);
+        end
+        default: begin
+          root_fence_line_t fence;
+          first_entry = 0;
+          entries = 16;
+          if (!fence_mem.exists(root.line)) begin
+            problem = $sformatf("fence line %0d never written", root.line);
+            return 0;
+          end
+          fence = root_fence_line_t'(fence_mem[root.line]);
+          for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+            if (fence.entry[j].valid) lines.push_back(fence.entry[j].line);
+          end
+        end
+      endcase
+      foreach (lines[i]) begin
+        if (!run_mem.exists(lines[i])) begin
+          problem = $sformatf("run line %0d never written", lines[i]);
+          return 0;
+        end
+        for (int unsigned e = first_entry; e < first_entry + entries; e++) begin
+          root_entry_t entry;
+          entry = root_entry_t'(run_mem[lines[i]][e*ROOT_ENTRY_W+:ROOT_ENTRY_W]);
+          if (entry.kind != ROOT_EMPTY) list.push_back(entry);
+        end
+      end
+      return 1;
+    endfunction
+
+    // one cycle: drive at the falling edge, then sample what the next rising edge takes
+    task automatic cycle();
+      @(negedge vif.clk);
+      now++;
+      drive();
+      #1;
+      sample();
+    endtask
+
+    task automatic drive();
+      bit running;
+      running = vif.rst_n;
+
+      // record replies, one a cycle in order
+      vif.record_ready = running && chance(record_ready_percent);
+      vif.record_rsp_valid = 1'b0;
+      vif.record_rsp_status = RECORD_OK;
+      vif.record_rsp_slot = '0;
+      vif.record_rsp_beat = '0;
+      vif.record_rsp_data = '0;
+      vif.record_rsp_last = 1'b0;
+      if (running && (replies.size() != 0) && (replies[0].due <= now)) begin
+        record_reply_t reply;
+        reply = replies.pop_front();
+        vif.record_rsp_valid = 1'b1;
+        vif.record_rsp_status = reply.status;
+        vif.record_rsp_slot = RECORD_SLOT_W'(reply.slot);
+        vif.record_rsp_beat = BEAT_W'(reply.beat);
+        vif.record_rsp_data = reply.data;
+        vif.record_rsp_last = reply.last;
+      end
+
+      // scheduler
+      vif.node_ready = running && chance(node_ready_percent);
+      vif.flip_req_ready = running && chance(50);
+      vif.flip_valid = 1'b0;
+      vif.flip_vrf = '0;
+      if (running && (flip_queue.size() != 0) && (flip_queue[0].due <= now)) begin
+        flip_event_t flip;
+        flip = flip_queue.pop_front();
+        vif.flip_valid = 1'b1;
+        vif.flip_vrf = VRF_W'(flip.vrf);
+      end
+      vif.drain_ready = 1'b0;
+      vif.drain_rsp_valid = 1'b0;
+      vif.drain_rsp = '0;
+      vif.epoch = '0;
+      vif.drain_epoch_valid = 1'b0;
+      vif.drain_epoch = '0;
+
+      // allocator
+      vif.reserve_ready = running && chance(80);
+      vif.reserve_granted = answer_granted;
+      vif.reserve_wait = answer_wait;
+      vif.reserve_capacity = answer_capacity;
+      answer_granted = 0;
+      answer_wait = 0;
+      answer_capacity = 0;
+      vif.unit_valid = '0;
+      vif.unit = '0;
+      for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
+        if (running && (reserved[c] != 0) && (free_list[c].size() != 0) && chance(80)) begin
+          vif.unit_valid[ROOT_CLASS_BASE+c] = 1'b1;
+          vif.unit[ROOT_CLASS_BASE+c] = UNIT_W'(free_list[c][0]);
+        end
+      end
+      vif.free_ready = running && chance(80);
+      while ((deferred.size() != 0) && (deferred[0].due <= now)) begin
+        deferred_t entry;
+        entry = deferred.pop_front();
+        free_list[entry.class_index].push_back(entry.unit);
+      end
+
+      // stimulus
+      vif.edit_valid = running && edit_pending;
+      vif.edit = edit_item;
+      vif.control_valid = running && control_pending;
+      vif.control = control_item;
+      vif.chain_valid = running && (chain_items.size() != 0);
+      vif.chain = (chain_items.size() != 0) ? chain_items[0] : '0;
+    endtask
+
+    function void sample();
+      if (!vif.rst_n) return;
+
+      // intake and reports
+      if (vif.edit_valid && vif.edit_ready) edit_pending = 0;
+      if (vif.control_valid && vif.control_ready) control_pending = 0;
+      if (vif.chain_valid && vif.chain_ready) void'(chain_items.pop_front());
+      if (vif.edit_done) begin
+        if (vif.edit_context != edit_item.context_index) fail("edit done with the wrong context");
+        edit_finished = 1;
+        edit_result = vif.edit_status;
+      end
+      if (vif.control_done) begin
+        control_finished = 1;
+        control_result = vif.control_status;
+      end
+
+      sample_record();
+      sample_scheduler();
+      sample_allocator();
+
+      if (vif.ecc.uncorrectable) fail("uncorrectable error reported without injection");
+    endfunction
+
+    function void sample_record();
+      int unsigned record;
+      if (!(vif.record_valid && vif.record_ready)) return;
+      record = vif.record_number;
+      if ((record < RUN_LIST_RECORD_BASE) || (record >= FIRST_ALLOC_RECORD)) begin
+        fail($sformatf("record %0d is not a run-list record", record));
+      end
+      if (vif.record_op != RECORD_OPEN && !(open_count.exists(record) && open_count[record] != 0))
+      begin
+        fail($sformatf("%s of record %0d, which is not open", vif.record_op.name(), record));
+      end
+      case (vif.record_op)
+        RECORD_OPEN: begin
+          record_reply_t reply;
+          if (vif.record_new) record_mem.delete(record);
+          open_count[record] = open_count.exists(record) ? open_count[record] + 1 : 1;
+          reply = '{RECORD_OK, $urandom_range(0, 31), 0, '0, 1, now + $urandom_range(2, 8)};
+          replies.push_back(reply);
+        end
+        RECORD_READ: begin
+          longint unsigned due;
+          int unsigned fail_beat;
+          bit inject;
+          inject = read_error_armed;
+          read_error_armed = 0;
+          fail_beat = $urandom_range(vif.record_beat, vif.record_last);
+          due = now + $urandom_range(3, 20);
+          record_reads++;
+          for (int unsigned b = vif.record_beat; b <= vif.record_last; b++) begin
+            record_reply_t reply;
+            reply.status = RECORD_OK;
+            reply.slot = 0;
+            reply.beat = b;
+            reply.data = (record_mem.exists(record) && record_mem[record].exists(b)) ?
+                record_mem[record][b] : '0;
+            reply.last = b == vif.record_last;
+            reply.due = due + (b - vif.record_beat) + (chance(10) ? 2 : 0);
+            if (inject && (b == fail_beat)) begin
+              reply.status = RECORD_HOST_ERROR;
+              reply.last = 1;
+              replies.push_back(reply);
+              break;
+            end
+            replies.push_back(reply);
+          end
+        end
+        RECORD_WRITE: begin
+          record_reply_t reply;
+          if (vif.record_strobe != '1) fail("record write with a partial strobe");
+          record_mem[record][vif.record_beat] = vif.record_data;
+          record_writes++;
+          reply = '{RECORD_OK, 0, vif.record_beat, '0, 1, now + $urandom_range(2, 6)};
+          replies.push_back(reply);
+        end
+        default: begin
+          record_reply_t reply;
+          open_count[record]--;
+          reply = '{RECORD_OK, 0, 0, '0, 1, now + $urandom_range(2, 6)};
+          replies.push_back(reply);
+        end
+      endcase
+    endfunction
+
+    function void sample_scheduler();
+      // node writes
+      if (vif.node_valid && vif.node_ready) begin
+        slot_request_t request;
+        request = vif.node_req;
+        node_writes++;
+        if (!request.write) fail("read on the node port");
+        case (request.memory)
+          SLOT_MEM_DESCRIPTOR: begin
+            int unsigned vrf;
+            bit family;
+            bit which_bank;
+            which_bank = request.addr[VRF_W+1];
+            vrf = int'(request.addr[VRF_W:1]);
+            family = request.addr[0];
+            vrfs[vrf] = 1;
+            if (which_bank == bank_of(vrf)) fail($sformatf("descriptor of vrf %0d written into its active bank", vrf));
+            if (request.poison[0]) fail("descriptor written poisoned");
+            descriptor_mem[int'(request.addr[VRF_W+1:0])] = descriptor_t'(request.wdata[DESCRIPTOR_W-1:0]);
+            descriptor_written[vrf] = written_of(vrf) | (2'b01 << family);
+          end
+          SLOT_MEM_ROOT_RUN: begin
+            int unsigned line;
+            line = int'(request.addr);
+            if (line >= TB_RUN_LINES) fail($sformatf("root run line %0d out of range", line));
+            if (!run_mem.exists(line)) run_mem[line] = '0;
+            if (!run_written.exists(line)) run_written[line] = '0;
+            for (int unsigned q = 0; q < 4; q++) begin
+              if (request.wmask[q]) begin
+                run_mem[line][q*ROOT_RUN_QUARTER_W+:ROOT_RUN_QUARTER_W] =
+                    request.wdata[q*ROOT_RUN_QUARTER_W+:ROOT_RUN_QUARTER_W];
+                run_written[line][q] = 1'b1;
+              end
+            end
+            if (request.poison[3:0] != '0) fail("root run line written poisoned");
+          end
+          SLOT_MEM_ROOT_FENCE: begin
+            int unsigned line;
+            line = int'(request.addr);
+            if (line >= TB_FENCE_LINES) fail($sformatf("root fence line %0d out of range", line));
+            if (request.wmask[3:0] != 4'hf) fail("partial root fence write");
+            fence_mem[line] = request.wdata[FENCE_LINE_W-1:0];
+            fence_written[line] = 1'b1;
+          end
+          default: fail($sformatf("node write to memory %s", request.memory.name()));
+        endcase
+      end
+
+      // flip requests: every write of the flip was accepted before it
+      if (vif.flip_req_valid && vif.flip_req_ready) begin
+        int unsigned vrf;
+        flip_event_t flip;
+        vrf = vif.flip_req_vrf;
+        if (!(flip_allowed.exists(vrf) && flip_allowed[vrf])) begin
+          fail($sformatf("flip of vrf %0d while it holds a staged transaction", vrf));
+        end
+        if (written_of(vrf) != 2'b11) begin
+          fail($sformatf("flip of vrf %0d with descriptors %b written", vrf, written_of(vrf)));
+        end
+        for (int unsigned f = 0; f < 2; f++) begin
+          int unsigned address;
+          address = descriptor_address(vrf, f[0], !bank_of(vrf));
+          if (descriptor_mem.exists(address) && descriptor_mem[address].root_valid &&
+              !node_written(descriptor_mem[address].root)) begin
+            fail($sformatf("flip of vrf %0d before its family %0d root lines were written", vrf, f));
+          end
+        end
+        flip.vrf = vrf;
+        flip.due = now + $urandom_range(2, 24);
+        flip_queue.push_back(flip);
+      end
+
+      // flips leave the scheduler
+      if (vif.flip_valid) begin
+        int unsigned vrf;
+        vrf = vif.flip_vrf;
+        bank[vrf] = !bank_of(vrf);
+        descriptor_written[vrf] = 2'b00;
+        flips[vrf] = flips_of(vrf) + 1;
+      end
+    endfunction
+
+    function void sample_allocator();
+      bit reach[ROOT_CLASSES][int unsigned];
+
+      // reservations, answered in the next cycle
+      if (vif.reserve_valid && vif.reserve_ready) begin
+        bit fits;
+        bit covers;
+        fits = 1;
+        covers = 1;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          int unsigned count;
+          count = vif.reserve_count[c];
+          if ((c < ROOT_CLASS_BASE) || (c >= ROOT_CLASS_BASE + ROOT_CLASSES)) begin
+            if (count != 0) fail($sformatf("reservation of class %0d", c));
+          end else begin
+            int unsigned spare;
+            int unsigned later;
+            spare = free_list[c-ROOT_CLASS_BASE].size() - reserved[c-ROOT_CLASS_BASE];
+            later = 0;
+            foreach (deferred[i]) if (deferred[i].class_index == c - ROOT_CLASS_BASE) later++;
+            if (count > spare) fits = 0;
+            if (count > spare + later) covers = 0;
+          end
+        end
+        if (fits) begin
+          for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
+            reserved[c] += vif.reserve_count[ROOT_CLASS_BASE+c];
+          end
+        end
+        answer_granted = fits;
+        answer_wait = !fits && covers;
+        answer_capacity = !covers;
+      end
+
+      // allocation
+      for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
+        if (vif.alloc[ROOT_CLASS_BASE+c]) begin
+          int unsigned unit;
+          if (!vif.unit_valid[ROOT_CLASS_BASE+c]) fail("allocation without an offer");
+          unit = free_list[c].pop_front();
+          reserved[c]--;
+          if (allocated[c].exists(unit)) fail($sformatf("class %0d unit %0d allocated twice", c, unit));
+          allocated[c][unit] = 1;
+          forget_unit(c, unit);
+        end
+      end
+      if ((vif.alloc & ~(((NUM_CLASSES)'(1) << ROOT_CLASS_BASE + ROOT_CLASSES) -
+                         ((NUM_CLASSES)'(1) << ROOT_CLASS_BASE))) != '0) begin
+        fail("allocation outside the root classes");
+      end
+
+      // frees
+      if (vif.free_valid && vif.free_ready) begin
+        int unsigned c;
+        int unsigned unit;
+        c = int'(vif.free_class) - ROOT_CLASS_BASE;
+        unit = vif.free_unit;
+        if (c >= ROOT_CLASSES) begin
+          fail($sformatf("free of class %0d", vif.free_class));
+          return;
+        end
+        if (!allocated[c].exists(unit)) fail($sformatf("free of class %0d unit %0d, not allocated", c, unit));
+        allocated[c].delete(unit);
+        reachable(!vif.free_deferred, reach);
+        if (reach[c].exists(unit)) begin
+          fail($sformatf("free of class %0d unit %0d while %s reaches it", c, unit,
+                         vif.free_deferred ? "an active root" : "a root"));
+        end
+        if (engine_owner.exists(c * 65536 + unit)) begin
+          int unsigned vrf;
+          vrf = engine_owner[c*65536+unit];
+          if (flips_of(vrf) == engine_flips[c*65536+unit]) begin
+            fail($sformatf("chain unit of vrf %0d freed before the commit flip", vrf));
+          end
+          if (!vif.free_deferred) fail("chain unit freed without deferral");
+          engine_owner.delete(c * 65536 + unit);
+        end
+        if (vif.free_deferred) begin
+          deferred_t entry;
+          entry = '{c, unit, now + $urandom_range(8, 60)};
+          deferred.push_back(entry);
+          deferred_frees++;
+        end else begin
+          free_list[c].push_back(unit);
+          immediate_frees++;
+        end
+      end
+    endfunction
+
+    // a newly allocated unit's lines hold nothing written for it yet
+    function void forget_unit(int unsigned c, int unsigned unit);
+      case (c)
+        0: if (run_written.exists(unit / 4)) run_written[unit/4][unit%4] = 1'b0;
+        1: begin
+          int unsigned line;
+          line = QUARTER_LINES + unit / 2;
+          if (run_written.exists(line)) begin
+            run_written[line][2*(unit%2)] = 1'b0;
+            run_written[line][2*(unit%2)+1] = 1'b0;
+          end
+        end
+        2: run_written[WHOLE_BASE+unit] = '0;
+        default: fence_written[unit] = 1'b0;
+      endcase
+    endfunction
+
+    // a unit taken by the change engine, handed over on a chain later
+    function unit_ref_t engine_unit(int unsigned vrf);
+      unit_ref_t unit;
+      unit.class_index = 2;
+      unit.unit = free_list[2].pop_front();
+      allocated[2][unit.unit] = 1;
+      engine_owner[2*65536+unit.unit] = vrf;
+      engine_flips[2*65536+unit.unit] = flips_of(vrf);
+      return unit;
+    endfunction
+
+    // at rest, every allocated unit is reachable from an active root, and no other
+    function void check_conservation();
+      bit reach[ROOT_CLASSES][int unsigned];
+      reachable(0, reach);
+      for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
+        int unsigned total;
+        foreach (allocated[c][u]) begin
+          if (!reach[c].exists(u)) fail($sformatf("class %0d unit %0d allocated but unreachable", c, u));
+        end
+        foreach (reach[c][u]) begin
+          if (!allocated[c].exists(u)) fail($sformatf("class %0d unit %0d reachable but not allocated", c, u));
+        end
+        total = free_list[c].size() + allocated[c].num();
+        foreach (deferred[i]) if (deferred[i].class_index == c) total++;
+        if (total != CLASS_CAPACITY[c]) begin
+          fail($sformatf("class %0d holds %0d units, capacity %0d", c, total, CLASS_CAPACITY[c]));
+        end
+        if (reserved[c] != 0) fail($sformatf("class %0d keeps %0d reserved units", c, reserved[c]));
+      end
+    endfunction
+  endclass
+
+  // test sequences with the expected tables
+  class kl_rp_test;
+    virtual kl_root_publisher_if vif;
+    kl_rp_env env;
+    kl_rp_table pending[int unsigned];
+    kl_rp_table published[int unsigned];
+    bit txn_open[int unsigned];
+    int unsigned checks;
+    int unsigned edits_ok;
+    int unsigned capacity_seen;
+    bit capacity_257;
+    bit boundary_256;
+    int unsigned staged_edits;
+
+    function new(virtual kl_root_publisher_if vif);
+      this.vif = vif;
+      env = new(vif);
+    endfunction
+
+    function kl_rp_table table_of(bit latest, int unsigned key);
+      if (latest) begin
+        if (!pending.exists(key)) pending[key] = new();
+        return pending[key];
+      end
+      if (!published.exists(key)) published[key] = new();
+      return published[key];
+    endfunction
+
+    task automatic idle_cycles(int unsigned count);
+      repeat (count) env.cycle();
+    endtask
+
+    task automatic reset();
+      vif.rst_n = 1'b0;
+      env.clear();
+      repeat (3) env.cycle();
+      vif.rst_n = 1'b1;
+      env.cycle();
+      pending.delete();
+      published.delete();
+      txn_open.delete();
+    endtask
+
+    // expected content of one family against the descriptor and root in one bank
+    function void check_table(int unsigned vrf, bit family, bit which_bank, kl_rp_table expected,
+                              string what);
+      int unsigned address;
+      descriptor_t descriptor;
+      run_t want[$];
+      root_entry_t got[$];
+      string problem;
+      checks++;
+      address = env.descriptor_address(vrf, family, which_bank);
+      if (!env.descriptor_mem.exists(address)) begin
+        if (expected.enabled || !expected.empty()) begin
+          env.fail($sformatf("%s: vrf %0d family %0d has no descriptor", what, vrf, family));
+        end
+        return;
+      end
+      descriptor = env.descriptor_mem[address];
+      if ((descriptor.valid != expected.enabled) || (descriptor.miss_action != expected.miss) ||
+          (descriptor.default_valid != expected.default_valid) || (expected.default_valid &&
+          (descriptor.default_result != expected.default_result)) || descriptor.direct) begin
+        env.fail($sformatf("%s: vrf %0d family %0d descriptor %p", what, vrf, family, descriptor));
+      end
+      expected.runs(want);
+      if ((want.size() == 1) && (want[0].outcome == '0)) begin
+        if (descriptor.root_valid) env.fail($sformatf("%s: vrf %0d family %0d keeps a root for an empty list", what, vrf, family));
+        return;
+      end
+      if (!descriptor.root_valid) begin
+        env.fail($sformatf("%s: vrf %0d family %0d has no root, %0d runs expected", what, vrf, family, want.size()));
+        return;
+      end
+      if (!env.node_runs(descriptor.root, got, problem)) begin
+        env.fail($sformatf("%s: vrf %0d family %0d: %s", what, vrf, family, problem));
+        return;
+      end
+      if (got.size() != want.size()) begin
+        env.fail($sformatf("%s: vrf %0d family %0d has %0d runs, %0d expected", what, vrf, family, got.size(), want.size()));
+        return;
+      end
+      foreach (got[i]) begin
+        outcome_t outcome;
+        outcome = '0;
+        if ((got[i].kind != ROOT_OVERRIDE) || (got[i].scope_length != ROOT_LENGTH_W'(ROOT_BITS))) begin
+          env.fail($sformatf("%s: run %0d is not an override of scope 16", what, i));
+          return;
+        end
+        outcome.leaf_valid = got[i].leaf_valid;
+        if (got[i].leaf_valid) begin
+          outcome.result = got[i].leaf_result;
+          outcome.length = got[i].leaf_length;
+        end
+        if (got[i].child_mode == CHILD_REPLACE) begin
+          outcome.child_valid = 1'b1;
+          outcome.child = got[i].child;
+        end else if (got[i].child_mode != CHILD_CLEAR) begin
+          env.fail($sformatf("%s: run %0d has child mode %s", what, i, got[i].child_mode.name()));
+        end
+        if ((got[i].boundary != ROOT_BITS'(want[i].boundary)) || (outcome != want[i].outcome)) begin
+          env.fail($sformatf("%s: vrf %0d family %0d run %0d is %04x %p, expected %04x %p", what,
+                             vrf, family, i, got[i].boundary, outcome, want[i].boundary,
+                             want[i].outcome));
+          return;
+        end
+      end
+    endfunction
+
+    function void check_active(int unsigned vrf, string what);
+      for (int unsigned f = 0; f < 2; f++) begin
+        check_table(vrf, f[0], env.bank_of(vrf), table_of(0, vrf * 2 + f), what);
+      end
+    endfunction
+
+    function void check_pending(int unsigned vrf, string what);
+      for (int unsigned f = 0; f < 2; f++) begin
+        check_table(vrf, f[0], !env.bank_of(vrf), table_of(1, vrf * 2 + f), what);
+      end
+    endfunction
+
+    task automatic wait_flag(ref bit flag, input string what);
+      int unsigned waited;
+      waited = 0;
+      while (!flag && (waited < WAIT_LIMIT)) begin
+        env.cycle();
+        waited++;
+      end
+      if (!flag) env.fail($sformatf("%s: no completion within %0d cycles", what, WAIT_LIMIT));
+    endtask
+
+    // an edit as a change context presents it, checked against the flips it caused
+    task automatic edit(root_edit_t item, output status_e status);
+      int unsigned flips_before;
+      flips_before = env.flips_of(item.vrf);
+      env.flip_allowed[item.vrf] = !item.staged;
+      env.edit_item = item;
+      env.edit_pending = 1;
+      env.edit_finished = 0;
+      wait_flag(env.edit_finished, "edit");
+      status = env.edit_result;
+      if (status == STATUS_OK) begin
+        if (item.staged) begin
+          if (env.flips_of(item.vrf) != flips_before) env.fail("staged edit flipped");
+          if (env.written_of(item.vrf) != 2'b11) env.fail("staged edit done before its descriptors were written");
+        end else if (env.flips_of(item.vrf) != flips_before + 1) begin
+          env.fail($sformatf("edit done after %0d flips", env.flips_of(item.vrf) - flips_before));
+        end
+      end else if (env.flips_of(item.vrf) != flips_before) begin
+        env.fail("failed edit flipped");
+      end
+    endtask
+
+    task automatic control(control_t item, output status_e status);
+      int unsigned flips_before;
+      flips_before = env.flips_of(item.vrf);
+      env.flip_allowed[item.vrf] = 1;
+      env.control_item = item;
+      env.control_pending = 1;
+      env.control_finished = 0;
+      wait_flag(env.control_finished, "control");
+      status = env.control_result;
+      if ((status == STATUS_OK) && (item.op != CONTROL_BEGIN)) begin
+        if (env.flips_of(item.vrf) != flips_before + 1) env.fail("control done without its flip");
+      end else if (env.flips_of(item.vrf) != flips_before) begin
+        env.fail($sformatf("%s with status %s flipped", item.op.name(), status.name()));
+      end
+    endtask
+
+    function void expect_status(status_e got, status_e want, string what);
+      if (got != want) env.fail($sformatf("%s: status %s, expected %s", what, got.name(), want.name()));
+    endfunction
+
+    task automatic configure(int unsigned vrf, bit family, bit enable, bit direct,
+                             action_e miss, status_e want);
+      control_t item;
+      status_e status;
+      item = '0;
+      item.op = CONTROL_CONFIGURE;
+      item.vrf = VRF_W'(vrf);
+      item.family = family;
+      item.enable = enable;
+      item.direct = direct;
+      item.miss_action = miss;
+      control(item, status);
+      expect_status(status, want, $sformatf("configure vrf %0d family %0d", vrf, family));
+      if (status == STATUS_OK) begin
+        kl_rp_table t;
+        t = table_of(1, vrf * 2 + family);
+        t.enabled = enable;
+        t.miss = miss;
+        for (int unsigned f = 0; f < 2; f++) published[vrf*2+f] = table_of(1, vrf * 2 + f).copy();
+        check_active(vrf, "configure");
+      end
+    endtask
+
+    task automatic transaction(control_op_e op, int unsigned vrf, status_e want);
+      control_t item;
+      status_e status;
+      item = '0;
+      item.op = op;
+      item.vrf = VRF_W'(vrf);
+      control(item, status);
+      expect_status(status, want, $sformatf("%s of vrf %0d", op.name(), vrf));
+      if ((status == STATUS_OK) && (op == CONTROL_BEGIN)) txn_open[vrf] = 1;
+      if ((status == STATUS_OK) && (op == CONTROL_COMMIT)) begin
+        txn_open[vrf] = 0;
+        for (int unsigned f = 0; f < 2; f++) published[vrf*2+f] = table_of(1, vrf * 2 + f).copy();
+        check_active(vrf, "commit");
+      end
+    endtask
+
+    // one change of a route set, as the change context would encode it
+    function root_edit_t prefix_edit(kl_rp_table t, kl_rp_table changed, int unsigned length,
+                                     int unsigned value, bit remove, result_t result);
+      root_edit_t item;
+      item = '0;
+      item.kind = EDIT_RUNS;
+      item.prefix = ROOT_BITS'(value << (ROOT_BITS - length));
+      item.length = ROOT_LENGTH_W'(length);
+      item.scope = ROOT_LENGTH_W'(length);
+      item.child_mode = CHILD_PASS;
+      if (remove) begin
+        bit valid;
+        result_t covered;
+        int unsigned found;
+        t.covering(length, value, valid, covered, found);
+        item.leaf_valid = valid;
+        item.leaf_result = valid ? covered : '0;
+        item.leaf_length = ROOT_LENGTH_W'(found);
+        changed.prefix[length].delete(value);
+      end else begin
+        item.leaf_valid = 1'b1;
+        item.leaf_result = result;
+        item.leaf_length = ROOT_LENGTH_W'(length);
+        changed.prefix[length][value] = result;
+      end
+      return item;
+    endfunction
+
+    function root_edit_t child_edit(kl_rp_table changed, int unsigned key, bit set,
+                                    node_ptr_t pointer);
+      root_edit_t item;
+      item = '0;
+      item.kind = EDIT_RUNS;
+      item.prefix = ROOT_BITS'(key);
+      item.length = ROOT_LENGTH_W'(ROOT_BITS);
+      item.scope = '0;
+      item.child_mode = set ? CHILD_REPLACE : CHILD_CLEAR;
+      item.child = set ? pointer : '0;
+      if (set) changed.child[key] = pointer;
+      else changed.child.delete(key);
+      return item;
+    endfunction
+
+    // apply one edit and check the outcome against the model
+    task automatic apply(int unsigned vrf, bit family, root_edit_t item, kl_rp_table changed,
+                         string what);
+      status_e status;
+      status_e want;
+      int unsigned runs;
+      item.vrf = VRF_W'(vrf);
+      item.family = family;
+      item.context_index = CONTEXT_W'($urandom);
+      item.staged = txn_open.exists(vrf) && txn_open[vrf];
+      runs = (item.kind == EDIT_RUNS) ? changed.run_count() : 1;
+      want = (runs > RUN_LIMIT) ? STATUS_CAPACITY : STATUS_OK;
+      edit(item, status);
+      expect_status(status, want, $sformatf("%s on vrf %0d family %0d (%0d runs)", what, vrf, family, runs));
+      if (status == STATUS_CAPACITY) begin
+        capacity_seen++;
+        if (runs == RUN_LIMIT + 1) capacity_257 = 1;
+      end
+      if (status == STATUS_OK) begin
+        edits_ok++;
+        if (runs == RUN_LIMIT) boundary_256 = 1;
+        pending[vrf*2+family] = changed;
+        if (item.staged) begin
+          staged_edits++;
+          check_pending(vrf, what);
+        end else begin
+          for (int unsigned f = 0; f < 2; f++) published[vrf*2+f] = table_of(1, vrf * 2 + f).copy();
+        end
+      end
+      check_active(vrf, what);
+    endtask
+
+    // a random change on one table, with prefixes crowded into the low quarter of the space
+    task automatic random_edit(int unsigned vrf, bit family);
+      kl_rp_table t;
+      kl_rp_table changed;
+      root_edit_t item;
+      int unsigned choice;
+      t = table_of(1, vrf * 2 + family);
+      changed = t.copy();
+      choice = $urandom_range(0, 99);
+      if (choice < 8) begin
+        item = '0;
+        item.kind = EDIT_DEFAULT;
+        item.leaf_valid = chance(70);
+        item.leaf_result = random_result();
+        changed.default_valid = item.leaf_valid;
+        changed.default_result = item.leaf_result;
+        apply(vrf, family, item, changed, "default route");
+      end else if (choice < 25) begin
+        int unsigned key;
+        int unsigned keys[$];
+        foreach (t.child[k]) keys.push_back(k);
+        if ((keys.size() != 0) && chance(40)) begin
+          key = keys[$urandom_range(0, keys.size() - 1)];
+          item = child_edit(changed, key, 0, '0);
+        end else begin
+          key = $urandom_range(0, 16383);
+          item = child_edit(changed, key, 1, random_pointer());
+        end
+        apply(vrf, family, item, changed, "stage-1 pointer");
+      end else begin
+        int unsigned length;
+        int unsigned value;
+        int unsigned present[$];
+        length = chance(30) ? $urandom_range(1, 8) : $urandom_range(9, 16);
+        foreach (t.prefix[length][p]) present.push_back(p);
+        if ((present.size() != 0) && chance(35)) begin
+          value = present[$urandom_range(0, present.size() - 1)];
+          item = prefix_edit(t, changed, length, value, 1, '0);
+          apply(vrf, family, item, changed, "delete");
+        end else begin
+          value = $urandom_range(0, 16383) >> (ROOT_BITS - length);
+          if (length <= 2) value = $urandom_range(0, (1 << length) - 1);
+          item = prefix_edit(t, changed, length, value, 0, random_result());
+          apply(vrf, family, item, changed, "add");
+        end
+      end
+    endtask
+
+    // drive one table to the run limit and one step past it
+    task automatic fill_to_limit(int unsigned vrf);
+      kl_rp_table t;
+      int unsigned runs;
+      int unsigned value;
+      value = 1;
+      runs = 1;
+      // isolated /16 routes, each adding two runs, up to 255 runs
+      while (runs + 2 <= RUN_LIMIT - 1) begin
+        kl_rp_table changed;
+        root_edit_t item;
+        t = table_of(1, vrf * 2);
+        changed = t.copy();
+        item = prefix_edit(t, changed, 16, value, 0, random_result());
+        apply(vrf, 0, item, changed, "fill");
+        value += 3;
+        runs = table_of(1, vrf * 2).run_count();
+      end
+      // a route beside an existing one adds a single run: 256 runs, then 257 is refused
+      for (int unsigned step = 0; step < 2; step++) begin
+        kl_rp_table changed;
+        root_edit_t item;
+        t = table_of(1, vrf * 2);
+        changed = t.copy();
+        value = 2 + 3 * step;
+        item = prefix_edit(t, changed, 16, value, 0, random_result());
+        apply(vrf, 0, item, changed, "edge of the run limit");
+      end
+      if (!capacity_257) env.fail("the 257th run was not refused");
+      if (!boundary_256) env.fail("the 256th run was not accepted");
+    endtask
+
+    // delete every route of one table, which must leave it without a root
+    task automatic clear_table(int unsigned vrf, bit family);
+      kl_rp_table t;
+      forever begin
+        kl_rp_table changed;
+        root_edit_t item;
+        bit found;
+        t = table_of(1, vrf * 2 + family);
+        changed = t.copy();
+        found = 0;
+        for (int unsigned l = ROOT_BITS; l >= 1 && !found; l--) begin
+          foreach (t.prefix[l][p]) begin
+            item = prefix_edit(t, changed, l, p, 1, '0);
+            found = 1;
+            break;
+          end
+        end
+        if (!found) begin
+          foreach (t.child[k]) begin
+            item = child_edit(changed, k, 0, '0);
+            found = 1;
+            break;
+          end
+        end
+        if (!found && t.default_valid) begin
+          item = '0;
+          item.kind = EDIT_DEFAULT;
+          changed.default_valid = 0;
+          changed.default_result = '0;
+          found = 1;
+        end
+        if (!found) break;
+        apply(vrf, family, item, changed, "clear");
+      end
+    endtask
+
+    task automatic settle();
+      int unsigned waited;
+      waited = 0;
+      while ((!vif.idle || (env.deferred.size() != 0) || (env.chain_items.size() != 0)) &&
+             (waited < WAIT_LIMIT)) begin
+        env.cycle();
+        waited++;
+      end
+      idle_cycles(8);
+    endtask
+
+    task automatic run(int unsigned operations);
+      status_e status;
+      int unsigned engine_units;
+      int unsigned vrf_list[4];
+      vrf_list = '{1, 2, 3, 700};
+      vif.edit_valid = 1'b0;
+      vif.control_valid = 1'b0;
+      vif.chain_valid = 1'b0;
+      reset();
+
+      // configuration of compact vrfs
+      foreach (vrf_list[i]) begin
+        configure(vrf_list[i], 0, 1, 0, ACTION_DROP, STATUS_OK);
+        configure(vrf_list[i], 1, 1, 0, (i % 2) ? ACTION_PUNT : ACTION_DROP, STATUS_OK);
+      end
+
+      // random edits on four vrfs and both families
+      for (int unsigned n = 0; n < operations; n++) begin
+        random_edit(vrf_list[$urandom_range(0, 3)], chance(30));
+        if (chance(10)) idle_cycles($urandom_range(1, 40));
+      end
+      settle();
+      env.check_conservation();
+
+      // configuration rules
+      configure(5, 0, 1, 1, ACTION_DROP, STATUS_BUSY);
+      configure(1, 0, 1, 1, ACTION_DROP, STATUS_BUSY);
+      configure(1, 0, 0, 0, ACTION_PUNT, STATUS_OK);
+      configure(1, 0, 1, 0, ACTION_DROP, STATUS_OK);
+
+      // a transaction with staged edits, chain units from the engine, and a refused configure
+      transaction(CONTROL_BEGIN, 2, STATUS_OK);
+      transaction(CONTROL_BEGIN, 2, STATUS_TXN_ORDER);
+      engine_units = 0;
+      for (int unsigned n = 0; n < 30; n++) begin
+        random_edit(2, chance(40));
+        if (chance(50)) begin
+          unit_ref_t unit;
+          chain_entry_t entry;
+          unit = env.engine_unit(2);
+          entry.vrf = VRF_W'(2);
+          entry.unit_class = CLASS_W'(ROOT_CLASS_BASE + unit.class_index);
+          entry.unit = UNIT_W'(unit.unit);
+          env.chain_items.push_back(entry);
+          engine_units++;
+        end
+      end
+      configure(2, 0, 1, 0, ACTION_PUNT, STATUS_BUSY);
+      idle_cycles(50);
+      check_active(2, "open transaction");
+      transaction(CONTROL_COMMIT, 2, STATUS_OK);
+      transaction(CONTROL_COMMIT, 2, STATUS_TXN_ORDER);
+      settle();
+      if (env.engine_owner.num() != 0) env.fail($sformatf("%0d chain units never freed", env.engine_owner.num()));
+      env.check_conservation();
+
+      // four open transactions at most
+      transaction(CONTROL_BEGIN, 10, STATUS_OK);
+      transaction(CONTROL_BEGIN, 11, STATUS_OK);
+      transaction(CONTROL_BEGIN, 12, STATUS_OK);
+      transaction(CONTROL_BEGIN, 3, STATUS_OK);
+      transaction(CONTROL_BEGIN, 13, STATUS_BUSY);
+      random_edit(3, 0);
+      random_edit(3, 1);
+      transaction(CONTROL_COMMIT, 10, STATUS_OK);
+      transaction(CONTROL_BEGIN, 13, STATUS_OK);
+      transaction(CONTROL_COMMIT, 11, STATUS_OK);
+      transaction(CONTROL_COMMIT, 12, STATUS_OK);
+      transaction(CONTROL_COMMIT, 13, STATUS_OK);
+      transaction(CONTROL_COMMIT, 3, STATUS_OK);
+      settle();
+      env.check_conservation();
+
+      // a failed record read changes nothing, once the cache holds another list
+      random_edit(700, 0);
+      begin
+        kl_rp_table t;
+        kl_rp_table changed;
+        root_edit_t item;
+        bit reads;
+        t = table_of(1, 1 * 2);
+        changed = t.copy();
+        item = prefix_edit(t, changed, 12, 5, 0, random_result());
+        item.vrf = VRF_W'(1);
+        item.family = 1'b0;
+        item.staged = 1'b0;
+        reads = !((t.run_count() == 1) && (t.child.num() == 0) && (t.prefix[1].num() == 0));
+        env.read_error_armed = reads;
+        edit(item, status);
+        env.read_error_armed = 0;
+        if (reads) begin
+          expect_status(status, STATUS_HOST_MEMORY, "edit after a failed record read");
+        end else begin
+          expect_status(status, STATUS_OK, "edit of an empty list");
+          pending[2] = changed;
+          published[2] = changed.copy();
+        end
+        check_active(1, "failed record read");
+      end
+
+      // the run limit
+      configure(20, 0, 1, 0, ACTION_DROP, STATUS_OK);
+      fill_to_limit(20);
+      settle();
+      env.check_conservation();
+
+      // emptied tables drop their roots, and the root kind rule still refuses direct roots
+      clear_table(20, 0);
+      clear_table(1, 0);
+      clear_table(1, 1);
+      configure(1, 0, 1, 1, ACTION_DROP, STATUS_BUSY);
+      settle();
+      env.check_conservation();
+
+      $display("root publisher: %0d edits applied, %0d staged, %0d capacity refusals, %0d checks",
+               edits_ok, staged_edits, capacity_seen, checks);
+      $display("root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
+               env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
+               env.immediate_frees);
+      if (env.errors == 0) $display("PASS");
+      else $display("FAIL: %0d errors", env.errors);
+    endtask
+  endclass
+
+endpackage
