@@ -505,6 +505,12 @@ was corrected. Memory numbers are the following.
      - Write-slot scheduler payload queues, lanes 0 to 4
    * - 34 + (k - 1)
      - Walk stage k leaf lines
+   * - 42
+     - Root publisher's descriptor copy
+   * - 43
+     - Root publisher's run-list buffer
+   * - 44
+     - Root publisher's transaction chains
 
 Commands
 --------
@@ -595,11 +601,13 @@ range fails with ``BAD_COMMAND`` and has no effect.
        action (drop or punt only). Each family of a VRF is configured by its own command.
        The root kind can change only while both families' tables of the VRF are empty, and a
        direct root can be given only while no other VRF holds it and its last drain and grace
-       period have ended. Otherwise the command fails with ``BUSY``.
+       period have ended, and no VRF is configured while it has an open transaction. Otherwise the
+       command fails with ``BUSY``.
    * - 0x8
      - ``TXN_BEGIN``
      - VRF
-     - Opens a transaction on the VRF. Fails with ``TXN_ORDER`` if one is open.
+     - Opens a transaction on the VRF. Fails with ``TXN_ORDER`` if one is open, and with ``BUSY``
+       when four transactions are open.
    * - 0x9
      - ``TXN_COMMIT``
      - VRF

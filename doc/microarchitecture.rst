@@ -418,16 +418,106 @@ reports done. A failed change frees its new lines at once and writes no record.
 Root publisher
 ~~~~~~~~~~~~~~
 
-The publisher keeps its own copy of every descriptor together with the run count of its compact root
-or overlay, and its own copy of the bank-select bits. It serves one edit or control request at a
-time. An edit loads the run list from the run-list record into ``kl_root_builder``, applies the
-edit, emits the new root node into allocated root lines through the node port, writes the list back
-to the run-list record, writes both families' descriptors of the VRF into the pending bank, and asks
-the scheduler for the flip. It reports done after the flip leaves the scheduler and frees the
-replaced root lines deferred. A staged edit writes the pending descriptors and stops before the flip.
-Commit flips and frees the chain. The chain of an open transaction is a FIFO of 256 units, and at
-most four transactions are open at once (a fifth begin fails with ``BUSY``). A staged change whose
-unlinked units do not fit the chain fails with ``CAPACITY``.
+The publisher (``kl_root_publisher``) keeps its own copy of every descriptor together with the run
+count of its compact root or overlay, and its own copy of the bank-select bits. It serves one edit or
+control request at a time. Every job starts by reading both families' copy entries of its VRF. An
+edit loads the run list from the run-list record into ``kl_root_builder``, applies the edit, emits
+the new root node into allocated root lines through the node port, writes the list back to the
+run-list record, writes both families' descriptors of the VRF into the pending bank, and asks the
+scheduler for the flip. It reports done after the flip leaves the scheduler and then frees the
+replaced root lines deferred. A staged edit writes the pending descriptors and reports done without a
+flip, and its replaced root lines go on the transaction's chain. Commit writes both pending
+descriptors, flips, frees the chain deferred and then reports done.
+
+.. list-table:: Steps of a run-list edit
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - Copy read
+     - Both families' copy entries of the VRF, two cycles.
+   * - Open
+     - ``RECORD_OPEN`` of record ``RUN_LIST_RECORD_BASE + {vrf, family}``, as a new record when the
+       run count is 0.
+   * - Load
+     - ``RECORD_READ`` of beats 0 to runs - 1 into the builder. A run count of 0 loads the empty list
+       instead: one override run of scope 16 with no leaf and child mode clear for a compact root,
+       or one pass run for an overlay. The load is skipped when the builder still holds this list
+       from the previous successful edit.
+   * - Edit
+     - ``kl_root_builder`` edit. More than 256 runs fails with ``CAPACITY`` and changes nothing.
+   * - Reserve and allocate
+     - The exact units of the new node in the root classes: one quarter, half or line unit, or one
+       fence unit and one line unit per run line. The allocator's wait answer is retried.
+   * - Emit
+     - Run lines and then the fence line on the node port (``SLOT_MEM_ROOT_RUN`` and
+       ``SLOT_MEM_ROOT_FENCE``), each line's runs written to the record beside it.
+   * - Close
+     - ``RECORD_CLOSE``.
+   * - Publish
+     - Copy entry written, descriptors of family 0 and then family 1 written to
+       ``{~bank, vrf, family}`` with ``SLOT_MEM_DESCRIPTOR``, flip requested once both were
+       accepted, done after ``i_flip_valid`` for the VRF.
+   * - Retire
+     - Replaced root units freed deferred, or pushed on the chain when staged.
+
+The copy is one ``kl_ram`` of 1,024 lines of two 73-bit words (the descriptor and a 9-bit run count),
+word f for family f. A valid bit per descriptor, held in flops and cleared by reset, marks the words
+written since reset, and a word without it reads as the empty descriptor (not valid, miss action
+drop, no default route, no root). The copy needs no initialization pass for that reason. A word read
+uncorrectable is written back and to the pending bank poisoned, so its family punts instead of
+misforwarding, and it stays poisoned until reset.
+
+A run-list record holds run r in bits 79:0 of beat r. When the root is a fence node, bits 93:80 of
+beats 0 to 15 also hold the numbers of its run lines in order, so a later edit knows which lines it
+replaces without reading the root fence line. An edit writes back only the beats of runs whose
+boundary is at or above the first address of the edit's range, because runs below it keep their
+index and content, together with the first beats that carry run-line numbers. A record write takes
+one request and its acknowledgement, about six cycles, so an edit that moves most of 256 runs spends
+about 1,500 cycles on record writes.
+
+A list that an edit returns to the empty list leaves the family without a root: the descriptor's
+``root_valid`` is cleared, the run count becomes 0, the quarter allocated for the new node is never
+written and is freed at once (not deferred), and the replaced root is freed deferred as usual. A
+family is empty when its run count is 0 and it has no default route.
+
+.. list-table:: Control requests
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - Configure
+     - ``BUSY`` when the VRF has an open transaction, when direct is set (direct roots are not built
+       yet), or when the root kind changes while either family of the VRF is not empty. Otherwise
+       the copy takes the enable bit, root kind and miss action, both pending descriptors are
+       written and the VRF flips. Disabling keeps the table.
+   * - Begin
+     - ``TXN_ORDER`` when the VRF has an open transaction, ``BUSY`` when four are open. Otherwise a
+       chain is opened. No flip.
+   * - Commit
+     - ``TXN_ORDER`` without an open transaction. Otherwise both pending descriptors are written,
+       the VRF flips, every chain unit is freed deferred and the chain is closed.
+
+A chain is a FIFO of ``CHAIN_DEPTH`` units (class and unit) in one ``kl_ram`` of ``CHAINS *
+CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain`` at any time
+outside a commit, and the chain port stalls while the chain is full. A staged run-list edit is
+refused with ``CAPACITY`` unless its chain has room for 81 units: 17 for the root lines it replaces
+and 64 for the units that the engine hands over for the same change, which is the most a change may
+hand over. A unit handed over for a VRF without an open transaction is taken and dropped, and an
+assertion reports it. A chain unit read uncorrectable at commit is not freed, and the ECC event
+reports it.
+
+The builder's list RAM failing uncorrectable during an edit makes the publisher load the list from
+the record again once, and a second failure ends the edit with ``FATAL``. A record response with
+``RECORD_HOST_ERROR`` ends an edit with ``HOST_MEMORY``, and any other failed response with
+``FATAL``. A failure after the new lines were emitted frees them deferred and publishes nothing.
+
+The publisher's own memories report ECC events with memory numbers 42 (descriptor copy), 43 (builder
+list) and 44 (chains). ``o_idle`` is high while no job is in progress.
+
+Direct-root VRFs, their overlays and the background drain are not built yet, so a configuration that
+asks for a direct root fails with ``BUSY``, and the drain port, epoch inputs and drained-epoch
+inputs are unused.
 
 Allocation classes
 ~~~~~~~~~~~~~~~~~~

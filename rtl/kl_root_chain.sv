@@ -27,7 +27,6 @@ module kl_root_chain
     input  logic         i_chain_valid,
     output logic         o_chain_ready,
     input  chain_entry_t i_chain,
-    output logic         o_chain_orphan,
 
     // units from the publisher
     input  logic               i_push_valid,
@@ -141,7 +140,6 @@ module kl_root_chain
   assign o_chain_ready = running_r && (drain_r == DRAIN_IDLE) && !i_push_valid &&
       (!engine_hit || (level_r[engine_index] != LEVEL_W'(CHAIN_DEPTH)));
   assign engine_push = i_chain_valid && o_chain_ready && engine_hit;
-  assign o_chain_orphan = i_chain_valid && o_chain_ready && !engine_hit;
 
   assign push = publisher_push || engine_push;
   assign push_index = publisher_push ? i_push_index : engine_index;
@@ -294,7 +292,8 @@ module kl_root_chain
       push |-> open_r[push_index] && (level_r[push_index] != LEVEL_W'(CHAIN_DEPTH)));
 
   a_no_orphan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_chain_orphan);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_chain_valid && o_chain_ready |-> engine_hit);
 
   a_drain_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -48,7 +48,10 @@ module kl_root_publisher
     input  record_status_e           i_record_rsp_status,
     input  logic [RECORD_SLOT_W-1:0] i_record_rsp_slot,
     input  logic [       BEAT_W-1:0] i_record_rsp_beat,
+    // verilator lint_off UNUSEDSIGNAL
+    // a beat holds a run and, in its first beats, a run line number
     input  logic [  BEAT_DATA_W-1:0] i_record_rsp_data,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                     i_record_rsp_last,
 
     // write-slot scheduler: node port (shared with the engine through a mux), drain port, flips
@@ -56,10 +59,12 @@ module kl_root_publisher
     input  logic             i_node_ready,
     output slot_request_t    o_node_req,
     output logic             o_drain_valid,
+    // verilator lint_off UNUSEDSIGNAL
     input  logic             i_drain_ready,
     output slot_request_t    o_drain_req,
     input  logic             i_drain_rsp_valid,
     input  slot_response_t   i_drain_rsp,
+    // verilator lint_on UNUSEDSIGNAL
     output logic             o_flip_req_valid,
     input  logic             i_flip_req_ready,
     output logic [VRF_W-1:0] o_flip_req_vrf,
@@ -67,9 +72,12 @@ module kl_root_publisher
     input  logic [VRF_W-1:0] i_flip_vrf,
 
     // grace periods
+    // verilator lint_off UNUSEDSIGNAL
+    // the drain port and the epochs serve direct roots, which are not built yet
     input epoch_t i_epoch,
     input logic   i_drain_epoch_valid,
     input epoch_t i_drain_epoch,
+    // verilator lint_on UNUSEDSIGNAL
 
     // allocator (root classes; shared with the engine through a mux)
     output logic                                  o_reserve_valid,
@@ -231,8 +239,11 @@ module kl_root_publisher
 
   // job
   job_e job_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // the vrf and family of a request are kept in vrf_r and family_r
   root_edit_t edit_r;
   control_t control_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic [VRF_W-1:0] vrf_r;
   logic family_r;
   logic staged_r;
@@ -280,6 +291,7 @@ module kl_root_publisher
   logic cached;
   logic retried_r;
   logic load_valid;
+  logic load_ready;
   root_entry_t load_entry;
   logic load_last;
   logic load_seen_r;
@@ -377,7 +389,6 @@ module kl_root_publisher
   logic [CHAIN_INDEX_W-1:0] chain_index;
   logic [CHAIN_LEVEL_W-1:0] chain_level;
   logic [CHAIN_INDEX_W-1:0] chain_index_r;
-  logic chain_orphan;
   logic chain_push_valid;
   logic chain_push_ready;
   logic chain_drain_start;
@@ -458,6 +469,8 @@ module kl_root_publisher
         current_r[f] <= copy_word[f];
         current_error_r[f] <= copy_valid_pair[f] && copy_uncorrectable[f];
       end
+    end else if (copy_write) begin
+      current_r[family_r] <= updated_r;
     end
   end
 
@@ -505,7 +518,7 @@ module kl_root_publisher
     end else begin
       edit_done_r <= 1'b0;
       control_done_r <= 1'b0;
-      unique case (state_r)
+      case (state_r)
         STATE_IDLE: begin
           status_r <= STATUS_OK;
           retried_r <= 1'b0;
@@ -520,7 +533,7 @@ module kl_root_publisher
             job_r <= JOB_EDIT;
             state_r <= STATE_COPY_READ;
           end else if (control_take) begin
-            unique case (i_control.op)
+            case (i_control.op)
               CONTROL_BEGIN: job_r <= JOB_BEGIN;
               CONTROL_COMMIT: job_r <= JOB_COMMIT;
               default: job_r <= JOB_CONFIGURE;
@@ -544,7 +557,7 @@ module kl_root_publisher
           updated_r <= current_r[family_r];
           old_runs_r <= current_r[family_r].runs;
           old_root_r <= current_r[family_r].descriptor.root;
-          unique case (job_r)
+          case (job_r)
             JOB_CONFIGURE: begin
               // direct roots are refused until their overlay drain is built
               if (chain_hit || control_r.direct || (kind_change && !both_empty)) begin
@@ -698,7 +711,6 @@ module kl_root_publisher
         end
 
         STATE_COPY_WRITE: begin
-          current_r[family_r] <= updated_r;
           descriptor_family_r <= 1'b0;
           state_r <= STATE_DESCRIPTOR;
         end
@@ -827,7 +839,6 @@ module kl_root_publisher
       .i_chain_valid      (i_chain_valid),
       .o_chain_ready      (o_chain_ready),
       .i_chain            (i_chain),
-      .o_chain_orphan     (chain_orphan),
       .i_push_valid       (chain_push_valid),
       .o_push_ready       (chain_push_ready),
       .i_push_index       (chain_index_r),
@@ -923,7 +934,7 @@ module kl_root_publisher
         emit_done_r <= 1'b0;
       end
 
-      unique case (state_r)
+      case (state_r)
         STATE_OPEN: begin
           if (!opened_r && !record_busy_r && !record_valid_r) begin
             record_valid_r <= 1'b1;
@@ -1048,7 +1059,7 @@ module kl_root_publisher
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_load_valid       (load_valid),
-      .o_load_ready       (),
+      .o_load_ready       (load_ready),
       .i_load_entry       (load_entry),
       .i_load_last        (load_last),
       .i_edit_valid       (builder_edit_valid),
@@ -1276,7 +1287,12 @@ module kl_root_publisher
 
   a_load_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_valid |-> u_builder.o_load_ready);
+      load_valid |-> load_ready);
+
+  a_fence_line_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == STATE_EMIT) && (new_format_r == FORMAT_FENCE) |->
+      (32'(new_root_r.line) < ROOT_FENCE_LINES));
 
   a_runs_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

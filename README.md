@@ -64,8 +64,9 @@ asap7 platform for synthesis.
 - Standalone units of the update side, each with its own testbench, not yet wired into the top
   level: the cluster builder (`kl_cluster_builder`), the root builder (`kl_root_builder`), the
   shadow record agent with its AXI4 master and record cache (`kl_record_agent`), the write-slot
-  scheduler (`kl_slot_scheduler`) and the node allocator (`kl_node_alloc`), whose conservation,
-  single allocation and reuse after the grace period are proved at a small size.
+  scheduler (`kl_slot_scheduler`), the node allocator (`kl_node_alloc`), whose conservation,
+  single allocation and reuse after the grace period are proved at a small size, and the root
+  publisher (`kl_root_publisher`) with compact roots, VRF configuration and transactions.
 
 ## Measured results
 
@@ -90,6 +91,8 @@ asap7 platform for synthesis.
   under updates, ECMP member swap mid-flow, an error in a line being replaced, add and delete within
   one grace period, a VRF commit with the response port held) are planned in
   `doc/verification.rst` and not written.
+- The root publisher does not serve direct roots yet: `VRF_CONFIGURE` with the direct bit fails with
+  `BUSY`, and the overlay drain is not built.
 - IPv6 recirculation is not built. An IPv6 lookup that still holds a child pointer after walk stage 8
   is answered with its best match so far.
 - The scrubber and build B (host-route table) are not built.
