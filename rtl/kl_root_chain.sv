@@ -135,9 +135,9 @@ module kl_root_chain
   // The drain owns the ram while it runs, and the publisher's own pushes come first otherwise.
   // A unit handed over for a vrf without a transaction is taken and reported, so the engine
   // never hangs on it.
-  assign o_push_ready = running_r && (drain_r == DRAIN_IDLE);
+  assign o_push_ready = running_r && i_rst_n && (drain_r == DRAIN_IDLE);
   assign publisher_push = i_push_valid && o_push_ready;
-  assign o_chain_ready = running_r && (drain_r == DRAIN_IDLE) && !i_push_valid &&
+  assign o_chain_ready = running_r && i_rst_n && (drain_r == DRAIN_IDLE) && !i_push_valid &&
       (!engine_hit || (level_r[engine_index] != LEVEL_W'(CHAIN_DEPTH)));
   assign engine_push = i_chain_valid && o_chain_ready && engine_hit;
 

@@ -235,7 +235,9 @@ module kl_root_publisher
   endfunction
 
   logic running_r;
+  logic active;
   state_e state_r;
+  logic free_valid;
 
   // job
   job_e job_r;
@@ -411,8 +413,11 @@ module kl_root_publisher
   end
 
   // intake, one job at a time
-  assign o_edit_ready = running_r && (state_r == STATE_IDLE);
-  assign o_control_ready = running_r && (state_r == STATE_IDLE) && !i_edit_valid;
+  // Ports are gated with the reset as well, so nothing transfers in the first cycle of a reset
+  // before the registers have cleared.
+  assign active = running_r && i_rst_n;
+  assign o_edit_ready = active && (state_r == STATE_IDLE);
+  assign o_control_ready = active && (state_r == STATE_IDLE) && !i_edit_valid;
   assign edit_take = i_edit_valid && o_edit_ready;
   assign control_take = i_control_valid && o_control_ready;
   assign o_idle = running_r && (state_r == STATE_IDLE);
@@ -858,32 +863,34 @@ module kl_root_publisher
 
   // frees: retired units after the flip, the chain at commit, and an unused new quarter at once
   always_comb begin
-    o_free_valid = 1'b0;
+    free_valid = 1'b0;
     o_free_class = retire_class_r[retire_index_r];
     o_free_unit = retire_unit_r[retire_index_r];
     o_free_deferred = 1'b1;
     chain_unit_ready = 1'b0;
     if ((state_r == STATE_RETIRE) && retire_deferred_r) begin
-      o_free_valid = retire_index_r != retire_count_r;
+      free_valid = retire_index_r != retire_count_r;
     end else if (state_r == STATE_CHAIN_FREE) begin
       // a unit whose chain entry reads uncorrectable is dropped rather than freed blind
-      o_free_valid = chain_unit_valid && !chain_unit_error;
+      free_valid = chain_unit_valid && !chain_unit_error;
       o_free_class = chain_unit_class;
       o_free_unit = chain_unit;
       chain_unit_ready = chain_unit_valid && (i_free_ready || chain_unit_error);
     end else if (state_r == STATE_EMIT) begin
-      o_free_valid = free_now_r;
+      free_valid = free_now_r;
       o_free_class = CLASS_ROOT_QUARTER;
       o_free_unit = node_unit(new_root_r);
       o_free_deferred = 1'b0;
     end
   end
 
+  assign o_free_valid = free_valid && i_rst_n;
+
   assign retire_take = (state_r == STATE_RETIRE) && (retire_index_r != retire_count_r) &&
       (retire_deferred_r ? i_free_ready : chain_push_ready);
 
   // record requests
-  assign o_record_valid = record_valid_r;
+  assign o_record_valid = record_valid_r && i_rst_n;
   assign o_record_op = record_op_r;
   assign o_record_number = RECORD_W'(RUN_LIST_RECORD_BASE) + RECORD_W'({vrf_r, family_r});
   assign o_record_new = record_new_r;
@@ -1107,7 +1114,7 @@ module kl_root_publisher
     end
   end
 
-  assign o_reserve_valid = reserve_valid_r;
+  assign o_reserve_valid = reserve_valid_r && i_rst_n;
   assign o_return_valid = 1'b0;
   assign o_return_count = '0;
 
@@ -1154,7 +1161,7 @@ module kl_root_publisher
 
   // node port: run and fence lines of the new root, then the two pending descriptors
   assign node_take = node_valid_r && i_node_ready;
-  assign o_node_valid = node_valid_r;
+  assign o_node_valid = node_valid_r && i_rst_n;
   assign o_node_req = node_req_r;
 
   always_comb begin
@@ -1196,7 +1203,7 @@ module kl_root_publisher
   end
 
   // flips
-  assign o_flip_req_valid = flip_valid_r;
+  assign o_flip_req_valid = flip_valid_r && i_rst_n;
   assign o_flip_req_vrf = vrf_r;
 
   // the drain port serves direct roots, which are refused for now
@@ -1204,10 +1211,10 @@ module kl_root_publisher
   assign o_drain_req = '0;
 
   // reports
-  assign o_edit_done = edit_done_r;
+  assign o_edit_done = edit_done_r && i_rst_n;
   assign o_edit_context = edit_r.context_index;
   assign o_edit_status = status_r;
-  assign o_control_done = control_done_r;
+  assign o_control_done = control_done_r && i_rst_n;
   assign o_control_status = status_r;
 
   // memory errors, one event a cycle with uncorrectable ones first

@@ -180,6 +180,8 @@ package kl_root_publisher_tb_pkg;
 
     // record memory
     bit [BEAT_DATA_W-1:0] record_mem[int unsigned][int unsigned];
+    bit record_fresh[int unsigned];
+    int unsigned reset_checks;
     record_reply_t replies[$];
     int unsigned open_count[int unsigned];
     bit read_error_armed;
@@ -234,7 +236,7 @@ package kl_root_publisher_tb_pkg;
       errors = 0;
       node_ready_percent = 60;
       record_ready_percent = 70;
-      clear();
+      clear(0);
     endfunction
 
     function void fail(string message);
@@ -242,8 +244,10 @@ package kl_root_publisher_tb_pkg;
       $display("ERROR at cycle %0d: %s", now, message);
     endfunction
 
-    function void clear();
-      record_mem.delete();
+    // host memory keeps its records over a reset, and none may be read before it is rewritten
+    function void clear(bit keep_records);
+      if (!keep_records) record_mem.delete();
+      record_fresh.delete();
       replies.delete();
       open_count.delete();
       read_error_armed = 0;
@@ -505,7 +509,15 @@ package kl_root_publisher_tb_pkg;
     endtask
 
     function void sample();
-      if (!vif.rst_n) return;
+      if (!vif.rst_n) begin
+        reset_checks++;
+        if (vif.edit_ready || vif.control_ready || vif.chain_ready || vif.node_valid ||
+            vif.record_valid || vif.flip_req_valid || vif.reserve_valid || vif.free_valid ||
+            vif.edit_done || vif.control_done) begin
+          fail("a port offers a transfer in reset");
+        end
+        return;
+      end
 
       // intake and reports
       if (vif.edit_valid && vif.edit_ready) edit_pending = 0;
@@ -542,7 +554,10 @@ package kl_root_publisher_tb_pkg;
       case (vif.record_op)
         RECORD_OPEN: begin
           record_reply_t reply;
-          if (vif.record_new) record_mem.delete(record);
+          if (vif.record_new) begin
+            record_mem.delete(record);
+            record_fresh[record] = 1;
+          end
           open_count[record] = open_count.exists(record) ? open_count[record] + 1 : 1;
           reply = '{RECORD_OK, $urandom_range(0, 31), 0, '0, 1, now + $urandom_range(2, 8)};
           replies.push_back(reply);
@@ -551,6 +566,9 @@ package kl_root_publisher_tb_pkg;
           longint unsigned due;
           int unsigned fail_beat;
           bit inject;
+          if (!record_fresh.exists(record)) begin
+            fail($sformatf("record %0d read before it was written since reset", record));
+          end
           inject = read_error_armed;
           read_error_armed = 0;
           fail_beat = $urandom_range(vif.record_beat, vif.record_last);
@@ -578,6 +596,7 @@ package kl_root_publisher_tb_pkg;
           record_reply_t reply;
           if (vif.record_strobe != '1) fail("record write with a partial strobe");
           record_mem[record][vif.record_beat] = vif.record_data;
+          if (!record_fresh.exists(record)) fail($sformatf("record %0d written before it was opened new", record));
           record_writes++;
           reply = '{RECORD_OK, 0, vif.record_beat, '0, 1, now + $urandom_range(2, 6)};
           replies.push_back(reply);
@@ -846,7 +865,7 @@ package kl_root_publisher_tb_pkg;
 
     task automatic reset();
       vif.rst_n = 1'b0;
-      env.clear();
+      env.clear(1);
       repeat (3) env.cycle();
       vif.rst_n = 1'b1;
       env.cycle();
@@ -1340,8 +1359,62 @@ package kl_root_publisher_tb_pkg;
       settle();
       env.check_conservation();
 
+      // resets in the middle of jobs, with a request waiting in the first cycle after each
+      for (int unsigned r = 0; r < 3; r++) begin
+        kl_rp_table t;
+        kl_rp_table changed;
+        root_edit_t item;
+        t = table_of(1, 20 * 2);
+        changed = t.copy();
+        item = prefix_edit(t, changed, 10, r, 0, random_result());
+        item.vrf = VRF_W'(20 + r);
+        env.flip_allowed[20+r] = 1;
+        env.edit_item = item;
+        env.edit_pending = 1;
+        idle_cycles($urandom_range(1, 300));
+        vif.rst_n = 1'b0;
+        env.clear(1);
+        pending.delete();
+        published.delete();
+        txn_open.delete();
+        repeat (r + 1) env.cycle();
+        begin
+          control_t request;
+          status_e status;
+          kl_rp_table fresh;
+          request = '0;
+          request.op = CONTROL_CONFIGURE;
+          request.vrf = VRF_W'(30 + r);
+          request.enable = 1'b1;
+          request.miss_action = ACTION_PUNT;
+          env.flip_allowed[30+r] = 1;
+          env.control_item = request;
+          env.control_pending = 1;
+          env.control_finished = 0;
+          vif.rst_n = 1'b1;
+          vif.control_valid = 1'b1;
+          vif.control = request;
+          #1;
+          env.reset_checks++;
+          if (vif.edit_ready || vif.control_ready || vif.chain_ready) begin
+            env.fail("a request port is ready in the first cycle after reset");
+          end
+          wait_flag(env.control_finished, "configure after reset");
+          expect_status(env.control_result, STATUS_OK, "configure after reset");
+          fresh = table_of(1, (30 + r) * 2);
+          fresh.enabled = 1;
+          fresh.miss = ACTION_PUNT;
+          published[(30+r)*2] = fresh.copy();
+          check_active(30 + r, "configure after reset");
+        end
+        for (int unsigned n = 0; n < 20; n++) random_edit(30 + r, 0);
+        settle();
+        env.check_conservation();
+      end
+
       $display("root publisher: %0d edits applied, %0d staged, %0d capacity refusals, %0d checks",
                edits_ok, staged_edits, capacity_seen, checks);
+      $display("root publisher: %0d cycles checked in and after reset", env.reset_checks);
       $display("root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
                env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
                env.immediate_frees);
