@@ -160,9 +160,9 @@ module kl_root_chain
       end
     end else begin
       if (i_open) begin
-        open_r[free_index] <= 1'b1;
-        head_r[free_index] <= '0;
-        tail_r[free_index] <= '0;
+        open_r[free_index]  <= 1'b1;
+        head_r[free_index]  <= '0;
+        tail_r[free_index]  <= '0;
         level_r[free_index] <= '0;
       end
       if (i_close) open_r[i_close_index] <= 1'b0;
@@ -301,11 +301,12 @@ module kl_root_chain
 
   a_unit_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_unit_valid && !i_unit_ready |=> o_unit_valid && $stable({o_unit_class, o_unit}));
+      o_unit_valid && !i_unit_ready |=> o_unit_valid && $stable(
+      {o_unit_class, o_unit}
+  ));
 
   a_level_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_lookup_level <= LEVEL_W'(CHAIN_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_level <= LEVEL_W'(CHAIN_DEPTH));
 `endif
 
 endmodule

@@ -13,12 +13,12 @@ module kl_root_publisher
     input logic i_rst_n,
 
     // edits from the change contexts, one at a time, done in order of acceptance
-    input  logic                 i_edit_valid,
-    output logic                 o_edit_ready,
-    input  root_edit_t           i_edit,
-    output logic                 o_edit_done,
-    output logic [CONTEXT_W-1:0] o_edit_context,
-    output status_e              o_edit_status,
+    input  logic                       i_edit_valid,
+    output logic                       o_edit_ready,
+    input  root_edit_t                 i_edit,
+    output logic                       o_edit_done,
+    output logic       [CONTEXT_W-1:0] o_edit_context,
+    output status_e                    o_edit_status,
 
     // units unlinked by staged changes, freed after the commit flip
     input  logic         i_chain_valid,
@@ -34,42 +34,42 @@ module kl_root_publisher
     output logic     o_idle,
 
     // record agent client (run-list records)
-    output logic                     o_record_valid,
-    input  logic                     i_record_ready,
-    output record_op_e               o_record_op,
-    output logic [     RECORD_W-1:0] o_record_number,
-    output logic                     o_record_new,
-    output logic [RECORD_SLOT_W-1:0] o_record_slot,
-    output logic [       BEAT_W-1:0] o_record_beat,
-    output logic [       BEAT_W-1:0] o_record_last,
-    output logic [  BEAT_DATA_W-1:0] o_record_data,
-    output logic [   BEAT_WORDS-1:0] o_record_strobe,
-    input  logic                     i_record_rsp_valid,
-    input  record_status_e           i_record_rsp_status,
-    input  logic [RECORD_SLOT_W-1:0] i_record_rsp_slot,
-    input  logic [       BEAT_W-1:0] i_record_rsp_beat,
+    output logic                               o_record_valid,
+    input  logic                               i_record_ready,
+    output record_op_e                         o_record_op,
+    output logic           [     RECORD_W-1:0] o_record_number,
+    output logic                               o_record_new,
+    output logic           [RECORD_SLOT_W-1:0] o_record_slot,
+    output logic           [       BEAT_W-1:0] o_record_beat,
+    output logic           [       BEAT_W-1:0] o_record_last,
+    output logic           [  BEAT_DATA_W-1:0] o_record_data,
+    output logic           [   BEAT_WORDS-1:0] o_record_strobe,
+    input  logic                               i_record_rsp_valid,
+    input  record_status_e                     i_record_rsp_status,
+    input  logic           [RECORD_SLOT_W-1:0] i_record_rsp_slot,
+    input  logic           [       BEAT_W-1:0] i_record_rsp_beat,
     // verilator lint_off UNUSEDSIGNAL
     // a beat holds a run and, in its first beats, a run line number
-    input  logic [  BEAT_DATA_W-1:0] i_record_rsp_data,
+    input  logic           [  BEAT_DATA_W-1:0] i_record_rsp_data,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                     i_record_rsp_last,
+    input  logic                               i_record_rsp_last,
 
     // write-slot scheduler: node port (shared with the engine through a mux), drain port, flips
-    output logic             o_node_valid,
-    input  logic             i_node_ready,
-    output slot_request_t    o_node_req,
-    output logic             o_drain_valid,
+    output logic                       o_node_valid,
+    input  logic                       i_node_ready,
+    output slot_request_t              o_node_req,
+    output logic                       o_drain_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic             i_drain_ready,
-    output slot_request_t    o_drain_req,
-    input  logic             i_drain_rsp_valid,
-    input  slot_response_t   i_drain_rsp,
+    input  logic                       i_drain_ready,
+    output slot_request_t              o_drain_req,
+    input  logic                       i_drain_rsp_valid,
+    input  slot_response_t             i_drain_rsp,
     // verilator lint_on UNUSEDSIGNAL
-    output logic             o_flip_req_valid,
-    input  logic             i_flip_req_ready,
-    output logic [VRF_W-1:0] o_flip_req_vrf,
-    input  logic             i_flip_valid,
-    input  logic [VRF_W-1:0] i_flip_vrf,
+    output logic                       o_flip_req_valid,
+    input  logic                       i_flip_req_ready,
+    output logic           [VRF_W-1:0] o_flip_req_vrf,
+    input  logic                       i_flip_valid,
+    input  logic           [VRF_W-1:0] i_flip_vrf,
 
     // grace periods
     // verilator lint_off UNUSEDSIGNAL
@@ -89,12 +89,12 @@ module kl_root_publisher
     output logic                                  o_return_valid,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_return_count,
     input  logic [NUM_CLASSES-1:0]                i_unit_valid,
-    input  logic [NUM_CLASSES-1:0][UNIT_W-1:0]    i_unit,
+    input  logic [NUM_CLASSES-1:0][   UNIT_W-1:0] i_unit,
     output logic [NUM_CLASSES-1:0]                o_alloc,
     output logic                                  o_free_valid,
     input  logic                                  i_free_ready,
-    output logic [CLASS_W-1:0]                    o_free_class,
-    output logic [UNIT_W-1:0]                     o_free_unit,
+    output logic [    CLASS_W-1:0]                o_free_class,
+    output logic [     UNIT_W-1:0]                o_free_unit,
     output logic                                  o_free_deferred,
 
     // memory errors in the publisher's own memories
@@ -436,7 +436,7 @@ module kl_root_publisher
   end
 
   // descriptor copy
-  assign copy_read = state_r == STATE_COPY_READ;
+  assign copy_read  = state_r == STATE_COPY_READ;
   assign copy_write = state_r == STATE_COPY_WRITE;
 
   kl_ram #(
@@ -463,8 +463,7 @@ module kl_root_publisher
 
   always_comb begin
     for (int unsigned f = 0; f < FAMILIES; f++) begin
-      copy_word[f] = copy_valid_pair[f] ? copy_rdata[f*COPY_ENTRY_W+:COPY_ENTRY_W] :
-          empty_entry();
+      copy_word[f] = copy_valid_pair[f] ? copy_rdata[f*COPY_ENTRY_W+:COPY_ENTRY_W] : empty_entry();
     end
   end
 
@@ -535,7 +534,7 @@ module kl_root_publisher
           staged_r <= 1'b0;
           allocated_r <= 1'b0;
           if (edit_take) begin
-            job_r <= JOB_EDIT;
+            job_r   <= JOB_EDIT;
             state_r <= STATE_COPY_READ;
           end else if (control_take) begin
             case (i_control.op)
@@ -646,7 +645,7 @@ module kl_root_publisher
                 state_r  <= STATE_CLOSE;
               end else begin
                 retried_r <= 1'b1;
-                state_r <= STATE_LOAD;
+                state_r   <= STATE_LOAD;
               end
             end else if (builder_capacity) begin
               status_r <= STATUS_CAPACITY;
@@ -762,7 +761,7 @@ module kl_root_publisher
           retire_count_r <= '0;
           if ((job_r == JOB_EDIT) && (edit_r.kind != EDIT_DEFAULT) && (status_r == STATUS_OK)) begin
             cache_valid_r <= !new_empty_r;
-            cache_key_r <= {vrf_r, family_r};
+            cache_key_r   <= {vrf_r, family_r};
             if (old_runs_r != '0) begin
               retire_count_r <= RETIRE_W'(1);
               if (old_root_r.format == FORMAT_FENCE) begin
@@ -1022,16 +1021,16 @@ module kl_root_publisher
 
   always_comb begin
     load_valid = 1'b0;
-    load_last = 1'b0;
+    load_last  = 1'b0;
     load_entry = i_record_rsp_data[ROOT_ENTRY_W-1:0];
     if (state_r == STATE_LOAD) begin
       if (current_r[family_r].runs == '0) begin
         load_valid = 1'b1;
-        load_last = 1'b1;
+        load_last  = 1'b1;
         load_entry = empty_run(current_r[family_r].descriptor.direct);
       end else if (i_record_rsp_valid && record_busy_r) begin
         load_valid = 1'b1;
-        load_last = i_record_rsp_last;
+        load_last  = i_record_rsp_last;
         // A failed read ends the load with a pass run placed after every boundary so far, which
         // keeps the builder's list well formed, and the edit is then refused.
         if (i_record_rsp_status != RECORD_OK) begin
@@ -1060,7 +1059,9 @@ module kl_root_publisher
   assign line_ready = (state_r == STATE_EMIT) && !hold_valid_r;
   assign drop_line = (new_runs_r == RUN_COUNT_W'(1)) &&
       (line_data[(32'(new_root_r.quarter)*ENTRIES_PER_QUARTER)*ROOT_ENTRY_W+:ROOT_ENTRY_W] ==
-      empty_run(current_r[family_r].descriptor.direct));
+      empty_run(
+      current_r[family_r].descriptor.direct
+  ));
 
   kl_root_builder u_builder (
       .i_clk              (i_clk),
@@ -1143,8 +1144,8 @@ module kl_root_publisher
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_RESERVE_WAIT) begin
       main_needed_r <= 1'b1;
-      lines_left_r <= (new_format_r == FORMAT_FENCE) ? new_lines_r : '0;
-      line_slot_r <= '0;
+      lines_left_r  <= (new_format_r == FORMAT_FENCE) ? new_lines_r : '0;
+      line_slot_r   <= '0;
     end else if (state_r == STATE_ALLOC) begin
       if (alloc[main_class] && main_needed_r) begin
         main_needed_r <= 1'b0;
@@ -1247,7 +1248,9 @@ module kl_root_publisher
 
   a_node_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_node_valid && !i_node_ready |=> o_node_valid && $stable(o_node_req));
+      o_node_valid && !i_node_ready |=> o_node_valid && $stable(
+      o_node_req
+  ));
 
   a_record_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1260,7 +1263,9 @@ module kl_root_publisher
 
   a_flip_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_flip_req_valid && !i_flip_req_ready |=> o_flip_req_valid && $stable(o_flip_req_vrf));
+      o_flip_req_valid && !i_flip_req_ready |=> o_flip_req_valid && $stable(
+      o_flip_req_vrf
+  ));
 
   a_flip_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1283,7 +1288,9 @@ module kl_root_publisher
 
   a_reserve_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reserve_valid && !i_reserve_ready |=> o_reserve_valid && $stable(o_reserve_count));
+      o_reserve_valid && !i_reserve_ready |=> o_reserve_valid && $stable(
+      o_reserve_count
+  ));
 
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_alloc & ~i_unit_valid) == '0);
@@ -1293,8 +1300,7 @@ module kl_root_publisher
       (builder_edit_valid |-> builder_edit_ready) and (emit_valid |-> emit_ready));
 
   a_load_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_valid |-> load_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_valid |-> load_ready);
 
   a_fence_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -86,7 +86,7 @@ module kl_root_publisher_tb;
   );
 
   initial begin
-    kl_rp_test test;
+    kl_rp_test   test;
     int unsigned seed;
     int unsigned operations;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

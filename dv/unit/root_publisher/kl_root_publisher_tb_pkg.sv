@@ -117,16 +117,16 @@ package kl_root_publisher_tb_pkg;
     // longest present prefix shorter than length that covers value
     function void covering(int unsigned length, int unsigned value, output bit valid,
                            output result_t result, output int unsigned found);
-      valid = 0;
+      valid  = 0;
       result = '0;
-      found = 0;
+      found  = 0;
       for (int unsigned l = length - 1; l >= 1; l--) begin
         int unsigned shorter;
         shorter = value >> (length - l);
         if (prefix[l].exists(shorter)) begin
-          valid = 1;
+          valid  = 1;
           result = prefix[l][shorter];
-          found = l;
+          found  = l;
           return;
         end
       end
@@ -159,7 +159,7 @@ package kl_root_publisher_tb_pkg;
         if ((v == 0) || (value_outcome[v] != value_outcome[v-1])) begin
           run_t run;
           run.boundary = v;
-          run.outcome = value_outcome[v];
+          run.outcome  = value_outcome[v];
           list.push_back(run);
         end
       end
@@ -272,13 +272,13 @@ package kl_root_publisher_tb_pkg;
       control_pending = 0;
       chain_items.delete();
       for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
-        int unsigned units[$];
+        int unsigned unit_list[$];
         free_list[c].delete();
         allocated[c].delete();
         reserved[c] = 0;
-        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) units.push_back(u);
-        units.shuffle();
-        free_list[c] = units;
+        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) unit_list.push_back(u);
+        unit_list.shuffle();
+        free_list[c] = unit_list;
       end
     endfunction
 
@@ -299,36 +299,36 @@ package kl_root_publisher_tb_pkg;
       return (int'(which_bank) << (VRF_W + 1)) | (vrf << 1) | int'(family);
     endfunction
 
-    // lines and units of a root node
-    function void node_units(node_ptr_t root, ref unit_ref_t units[$]);
+    // lines and unit_list of a root node
+    function void node_units(node_ptr_t root, ref unit_ref_t unit_list[$]);
       unit_ref_t unit;
       case (root.format)
         FORMAT_QUARTER: begin
           unit.class_index = 0;
           unit.unit = root.line * 4 + root.quarter;
-          units.push_back(unit);
+          unit_list.push_back(unit);
         end
         FORMAT_HALF: begin
           unit.class_index = 1;
           unit.unit = (root.line - QUARTER_LINES) * 2 + root.quarter[1];
-          units.push_back(unit);
+          unit_list.push_back(unit);
         end
         FORMAT_LINE: begin
           unit.class_index = 2;
           unit.unit = root.line - WHOLE_BASE;
-          units.push_back(unit);
+          unit_list.push_back(unit);
         end
         default: begin
           root_fence_line_t fence;
           unit.class_index = 3;
           unit.unit = root.line;
-          units.push_back(unit);
+          unit_list.push_back(unit);
           fence = fence_mem.exists(root.line) ? root_fence_line_t'(fence_mem[root.line]) : '0;
           for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
             if (fence.entry[j].valid) begin
               unit.class_index = 2;
               unit.unit = fence.entry[j].line - WHOLE_BASE;
-              units.push_back(unit);
+              unit_list.push_back(unit);
             end
           end
         end
@@ -337,18 +337,21 @@ package kl_root_publisher_tb_pkg;
 
     function bit node_written(node_ptr_t root);
       case (root.format)
-        FORMAT_QUARTER: return run_written.exists(root.line) && run_written[root.line][root.quarter];
+        FORMAT_QUARTER:
+        return run_written.exists(root.line) && run_written[root.line][root.quarter];
         FORMAT_HALF:
-        return run_written.exists(root.line) && run_written[root.line][root.quarter] &&
-            run_written[root.line][root.quarter+1];
+        return run_written.exists(
+            root.line
+        ) && run_written[root.line][root.quarter] && run_written[root.line][root.quarter+1];
         FORMAT_LINE: return run_written.exists(root.line) && (run_written[root.line] == 4'hf);
         default: begin
           root_fence_line_t fence;
           if (!(fence_written.exists(root.line) && fence_written[root.line])) return 0;
           fence = root_fence_line_t'(fence_mem[root.line]);
           for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
-            if (fence.entry[j].valid && !(run_written.exists(fence.entry[j].line) &&
-                                          (run_written[fence.entry[j].line] == 4'hf))) begin
+            if (fence.entry[j].valid && !(run_written.exists(
+                    fence.entry[j].line
+                ) && (run_written[fence.entry[j].line] == 4'hf))) begin
               return 0;
             end
           end
@@ -357,7 +360,7 @@ package kl_root_publisher_tb_pkg;
       endcase
     endfunction
 
-    // units reachable from the active bank, and from the pending bank when asked
+    // unit_list reachable from the active bank, and from the pending bank when asked
     function void reachable(bit pending, ref bit reach[ROOT_CLASSES][int unsigned]);
       for (int unsigned c = 0; c < ROOT_CLASSES; c++) reach[c].delete();
       foreach (vrfs[vrf]) begin
@@ -366,9 +369,9 @@ package kl_root_publisher_tb_pkg;
             int unsigned address;
             address = descriptor_address(vrf, f[0], bank_of(vrf) ^ which[0]);
             if (descriptor_mem.exists(address) && descriptor_mem[address].root_valid) begin
-              unit_ref_t units[$];
-              node_units(descriptor_mem[address].root, units);
-              foreach (units[i]) reach[units[i].class_index][units[i].unit] = 1;
+              unit_ref_t unit_list[$];
+              node_units(descriptor_mem[address].root, unit_list);
+              foreach (unit_list[i]) reach[unit_list[i].class_index][unit_list[i].unit] = 1;
             end
           end
         end
@@ -432,7 +435,7 @@ package kl_root_publisher_tb_pkg;
       now++;
       drive();
       #1;
-      sample();
+      sample ();
     endtask
 
     task automatic drive();
@@ -508,7 +511,7 @@ package kl_root_publisher_tb_pkg;
       vif.chain = (chain_items.size() != 0) ? chain_items[0] : '0;
     endtask
 
-    function void sample();
+    function void sample ();
       if (!vif.rst_n) begin
         reset_checks++;
         if (vif.edit_ready || vif.control_ready || vif.chain_ready || vif.node_valid ||
@@ -526,11 +529,11 @@ package kl_root_publisher_tb_pkg;
       if (vif.edit_done) begin
         if (vif.edit_context != edit_item.context_index) fail("edit done with the wrong context");
         edit_finished = 1;
-        edit_result = vif.edit_status;
+        edit_result   = vif.edit_status;
       end
       if (vif.control_done) begin
         control_finished = 1;
-        control_result = vif.control_status;
+        control_result   = vif.control_status;
       end
 
       sample_record();
@@ -547,8 +550,9 @@ package kl_root_publisher_tb_pkg;
       if ((record < RUN_LIST_RECORD_BASE) || (record >= FIRST_ALLOC_RECORD)) begin
         fail($sformatf("record %0d is not a run-list record", record));
       end
-      if (vif.record_op != RECORD_OPEN && !(open_count.exists(record) && open_count[record] != 0))
-      begin
+      if (vif.record_op != RECORD_OPEN && !(open_count.exists(
+              record
+          ) && open_count[record] != 0)) begin
         fail($sformatf("%s of record %0d, which is not open", vif.record_op.name(), record));
       end
       case (vif.record_op)
@@ -585,7 +589,7 @@ package kl_root_publisher_tb_pkg;
             reply.due = due + (b - vif.record_beat) + (chance(10) ? 2 : 0);
             if (inject && (b == fail_beat)) begin
               reply.status = RECORD_HOST_ERROR;
-              reply.last = 1;
+              reply.last   = 1;
               replies.push_back(reply);
               break;
             end
@@ -596,7 +600,8 @@ package kl_root_publisher_tb_pkg;
           record_reply_t reply;
           if (vif.record_strobe != '1) fail("record write with a partial strobe");
           record_mem[record][vif.record_beat] = vif.record_data;
-          if (!record_fresh.exists(record)) fail($sformatf("record %0d written before it was opened new", record));
+          if (!record_fresh.exists(record))
+            fail($sformatf("record %0d written before it was opened new", record));
           record_writes++;
           reply = '{RECORD_OK, 0, vif.record_beat, '0, 1, now + $urandom_range(2, 6)};
           replies.push_back(reply);
@@ -626,7 +631,8 @@ package kl_root_publisher_tb_pkg;
             vrf = int'(request.addr[VRF_W:1]);
             family = request.addr[0];
             vrfs[vrf] = 1;
-            if (which_bank == bank_of(vrf)) fail($sformatf("descriptor of vrf %0d written into its active bank", vrf));
+            if (which_bank == bank_of(vrf))
+              fail($sformatf("descriptor of vrf %0d written into its active bank", vrf));
             if (request.poison[0]) fail("descriptor written poisoned");
             descriptor_mem[int'(request.addr[VRF_W+1:0])] = descriptor_t'(request.wdata[DESCRIPTOR_W-1:0]);
             descriptor_written[vrf] = written_of(vrf) | (2'b01 << family);
@@ -672,9 +678,13 @@ package kl_root_publisher_tb_pkg;
         for (int unsigned f = 0; f < 2; f++) begin
           int unsigned address;
           address = descriptor_address(vrf, f[0], !bank_of(vrf));
-          if (descriptor_mem.exists(address) && descriptor_mem[address].root_valid &&
-              !node_written(descriptor_mem[address].root)) begin
-            fail($sformatf("flip of vrf %0d before its family %0d root lines were written", vrf, f));
+          if (descriptor_mem.exists(
+                  address
+              ) && descriptor_mem[address].root_valid && !node_written(
+                  descriptor_mem[address].root
+              )) begin
+            fail($sformatf("flip of vrf %0d before its family %0d root lines were written", vrf, f
+                 ));
           end
         end
         flip.vrf = vrf;
@@ -699,7 +709,7 @@ package kl_root_publisher_tb_pkg;
       if (vif.reserve_valid && vif.reserve_ready) begin
         bit fits;
         bit covers;
-        fits = 1;
+        fits   = 1;
         covers = 1;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           int unsigned count;
@@ -733,7 +743,8 @@ package kl_root_publisher_tb_pkg;
           if (!vif.unit_valid[ROOT_CLASS_BASE+c]) fail("allocation without an offer");
           unit = free_list[c].pop_front();
           reserved[c]--;
-          if (allocated[c].exists(unit)) fail($sformatf("class %0d unit %0d allocated twice", c, unit));
+          if (allocated[c].exists(unit))
+            fail($sformatf("class %0d unit %0d allocated twice", c, unit));
           allocated[c][unit] = 1;
           forget_unit(c, unit);
         end
@@ -753,12 +764,17 @@ package kl_root_publisher_tb_pkg;
           fail($sformatf("free of class %0d", vif.free_class));
           return;
         end
-        if (!allocated[c].exists(unit)) fail($sformatf("free of class %0d unit %0d, not allocated", c, unit));
+        if (!allocated[c].exists(unit))
+          fail($sformatf("free of class %0d unit %0d, not allocated", c, unit));
         allocated[c].delete(unit);
         reachable(!vif.free_deferred, reach);
         if (reach[c].exists(unit)) begin
-          fail($sformatf("free of class %0d unit %0d while %s reaches it", c, unit,
-                         vif.free_deferred ? "an active root" : "a root"));
+          fail($sformatf(
+               "free of class %0d unit %0d while %s reaches it",
+               c,
+               unit,
+               vif.free_deferred ? "an active root" : "a root"
+               ));
         end
         if (engine_owner.exists(c * 65536 + unit)) begin
           int unsigned vrf;
@@ -789,7 +805,7 @@ package kl_root_publisher_tb_pkg;
           int unsigned line;
           line = QUARTER_LINES + unit / 2;
           if (run_written.exists(line)) begin
-            run_written[line][2*(unit%2)] = 1'b0;
+            run_written[line][2*(unit%2)]   = 1'b0;
             run_written[line][2*(unit%2)+1] = 1'b0;
           end
         end
@@ -816,17 +832,21 @@ package kl_root_publisher_tb_pkg;
       for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
         int unsigned total;
         foreach (allocated[c][u]) begin
-          if (!reach[c].exists(u)) fail($sformatf("class %0d unit %0d allocated but unreachable", c, u));
+          if (!reach[c].exists(u))
+            fail($sformatf("class %0d unit %0d allocated but unreachable", c, u));
         end
         foreach (reach[c][u]) begin
-          if (!allocated[c].exists(u)) fail($sformatf("class %0d unit %0d reachable but not allocated", c, u));
+          if (!allocated[c].exists(u))
+            fail($sformatf("class %0d unit %0d reachable but not allocated", c, u));
         end
         total = free_list[c].size() + allocated[c].num();
         foreach (deferred[i]) if (deferred[i].class_index == c) total++;
         if (total != CLASS_CAPACITY[c]) begin
-          fail($sformatf("class %0d holds %0d units, capacity %0d", c, total, CLASS_CAPACITY[c]));
+          fail($sformatf("class %0d holds %0d unit_list, capacity %0d", c, total, CLASS_CAPACITY[c]
+               ));
         end
-        if (reserved[c] != 0) fail($sformatf("class %0d keeps %0d reserved units", c, reserved[c]));
+        if (reserved[c] != 0)
+          fail($sformatf("class %0d keeps %0d reserved unit_list", c, reserved[c]));
       end
     endfunction
   endclass
@@ -898,11 +918,16 @@ package kl_root_publisher_tb_pkg;
       end
       expected.runs(want);
       if ((want.size() == 1) && (want[0].outcome == '0)) begin
-        if (descriptor.root_valid) env.fail($sformatf("%s: vrf %0d family %0d keeps a root for an empty list", what, vrf, family));
+        if (descriptor.root_valid)
+          env.fail($sformatf(
+                   "%s: vrf %0d family %0d keeps a root for an empty list", what, vrf, family));
         return;
       end
       if (!descriptor.root_valid) begin
-        env.fail($sformatf("%s: vrf %0d family %0d has no root, %0d runs expected", what, vrf, family, want.size()));
+        env.fail(
+            $sformatf(
+            "%s: vrf %0d family %0d has no root, %0d runs expected", what, vrf, family, want.size()
+            ));
         return;
       end
       if (!env.node_runs(descriptor.root, got, problem)) begin
@@ -910,7 +935,14 @@ package kl_root_publisher_tb_pkg;
         return;
       end
       if (got.size() != want.size()) begin
-        env.fail($sformatf("%s: vrf %0d family %0d has %0d runs, %0d expected", what, vrf, family, got.size(), want.size()));
+        env.fail($sformatf(
+                 "%s: vrf %0d family %0d has %0d runs, %0d expected",
+                 what,
+                 vrf,
+                 family,
+                 got.size(),
+                 want.size()
+                 ));
         return;
       end
       foreach (got[i]) begin
@@ -932,9 +964,17 @@ package kl_root_publisher_tb_pkg;
           env.fail($sformatf("%s: run %0d has child mode %s", what, i, got[i].child_mode.name()));
         end
         if ((got[i].boundary != ROOT_BITS'(want[i].boundary)) || (outcome != want[i].outcome)) begin
-          env.fail($sformatf("%s: vrf %0d family %0d run %0d is %04x %p, expected %04x %p", what,
-                             vrf, family, i, got[i].boundary, outcome, want[i].boundary,
-                             want[i].outcome));
+          env.fail($sformatf(
+                   "%s: vrf %0d family %0d run %0d is %04x %p, expected %04x %p",
+                   what,
+                   vrf,
+                   family,
+                   i,
+                   got[i].boundary,
+                   outcome,
+                   want[i].boundary,
+                   want[i].outcome
+                   ));
           return;
         end
       end
@@ -975,7 +1015,8 @@ package kl_root_publisher_tb_pkg;
       if (status == STATUS_OK) begin
         if (item.staged) begin
           if (env.flips_of(item.vrf) != flips_before) env.fail("staged edit flipped");
-          if (env.written_of(item.vrf) != 2'b11) env.fail("staged edit done before its descriptors were written");
+          if (env.written_of(item.vrf) != 2'b11)
+            env.fail("staged edit done before its descriptors were written");
         end else if (env.flips_of(item.vrf) != flips_before + 1) begin
           env.fail($sformatf("edit done after %0d flips", env.flips_of(item.vrf) - flips_before));
         end
@@ -1001,13 +1042,14 @@ package kl_root_publisher_tb_pkg;
     endtask
 
     function void expect_status(status_e got, status_e want, string what);
-      if (got != want) env.fail($sformatf("%s: status %s, expected %s", what, got.name(), want.name()));
+      if (got != want)
+        env.fail($sformatf("%s: status %s, expected %s", what, got.name(), want.name()));
     endfunction
 
-    task automatic configure(int unsigned vrf, bit family, bit enable, bit direct,
-                             action_e miss, status_e want);
+    task automatic configure(int unsigned vrf, bit family, bit enable, bit direct, action_e miss,
+                             status_e want);
       control_t item;
-      status_e status;
+      status_e  status;
       item = '0;
       item.op = CONTROL_CONFIGURE;
       item.vrf = VRF_W'(vrf);
@@ -1029,7 +1071,7 @@ package kl_root_publisher_tb_pkg;
 
     task automatic transaction(control_op_e op, int unsigned vrf, status_e want);
       control_t item;
-      status_e status;
+      status_e  status;
       item = '0;
       item.op = op;
       item.vrf = VRF_W'(vrf);
@@ -1058,7 +1100,7 @@ package kl_root_publisher_tb_pkg;
         result_t covered;
         int unsigned found;
         t.covering(length, value, valid, covered, found);
-        item.leaf_valid = valid;
+        item.leaf_valid  = valid;
         item.leaf_result = valid ? covered : '0;
         item.leaf_length = ROOT_LENGTH_W'(found);
         changed.prefix[length].delete(value);
@@ -1099,7 +1141,8 @@ package kl_root_publisher_tb_pkg;
       runs = (item.kind == EDIT_RUNS) ? changed.run_count() : 1;
       want = (runs > RUN_LIMIT) ? STATUS_CAPACITY : STATUS_OK;
       edit(item, status);
-      expect_status(status, want, $sformatf("%s on vrf %0d family %0d (%0d runs)", what, vrf, family, runs));
+      expect_status(status, want, $sformatf(
+                    "%s on vrf %0d family %0d (%0d runs)", what, vrf, family, runs));
       if (status == STATUS_CAPACITY) begin
         capacity_seen++;
         if (runs == RUN_LIMIT + 1) capacity_257 = 1;
@@ -1120,9 +1163,9 @@ package kl_root_publisher_tb_pkg;
 
     // a random change on one table, with prefixes crowded into the low quarter of the space
     task automatic random_edit(int unsigned vrf, bit family);
-      kl_rp_table t;
-      kl_rp_table changed;
-      root_edit_t item;
+      kl_rp_table  t;
+      kl_rp_table  changed;
+      root_edit_t  item;
       int unsigned choice;
       t = table_of(1, vrf * 2 + family);
       changed = t.copy();
@@ -1140,10 +1183,10 @@ package kl_root_publisher_tb_pkg;
         int unsigned keys[$];
         foreach (t.child[k]) keys.push_back(k);
         if ((keys.size() != 0) && chance(40)) begin
-          key = keys[$urandom_range(0, keys.size() - 1)];
+          key  = keys[$urandom_range(0, keys.size()-1)];
           item = child_edit(changed, key, 0, '0);
         end else begin
-          key = $urandom_range(0, 16383);
+          key  = $urandom_range(0, 16383);
           item = child_edit(changed, key, 1, random_pointer());
         end
         apply(vrf, family, item, changed, "stage-1 pointer");
@@ -1154,8 +1197,8 @@ package kl_root_publisher_tb_pkg;
         length = chance(30) ? $urandom_range(1, 8) : $urandom_range(9, 16);
         foreach (t.prefix[length][p]) present.push_back(p);
         if ((present.size() != 0) && chance(35)) begin
-          value = present[$urandom_range(0, present.size() - 1)];
-          item = prefix_edit(t, changed, length, value, 1, '0);
+          value = present[$urandom_range(0, present.size()-1)];
+          item  = prefix_edit(t, changed, length, value, 1, '0);
           apply(vrf, family, item, changed, "delete");
         end else begin
           value = $urandom_range(0, 16383) >> (ROOT_BITS - length);
@@ -1168,11 +1211,11 @@ package kl_root_publisher_tb_pkg;
 
     // drive one table to the run limit and one step past it
     task automatic fill_to_limit(int unsigned vrf);
-      kl_rp_table t;
+      kl_rp_table  t;
       int unsigned runs;
       int unsigned value;
       value = 1;
-      runs = 1;
+      runs  = 1;
       // isolated /16 routes, each adding two runs, up to 255 runs
       while (runs + 2 <= RUN_LIMIT - 1) begin
         kl_rp_table changed;
@@ -1210,14 +1253,14 @@ package kl_root_publisher_tb_pkg;
         found = 0;
         for (int unsigned l = ROOT_BITS; l >= 1 && !found; l--) begin
           foreach (t.prefix[l][p]) begin
-            item = prefix_edit(t, changed, l, p, 1, '0);
+            item  = prefix_edit(t, changed, l, p, 1, '0);
             found = 1;
             break;
           end
         end
         if (!found) begin
           foreach (t.child[k]) begin
-            item = child_edit(changed, k, 0, '0);
+            item  = child_edit(changed, k, 0, '0);
             found = 1;
             break;
           end
@@ -1275,7 +1318,7 @@ package kl_root_publisher_tb_pkg;
       configure(1, 0, 0, 0, ACTION_PUNT, STATUS_OK);
       configure(1, 0, 1, 0, ACTION_DROP, STATUS_OK);
 
-      // a transaction with staged edits, chain units from the engine, and a refused configure
+      // a transaction with staged edits, chain unit_list from the engine, and a refused configure
       transaction(CONTROL_BEGIN, 2, STATUS_OK);
       transaction(CONTROL_BEGIN, 2, STATUS_TXN_ORDER);
       engine_units = 0;
@@ -1298,7 +1341,8 @@ package kl_root_publisher_tb_pkg;
       transaction(CONTROL_COMMIT, 2, STATUS_OK);
       transaction(CONTROL_COMMIT, 2, STATUS_TXN_ORDER);
       settle();
-      if (env.engine_owner.num() != 0) env.fail($sformatf("%0d chain units never freed", env.engine_owner.num()));
+      if (env.engine_owner.num() != 0)
+        env.fail($sformatf("%0d chain unit_list never freed", env.engine_owner.num()));
       env.check_conservation();
 
       // four open transactions at most
@@ -1339,7 +1383,7 @@ package kl_root_publisher_tb_pkg;
           expect_status(status, STATUS_HOST_MEMORY, "edit after a failed record read");
         end else begin
           expect_status(status, STATUS_OK, "edit of an empty list");
-          pending[2] = changed;
+          pending[2]   = changed;
           published[2] = changed.copy();
         end
         check_active(1, "failed record read");
@@ -1415,9 +1459,10 @@ package kl_root_publisher_tb_pkg;
       $display("root publisher: %0d edits applied, %0d staged, %0d capacity refusals, %0d checks",
                edits_ok, staged_edits, capacity_seen, checks);
       $display("root publisher: %0d cycles checked in and after reset", env.reset_checks);
-      $display("root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
-               env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
-               env.immediate_frees);
+      $display(
+          "root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
+          env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
+          env.immediate_frees);
       if (env.errors == 0) $display("PASS");
       else $display("FAIL: %0d errors", env.errors);
     endtask
