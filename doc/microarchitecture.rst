@@ -472,9 +472,9 @@ A run-list record holds run r in bits 79:0 of beat r. When the root is a fence n
 beats 0 to 15 also hold the numbers of its run lines in order, so a later edit knows which lines it
 replaces without reading the root fence line. An edit writes back only the beats of runs whose
 boundary is at or above the first address of the edit's range, because runs below it keep their
-index and content, together with the first beats that carry run-line numbers. A record write takes
-one request and its acknowledgement, about six cycles, so an edit that moves most of 256 runs spends
-about 1,500 cycles on record writes.
+index and content, together with the first beats that carry run-line numbers. Each record write is one request
+and its acknowledgement, so an edit that moves most of 256 runs spends several cycles per run on
+record writes.
 
 A list that an edit returns to the empty list leaves the family without a root: the descriptor's
 ``root_valid`` is cleared, the run count becomes 0, the quarter allocated for the new node is never
