@@ -510,7 +510,11 @@ was corrected. Memory numbers are the following.
    * - 43
      - Cluster builder's working memories
    * - 44
-     - Root publisher's descriptor copy and run-list memory
+     - Root publisher's descriptor copy
+   * - 45
+     - Root publisher's run-list buffer
+   * - 46
+     - Root publisher's transaction chains
 
 Commands
 --------
@@ -604,11 +608,13 @@ below is reserved. Words that the opcode does not use are ignored. Opcode 0 is u
        action (drop or punt only). Each family of a VRF is configured by its own command.
        The root kind can change only while both families' tables of the VRF are empty, and a
        direct root can be given only while no other VRF holds it and its last drain and grace
-       period have ended. Otherwise the command fails with ``BUSY``.
+       period have ended, and no VRF is configured while it has an open transaction. Otherwise the
+       command fails with ``BUSY``.
    * - 0x8
      - ``TXN_BEGIN``
      - VRF
-     - Opens a transaction on the VRF. Fails with ``TXN_ORDER`` if one is open.
+     - Opens a transaction on the VRF. Fails with ``TXN_ORDER`` if one is open, and with ``BUSY``
+       when four transactions are open.
    * - 0x9
      - ``TXN_COMMIT``
      - VRF

@@ -22,11 +22,13 @@ rtl/kl_result_writer.sv
 rtl/kl_line_queue.sv
 rtl/kl_cluster_copy.sv
 rtl/kl_cluster_expand.sv
+rtl/kl_cluster_layout.sv
 rtl/kl_cluster_builder.sv
 rtl/kl_change_context.sv
 rtl/kl_change_engine.sv
 rtl/kl_root_edit.sv
 rtl/kl_root_builder.sv
+rtl/kl_root_chain.sv
 rtl/kl_root_publisher.sv
 rtl/kl_record_reader.sv
 rtl/kl_record_writer.sv
