@@ -125,8 +125,6 @@ module kl_root_publisher
   localparam int unsigned CHAIN_ENGINE_UNITS = 64;
   localparam int unsigned CHAIN_EDIT_ROOM = RETIRE_UNITS + CHAIN_ENGINE_UNITS;
 
-  // memory numbers of the publisher's own memories, after the walk leaf lines
-
   typedef struct packed {
     logic [RUN_COUNT_W-1:0] runs;
     descriptor_t descriptor;
