@@ -23,6 +23,11 @@ module kl_front_end
     // admission register
     output lookup_t o_lookup,
 
+    // recirculation
+    input  walk_token_t i_last_token,
+    output logic        o_recirculate,
+    output walk_token_t o_reentry_token,
+
     // slots and initialization
     output logic [      SLOT_W-1:0] o_slot,
     output logic                    o_init_active,
@@ -46,6 +51,7 @@ module kl_front_end
   logic init_done_r;
   logic init_done_nxt;
   logic slot_open;
+  logic reentry_due;
   logic [ADDR_W-1:0] request_key;
   lookup_t request_lookup;
   lookup_t lookup_r;
@@ -69,12 +75,24 @@ module kl_front_end
     end
   end
 
+  // recirculation
+  kl_recirculation u_recirculation (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot(slot_r),
+      .i_token(i_last_token),
+      .o_capture(o_recirculate),
+      .o_due(reentry_due),
+      .o_token(o_reentry_token)
+  );
+
   // admission
   assign slot_open = init_done_r && (slot_r != ADMISSION_BUBBLE);
 
   // Gate with the reset so that no request transfers in the first cycle of a reset, before the
-  // registers have cleared.
-  assign o_req_ready = i_rst_n && slot_open && i_cb_free;
+  // registers have cleared. A re-entering lookup takes the slot and leaves the admission register
+  // empty, so the root stage reads nothing for it.
+  assign o_req_ready = i_rst_n && slot_open && i_cb_free && !reentry_due;
   assign o_admit = i_req_valid && o_req_ready;
 
   // key formation
@@ -172,6 +190,15 @@ module kl_front_end
 
   a_lookup_valid_only_on_admission :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_admit |=> !o_lookup.valid);
+
+  a_reentry_takes_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reentry_due |-> slot_open && !o_req_ready);
+
+  // the root stage holds a lookup for six cycles, so stage 1 never gets two tokens at once
+  a_reentry_meets_no_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reentry_token.lookup.valid |-> !$past(
+      lookup_r.valid, 6
+  ));
 `endif
 
 endmodule

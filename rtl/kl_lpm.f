@@ -2,6 +2,7 @@ rtl/kl_pkg.sv
 rtl/kl_secded_enc.sv
 rtl/kl_secded_dec.sv
 rtl/kl_ram.sv
+rtl/kl_recirculation.sv
 rtl/kl_front_end.sv
 rtl/kl_completion_buffer.sv
 rtl/kl_epoch_tracker.sv

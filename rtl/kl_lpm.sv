@@ -130,6 +130,9 @@ module kl_lpm
   // lookup pipeline tokens
   walk_token_t root_token;
   walk_token_t walk_token[NUM_WALK_STAGES+1];
+  logic recirculate;
+  walk_token_t reentry_token;
+  walk_token_t result_token;
 
   // ecc events
   ecc_event_t [6:0] root_ecc;
@@ -167,6 +170,9 @@ module kl_lpm
     .o_admit         (admit),
     .i_epoch         (epoch),
     .o_lookup        (admitted),
+    .i_last_token    (walk_token[NUM_WALK_STAGES]),
+    .o_recirculate   (recirculate),
+    .o_reentry_token (reentry_token),
     .o_slot          (slot),
     .o_init_active   (init_active),
     .o_init_index    (init_index),
@@ -262,7 +268,7 @@ module kl_lpm
   );
 
   // walk stages
-  assign walk_token[0] = root_token;
+  assign walk_token[0] = reentry_token.lookup.valid ? reentry_token : root_token;
 
   for (genvar stage = 0; stage < NUM_WALK_STAGES; stage++) begin : g_walk
     kl_walk_stage #(
@@ -299,14 +305,19 @@ module kl_lpm
     );
   end
 
-  // result stage
+  // result stage, which never sees a lookup that recirculates
+  always_comb begin
+    result_token = walk_token[NUM_WALK_STAGES];
+    result_token.lookup.valid = walk_token[NUM_WALK_STAGES].lookup.valid && !recirculate;
+  end
+
   kl_result_stage u_result_stage (
     .i_clk                 (i_clk),
     .i_rst_n               (i_rst_n),
     .i_slot                (slot),
     .i_init_active         (init_active),
     .i_init_index          (init_index),
-    .i_token               (walk_token[NUM_WALK_STAGES]),
+    .i_token               (result_token),
     .o_cb_write_valid      (cb_write_valid),
     .o_cb_write_index      (cb_write_index),
     .o_cb_write_response   (cb_write_response),

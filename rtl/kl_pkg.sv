@@ -29,6 +29,10 @@ package kl_pkg;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned NUM_EPOCHS = 1 << EPOCH_W;
 
+  // an IPv6 lookup re-enters whole frames after its admission, so its slot is never the write slot
+  localparam int unsigned RECIRCULATION_DELAY = 48;
+  localparam int unsigned RECIRCULATED_LATENCY = RECIRCULATION_DELAY + LOOKUP_LATENCY;
+
   // edge after admission at which each memory samples a lookup's read address
   localparam int unsigned OFFSET_DESCRIPTOR = 1;
   localparam int unsigned OFFSET_ROOT_FENCE = 3;
@@ -275,6 +279,19 @@ package kl_pkg;
     node_ptr_t node;
     logic ecc_error;
   } walk_token_t;
+
+  // lookup state held while a lookup recirculates
+  localparam int unsigned SECOND_KEY_W = ADDR_W - ROOT_BITS - STRIDE_BITS * NUM_WALK_STAGES;
+
+  typedef struct packed {
+    logic [CB_INDEX_W-1:0] cb_index;
+    logic [EPOCH_W-1:0] epoch;
+    logic [HASH_W-1:0] hash;
+    logic [SECOND_KEY_W-1:0] key;
+    action_e miss_action;
+    best_match_t best;
+    node_ptr_t node;
+  } recirculation_t;
 
   typedef struct packed {
     action_e action;

@@ -1,4 +1,5 @@
 rtl/kl_pkg.sv
+rtl/kl_recirculation.sv
 rtl/kl_front_end.sv
 rtl/kl_completion_buffer.sv
 rtl/kl_epoch_tracker.sv

@@ -5,9 +5,16 @@ module kl_front_smoke_tb;
   localparam int unsigned PIPE_STAGES = OFFSET_RESPONSE - 1;
   localparam int unsigned IPV4_ADDR_W = 32;
   localparam longint unsigned LATENCY = 64'(LOOKUP_LATENCY);
+  localparam longint unsigned DEEP_LATENCY = 92;
+  localparam longint unsigned REENTRY_DELAY = 48;
+  localparam longint unsigned JOIN_DELAY = REENTRY_DELAY + 7;
+
+  // pipe entries in the cycle before walk stage 1 and in the cycle that leaves walk stage 8
+  localparam int unsigned JOIN_STAGE = 5;
+  localparam int unsigned LAST_STAGE = 37;
 
   // check categories
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     CHK_SLOT,
     CHK_INIT,
     CHK_RESET_QUIET,
@@ -22,6 +29,7 @@ module kl_front_smoke_tb;
     CHK_EPOCH_ADVANCE,
     CHK_LIVE_WINDOW,
     CHK_DRAIN,
+    CHK_REENTRY,
     CHK_COVERAGE,
     CHK_END_STATE
   } check_e;
@@ -30,6 +38,7 @@ module kl_front_smoke_tb;
 
   typedef struct {
     longint unsigned admit_edge;
+    longint unsigned latency;
     response_t response;
   } expected_t;
 
@@ -67,6 +76,9 @@ module kl_front_smoke_tb;
   epoch_t oldest;
   logic drain_valid;
   epoch_t drain_epoch;
+  walk_token_t last_token;
+  logic recirculate;
+  walk_token_t reentry_token;
 
   kl_front_end #(
       .INIT_DEPTH(INIT_DEPTH)
@@ -84,6 +96,9 @@ module kl_front_smoke_tb;
       .o_admit         (admit),
       .i_epoch         (epoch),
       .o_lookup        (admitted),
+      .i_last_token    (last_token),
+      .o_recirculate   (recirculate),
+      .o_reentry_token (reentry_token),
       .o_slot          (slot),
       .o_init_active   (init_active),
       .o_init_index    (init_index),
@@ -133,8 +148,32 @@ module kl_front_smoke_tb;
     return response;
   endfunction
 
-  // fixed-latency stand-in for the lookup pipeline
+  // an IPv6 key with bit 5 set still holds a child after walk stage 8
+  function automatic logic deep(logic family, logic [ADDR_W-1:0] key);
+    return family && key[5];
+  endfunction
+
+  // walk state carried through the recirculation, made from the fields that survive it
+  function automatic walk_token_t walk_state(lookup_t lookup);
+    walk_token_t token;
+    token = '0;
+    token.lookup = lookup;
+    token.miss_action = action_e'(lookup.hash[1:0]);
+    token.best.valid = lookup.key[6];
+    token.best.result = {lookup.key[7], lookup.hash ^ lookup.key[23:8]};
+    token.best.length = lookup.key[31:24];
+    token.node = node_ptr_t'(lookup.key[47:27] ^ {5'd0, lookup.hash});
+    return token;
+  endfunction
+
+  // fixed-latency stand-in for the lookup pipeline, which takes back a first pass that recirculates
   lookup_t pipe_r[PIPE_STAGES];
+
+  always_comb begin
+    last_token = walk_state(pipe_r[LAST_STAGE]);
+    last_token.walk_active = pipe_r[LAST_STAGE].valid && !pipe_r[LAST_STAGE].pass &&
+        deep(pipe_r[LAST_STAGE].family, pipe_r[LAST_STAGE].key);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -146,6 +185,8 @@ module kl_front_smoke_tb;
       for (int unsigned s = 1; s < PIPE_STAGES; s++) begin
         pipe_r[s] <= pipe_r[s-1];
       end
+      if (reentry_token.lookup.valid) pipe_r[JOIN_STAGE+1] <= reentry_token.lookup;
+      if (recirculate) pipe_r[LAST_STAGE+1].valid <= 1'b0;
     end
   end
 
@@ -185,6 +226,8 @@ module kl_front_smoke_tb;
   int unsigned m_outstanding;
   logic [CB_INDEX_W-1:0] m_alloc_index;
   expected_t expected_q[$];
+  longint unsigned reentry_q[$];
+  longint unsigned join_q[$];
   longint unsigned last_transfer_edge;
   logic last_admit;
   lookup_t last_lookup;
@@ -209,6 +252,9 @@ module kl_front_smoke_tb;
   int unsigned cov_resets;
   int unsigned cov_ready_valid_low;
   int unsigned cov_ready_valid_high;
+  int unsigned cov_reentries;
+  int unsigned cov_reentry_full;
+  int unsigned cov_latency_92;
 
   function automatic void model_reset();
     m_slot = '0;
@@ -216,6 +262,8 @@ module kl_front_smoke_tb;
     m_outstanding = 0;
     m_alloc_index = '0;
     expected_q.delete();
+    reentry_q.delete();
+    join_q.delete();
     last_transfer_edge = 0;
     last_admit = 1'b0;
     last_lookup = '0;
@@ -262,6 +310,8 @@ module kl_front_smoke_tb;
     logic [NUM_EPOCHS-1:0] expected_live;
     logic expected_drain;
     logic advance_now;
+    logic reentry_now;
+    walk_token_t carried;
     expected_t entry;
 
     // slot counter and initialization
@@ -281,9 +331,34 @@ module kl_front_smoke_tb;
       check(CHK_INIT, !init_active && init_done, "init still active or done low after the pass");
     end
 
+    // re-entry in the admission slot 48 edges after its own, joining stage 1 seven edges later
+    reentry_now = (reentry_q.size() > 0) && (reentry_q[0] == edge_count);
+    if (reentry_now) begin
+      void'(reentry_q.pop_front());
+      check(CHK_REENTRY, m_slot != ADMISSION_BUBBLE, "re-entry in the write slot");
+      cov_reentries++;
+      if (m_outstanding >= CB_DEPTH) cov_reentry_full++;
+    end
+    if (reentry_token.lookup.valid) begin
+      check(CHK_REENTRY, (join_q.size() > 0) && (join_q[0] == edge_count), $sformatf(
+            "re-entering token at edge %0d, expected %0d", edge_count,
+            (join_q.size() > 0) ? join_q[0] : 0));
+      if (join_q.size() > 0) void'(join_q.pop_front());
+      check(CHK_REENTRY, !pipe_r[JOIN_STAGE].valid, "re-entering token meets an admitted lookup");
+      carried = walk_state(reentry_token.lookup);
+      check(CHK_REENTRY, reentry_token.lookup.pass && reentry_token.lookup.family &&
+            reentry_token.walk_active && !reentry_token.ecc_error &&
+            (reentry_token.best == carried.best) && (reentry_token.node == carried.node) &&
+            (reentry_token.miss_action == carried.miss_action), "re-entering token fields");
+    end else begin
+      check(CHK_REENTRY, (join_q.size() == 0) || (join_q[0] != edge_count),
+            "re-entering token missing");
+      if ((join_q.size() > 0) && (join_q[0] == edge_count)) void'(join_q.pop_front());
+    end
+
     // ready
     expected_ready = expected_init_done && (m_slot != ADMISSION_BUBBLE) &&
-        (m_outstanding < CB_DEPTH);
+        (m_outstanding < CB_DEPTH) && !reentry_now;
     check(CHK_READY, req_ready == expected_ready, $sformatf(
           "ready %0b, expected %0b (slot %0d, outstanding %0d, valid %0b)",
           req_ready,
@@ -302,7 +377,7 @@ module kl_front_smoke_tb;
     end
 
     // fifteen of sixteen
-    admit_history = {admit_history[14:0], admit};
+    admit_history = {admit_history[14:0], admit || reentry_now};
     if (expected_init_done && req_valid && (m_outstanding < CB_DEPTH - 16)) begin
       full_rate_run++;
     end else begin
@@ -331,8 +406,15 @@ module kl_front_smoke_tb;
       last_lookup.key = model_key(req_family, req_addr);
       last_lookup.hash = req_hash;
       entry.admit_edge = edge_count;
+      entry.latency = LATENCY;
       entry.response =
           model_response(req_vrf, req_family, model_key(req_family, req_addr), req_hash);
+      if (deep(req_family, req_addr)) begin
+        entry.latency = DEEP_LATENCY;
+        entry.response = model_response('0, 1'b1, ADDR_W'(req_addr[SECOND_KEY_W-1:0]), req_hash);
+        reentry_q.push_back(edge_count + REENTRY_DELAY);
+        join_q.push_back(edge_count + JOIN_DELAY);
+      end
       expected_q.push_back(entry);
       m_alloc_index = (m_alloc_index == CB_INDEX_W'(CB_DEPTH - 1)) ? '0 : m_alloc_index + 1'b1;
       taken = 1'b1;
@@ -341,12 +423,14 @@ module kl_front_smoke_tb;
     // response timing, order and payload
     expected_valid = 1'b0;
     if (expected_q.size() > 0) begin
-      earliest = expected_q[0].admit_edge + LATENCY;
+      earliest = expected_q[0].admit_edge + expected_q[0].latency;
       if (last_transfer_edge + 1 > earliest) earliest = last_transfer_edge + 1;
       expected_valid = edge_count >= earliest;
-      if ((edge_count == expected_q[0].admit_edge + LATENCY) && rsp_ready) begin
-        check(CHK_LATENCY, rsp_valid, "response not transferred 44 edges after admission");
-        cov_latency_44++;
+      if ((edge_count == expected_q[0].admit_edge + expected_q[0].latency) && rsp_ready) begin
+        check(CHK_LATENCY, rsp_valid, $sformatf(
+              "response not transferred %0d edges after admission", expected_q[0].latency));
+        if (expected_q[0].latency == LATENCY) cov_latency_44++;
+        else cov_latency_92++;
       end
     end
     check(CHK_RSP_TIMING, rsp_valid == expected_valid, $sformatf(
@@ -355,7 +439,7 @@ module kl_front_smoke_tb;
       check(CHK_RSP_ORDER, rsp == expected_q[0].response, $sformatf(
             "response %h, expected %h", rsp, expected_q[0].response));
       if (rsp_ready) begin
-        if (edge_count > expected_q[0].admit_edge + LATENCY) cov_held_responses++;
+        if (edge_count > expected_q[0].admit_edge + expected_q[0].latency) cov_held_responses++;
         void'(expected_q.pop_front());
         last_transfer_edge = edge_count;
         m_outstanding--;
@@ -494,6 +578,8 @@ module kl_front_smoke_tb;
              cov_window_full, cov_drains, cov_sixteen_windows, cov_resets);
     $display("coverage: ready with valid high %0d, with valid low %0d", cov_ready_valid_high,
              cov_ready_valid_low);
+    $display("coverage: re-entries %0d, re-entries with the buffer full %0d, latency-92 responses %0d",
+             cov_reentries, cov_reentry_full, cov_latency_92);
     $display("%0d passed, %0d failed", passed, failed);
   endtask
 
@@ -545,6 +631,7 @@ module kl_front_smoke_tb;
 
     check(CHK_END_STATE, expected_q.size() == 0, $sformatf(
           "%0d responses never given", expected_q.size()));
+    check(CHK_END_STATE, (reentry_q.size() == 0) && (join_q.size() == 0), "re-entries never made");
     check(CHK_END_STATE, closed_q.size() == 0, $sformatf(
           "%0d closed epochs never reported", closed_q.size()));
     for (int unsigned e = 0; e < NUM_EPOCHS; e++) begin
@@ -565,6 +652,9 @@ module kl_front_smoke_tb;
     check(CHK_COVERAGE, cov_resets >= 2, "no reset in mid-traffic");
     check(CHK_COVERAGE, (cov_ready_valid_high > 0) && (cov_ready_valid_low > 0),
           "ready not seen with both valid values");
+    check(CHK_COVERAGE, cov_reentries > 0, "no re-entry");
+    check(CHK_COVERAGE, cov_reentry_full > 0, "no re-entry with the buffer full");
+    check(CHK_COVERAGE, cov_latency_92 > 0, "no recirculated response at latency 92");
 
     report();
     $finish;
