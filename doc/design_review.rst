@@ -22,8 +22,9 @@ issues).
      - The epoch advances only into an epoch whose count is zero, and flips never wait, so live
        epochs stay one contiguous window.
      - ``front_smoke`` (advance rule and live window), ``make formal`` (no reuse while a lookup in
-       flight at the free can still read the unit), the protocol models (``make model``). Planned:
-       top-level flips in every write slot with recirculating lookups.
+       flight at the free can still read the unit), the protocol models (``make model``),
+       ``ipv6_recirculation`` (backdoor flips in back-to-back write slots with recirculating
+       lookups in flight). Planned: the same with flips and reuse through the update path.
    * - 2
      - An overlay run could not express a delete under a shorter prefix (0/4 over 10/8 over
        10.16/12), nor remove an emptied stage-1 child.
@@ -78,8 +79,10 @@ issues).
      - Medium
      - A single-pass lookup responds 44 cycles after admission unless an earlier response is still
        waiting, and then in the cycle after it (interface specification, Latency).
-     - ``front_smoke``, ``ipv4_full_rate`` and ``ipv4_backpressure`` measure every response.
-       Planned: mixed IPv4 and IPv6 traffic once recirculation exists.
+     - ``front_smoke``, ``ipv4_full_rate``, ``ipv4_backpressure``, ``ipv6_recirculation``,
+       ``ipv6_backpressure`` and ``ipv6_admission`` measure every response, with mixed IPv4 and
+       recirculating IPv6 traffic in the last three (recirculated responses at exactly 92 cycles
+       with the port ready).
    * - 9
      - The first memory sizes did not hold the stated route counts.
      - High

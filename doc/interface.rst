@@ -102,9 +102,41 @@ edge is the request's admission edge.
      - Flow hash, used only to choose an ECMP member.
 
 ``o_req_ready`` is low during reset and during the initialization pass, low in one cycle of every
-16 (the write slot), and low whenever the 96-entry completion buffer has no free entry. Nothing else
-lowers it. In particular route changes never stall admission. With the response port always ready,
-the block admits exactly 15 requests in every 16 consecutive cycles.
+16 (the write slot), low in the cycle before each edge at which a recirculating lookup re-enters
+(see Recirculation), and low whenever the 96-entry completion buffer has no free entry. Nothing else
+lowers it. In particular route changes never stall admission.
+
+Recirculation
+~~~~~~~~~~~~~
+
+The walk covers the first 80 address bits in one pass. An IPv6 lookup recirculates when the table
+version it reads holds a prefix longer than 80 bits whose first 80 bits equal those of the address,
+unless an uncorrectable error ends its walk earlier. Every other lookup, and every IPv4 lookup, is
+single-pass. A lookup admitted at edge n that recirculates re-enters at edge n + 48. It takes that
+edge's admission, so ``o_req_ready`` is low in the cycle before it whatever else happens, and it
+never waits for a free completion-buffer entry or for the response port.
+
+With ``i_req_valid`` held high and ``i_rsp_ready`` always high, the completion buffer never fills
+(every response then transfers within 92 cycles of its admission, and at most 87 requests are
+admitted in any 92 consecutive cycles). The admissions and re-entries in any 16 consecutive cycles
+then number exactly 15. When a share r of the admitted lookups recirculate, the block admits on
+average 15 / (1 + r) requests per 16 cycles, as the following table gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Recirculating share r
+     - Requests admitted per 16 cycles
+   * - 0
+     - 15
+   * - 1/4
+     - 12
+   * - 1/3
+     - 11.25
+   * - 1/2
+     - 10
+   * - 1
+     - 7.5
 
 Lookup response
 ---------------
@@ -202,10 +234,14 @@ b[m-1] (0 for m = 0) up to b[m] - 1 (255 for m = L), so weights have a resolutio
 Latency
 ~~~~~~~
 
-A single-pass lookup (every IPv4 lookup) admitted at edge n transfers its response at edge n + 44
-when ``i_rsp_ready`` is high and every earlier response has transferred by edge n + 43. Otherwise it
-is presented in the cycle after the previous response transfers. Because responses are in request
-order, a lookup behind a held response or behind a slower recirculated lookup waits for it.
+A single-pass lookup admitted at edge n transfers its response at edge n + 44 when ``i_rsp_ready``
+is high and every earlier response has transferred by edge n + 43. A recirculated lookup admitted at
+edge n transfers its response at edge n + 92 when ``i_rsp_ready`` is high and every earlier response
+has transferred by edge n + 91. Otherwise a response is presented in the cycle after the previous
+response transfers. Because responses are in request order, a lookup behind a held response or
+behind a recirculated lookup waits for it, so with mixed traffic many single-pass lookups respond
+later than 44 cycles. With the response port always ready, every response transfers within 92
+cycles of its admission.
 
 Host control (AXI4-Lite slave)
 ------------------------------

@@ -53,8 +53,8 @@ response transfers at edge n + 44. The completion buffer holds a response whose 
 The 128-bit key holds an IPv4 address in bits 127:96 with bits 95:0 cleared by the front end. The
 root consumes bits 127:112. Pass-1 walk stage k consumes bits 111 - 8(k - 1) down to 104 - 8(k - 1)
 and its prefix lengths start at base 16 + 8(k - 1), so the stage's key byte is always the eight bits
-below the base (bits 127 - base down to 120 - base). A recirculated IPv6 pass (not built yet) walks
-stages 1 to 6 over bits 47:0 with bases 80 to 120.
+below the base (bits 127 - base down to 120 - base). The recirculated IPv6 pass walks stages 1 to 6
+over bits 47:0 with bases 80 to 120 (stage k consumes bits 47 - 8(k - 1) down to 40 - 8(k - 1)).
 
 Token
 ~~~~~
@@ -64,6 +64,60 @@ holds the lookup (``lookup_t``: completion-buffer index, epoch, VRF, family, pas
 VRF's miss action, the best match so far (valid, result, length), the pointer of the next node (with
 ``walk_active``) and the ECC-error flag. A stage whose token has ``walk_active`` low, or has the ECC
 error set, reads nothing and passes the token on unchanged.
+
+Recirculation
+~~~~~~~~~~~~~
+
+A token that leaves walk stage 8 valid, with ``walk_active`` set, no ECC error, family IPv6 and
+pass 0 still holds a child pointer, and recirculates. The front end's recirculation buffer
+(``kl_recirculation``) captures it in the cycle in which the result stage would take it, and the top
+level clears the token's valid bit on the way to the result stage, so that stage writes no response
+and releases no in-flight count for it. The buffer keeps a ``recirculation_t``: the
+completion-buffer index, the epoch tag, the flow hash, key bits 47:0, the miss action, the best match
+and the child pointer.
+
+The lookup admitted at edge n re-enters at edge m = n + 48 (``RECIRCULATION_DELAY``). Because 48 is
+a whole number of frames, edge m has the slot of edge n, so it is never the write slot and every
+memory sees the second pass at the offsets of an ordinary admission at m. In the cycle before edge m
+the buffer holds ``o_req_ready`` low, and the admission register stays empty, so the root stage reads
+nothing in that slot. The buffer presents the token to walk stage 1 in the cycle before edge m + 7,
+where the root stage has no token, with pass set, its VRF field zero and key bits 127:48 zero.
+Stages 7 and 8 pass it through, and the result stage treats it as any lookup.
+
+.. list-table:: Recirculated lookup (edges after the admission edge n)
+   :header-rows: 1
+
+   * - Event
+     - Edge
+   * - Token leaves walk stage 8 and is captured
+     - n + 39 (cycle before)
+   * - Re-entry, ``o_req_ready`` low in the cycle before
+     - n + 48
+   * - Token joins walk stage 1
+     - n + 55 (cycle before)
+   * - Walk stage k fence and run reads, k = 1 to 6
+     - n + 51 + 4k, n + 53 + 4k
+   * - ECMP group and next-hop reads
+     - n + 87, n + 89
+   * - Response register loaded, in-flight count released
+     - n + 91
+   * - Response transfers (port ready, no earlier response waiting)
+     - n + 92
+
+The buffer has one entry per slot value. An entry is written when its lookup is captured and read
+into the stage-1 register exactly one frame later, one cycle before the slot value returns, so it is
+never rewritten before it is read. The entry due for re-entry is the one written nine cycles
+earlier, which gives the ready gate from registers only. A re-entry never waits: its slot is fixed
+when its lookup is admitted, a full completion buffer stops only new requests, and the response port
+affects only the completion buffer.
+
+The second pass could begin as early as edge n + 40, but any delay that is not a whole number of
+frames can land on the write slot and would need an arbiter and a variable latency. Three frames
+give a fixed latency of 92 cycles, inside the 96 allowed.
+
+Nodes of both passes share the stage memories: walk stage k holds the nodes of level k (first pass)
+and level k + 8 (second pass). The full-length prefix of a stage-8 cluster (a /80) over a child
+becomes the header of the second-pass stage-1 node, with length 80.
 
 Descriptors
 -----------
@@ -176,7 +230,8 @@ The member is found from the one-hot edge of the boundary compares. The next-hop
 4 bits, ``next_hop_entry_t``) is read at offset 41 with the chosen index. The lookup uses all eight
 boundary words and the chosen member word of an ECMP line, and the next-hop word. An uncorrectable
 error in any of them turns the response into a punt with the ECC-error flag. The lookup's in-flight
-count is released at edge n + 43, after its next-hop read.
+count is released at edge n + 43, after its next-hop read, or at edge n + 91 for a recirculated
+lookup.
 
 Memories and the RAM wrapper
 ----------------------------
@@ -462,7 +517,9 @@ The epoch tracker keeps four epochs and an in-flight counter for each. A lookup 
 current epoch from its admission until its next-hop read. After a flip the tracker advances to the
 next epoch as soon as that epoch's count is zero, without waiting for another flip, and flips never
 wait. Live epochs therefore form one contiguous window, and an epoch that is no longer current drains
-within the recirculated latency (about 85 cycles) because the pipeline never stalls.
+within 91 cycles, the recirculated lookup's last read, because the pipeline never stalls. A
+recirculating lookup is not released at the end of its first pass, so no line that either pass can
+read is reused before its next-hop read.
 
 Free lists
 ~~~~~~~~~~

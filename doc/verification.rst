@@ -219,6 +219,22 @@ Every test below passes on seeds 1 to 15.
    * - ``ipv6_single_pass``
      - IPv6 routes of 17 to 80 bits under a few /16s beside IPv4 routes, in a compact VRF and next
        to a direct IPv4 root, walking stages 1 to 8 in one pass. Versions under traffic.
+   * - ``ipv6_recirculation``
+     - IPv6 tables with matches past /80 (second-pass nodes at stages 1 to 6) beside IPv4 routes, a
+       compact VRF and a direct IPv4 root. Hand-worked cases: a /80 over a /96 (the /80 as the
+       header of a second-pass node), a /80 with nothing below it, a /81 beside a /80, a /81 alone,
+       a /127 and a /128 beside each other under a /120, and /128 routes at key bytes 0 and 255.
+       20,000 lookups of both families at full rate, then 40 versions under traffic, most in
+       back-to-back write slots. Every response at its due edge (44 or 92 cycles, or the cycle after
+       the previous response), every ``o_req_ready`` value including the re-entry slots, and 15
+       admissions and re-entries in every 16-cycle window.
+   * - ``ipv6_backpressure``
+     - The same tables with random ``i_rsp_ready`` and long holds that fill the completion buffer,
+       re-entries while it is full, and versions under traffic.
+   * - ``ipv6_admission``
+     - Continuous requests in which one in k is a recirculating IPv6 lookup (k = 4, 3, 2, 1, and
+       none): admissions plus re-entries in 150 frames equal 15 per frame, and the admissions per 16
+       cycles match 15 / (1 + 1/k) within 4 over the window.
    * - ``direct_root``
      - Direct-root VRFs with overlays: nested short prefixes (0/4, 10/8, 10.16/12) deleted inner
        first and outer next, before and after a drain, a child appearing, the last route under a
@@ -336,6 +352,12 @@ a cover point it requires was not reached.
    * - ``walk.stage<k>.FORMAT_<f>``
      - A node of format f placed at walk stage k
      - ``ipv4_formats`` (stages 1 and 2, every format), ``ipv6_single_pass`` (stages 3, 6, 8)
+   * - ``walk.pass2.stage<k>.FORMAT_<f>``
+     - A second-pass node of format f placed at walk stage k
+     - ``ipv6_recirculation`` (stages 1 and 6, quarter and fence)
+   * - ``lookup.recirculated``, ``lookup.reentry_while_full``
+     - A lookup that recirculated, and a re-entry while the completion buffer was full
+     - ``ipv6_recirculation``, ``ipv6_admission`` (the first), ``ipv6_backpressure`` (both)
    * - ``walk.header``, ``walk.fence_header``
      - A header leaf in a node, and in a fence line
      - ``ipv4_formats``

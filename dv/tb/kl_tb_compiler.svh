@@ -5,6 +5,8 @@ class kl_tb_unit;
   bit [3:0] quarters;
 endclass
 
+// a node's level is its stride from the root: walk stage k of the first pass is level k, walk
+// stage k of the recirculated pass is level 8 + k
 class kl_tb_node;
   int unsigned stage;
   bit [ADDR_W-1:0] path;
@@ -218,7 +220,7 @@ class kl_tb_compiler;
     kl_tb_cluster clusters[string];
     kl_tb_cluster cluster;
     kl_tb_cluster parent;
-    string by_stage[NUM_WALK_STAGES+1][$];
+    string by_stage[TB_LEVELS+1][$];
     kl_tb_node root;
     int unsigned short_lengths[$];
     bit [ADDR_W-1:0] short_prefixes[$];
@@ -238,7 +240,7 @@ class kl_tb_compiler;
     old_nodes = vrf_state.walk_nodes[family];
 
     if (route_set.enabled) begin
-      max_length = family == FAMILY_IPV4 ? 32 : ROOT_BITS + STRIDE_BITS * NUM_WALK_STAGES;
+      max_length = family == FAMILY_IPV4 ? 32 : ADDR_W;
 
       // sort routes into the default, root lengths and clusters
       foreach (route_set.routes[family][key]) begin
@@ -253,7 +255,7 @@ class kl_tb_compiler;
           short_results.push_back(route_set.routes[family][key]);
         end else begin
           if (length > max_length)
-            kl_tb_report::fail($sformatf("tb table compiler: /%0d needs a second pass", length));
+            kl_tb_report::fail($sformatf("tb table compiler: /%0d too long", length));
           stage = (length - ROOT_BITS - 1) / STRIDE_BITS + 1;
           for (int unsigned j = 1; j <= stage; j++) begin
             name = node_name(j, prefix & tb_mask(stage_base(j)));
@@ -275,7 +277,7 @@ class kl_tb_compiler;
       end
 
       // walk nodes, deepest first so child pointers are known
-      for (int s = NUM_WALK_STAGES; s >= 1; s--) begin
+      for (int s = TB_LEVELS; s >= 1; s--) begin
         foreach (by_stage[s][i]) begin
           fresh[by_stage[s][i]] = build_walk(clusters[by_stage[s][i]], route_set, family);
         end
@@ -502,13 +504,14 @@ class kl_tb_compiler;
       kl_tb_report::fail($sformatf("tb table compiler: %s full", what));
   endfunction
 
-  local function kl_tb_node place_walk(int unsigned stage, walk_entry_t entries[$],
+  local function kl_tb_node place_walk(int unsigned level, walk_entry_t entries[$],
                                        bit header_valid, walk_leaf_t header_leaf);
     kl_tb_node node;
     node_format_e format;
     kl_tb_data_t data;
     walk_fence_line_t fence;
     walk_entry_t header;
+    int unsigned stage;
     bit paired[$];
     int unsigned starts[$];
     int unsigned counts[$];
@@ -520,9 +523,12 @@ class kl_tb_compiler;
     string what;
 
     node   = new();
+    stage  = tb_level_stage(level);
     what   = $sformatf("stage %0d", stage);
     format = choose_format(entries.size() + 32'(header_valid), entries.size());
-    kl_tb_coverage::hit($sformatf("walk.stage%0d.%s", stage, format.name()));
+    if (level > NUM_WALK_STAGES)
+      kl_tb_coverage::hit($sformatf("walk.pass2.stage%0d.%s", stage, format.name()));
+    else kl_tb_coverage::hit($sformatf("walk.stage%0d.%s", stage, format.name()));
     if (format != FORMAT_FENCE) begin
       take(run_space[stage], format, {what, " run lines"}, line, quarter);
       data  = '0;

@@ -22,6 +22,10 @@ class kl_tb_lookup_agent;
   longint last_transfer;
   int unsigned occupancy;
 
+  // recirculation, from the testbench's walk of its own images
+  kl_tb_lookup_request unclassified;
+  longint reentries[$];
+
   // admission pattern
   bit ready_seen;
   longint first_ready;
@@ -37,6 +41,12 @@ class kl_tb_lookup_agent;
   int unsigned exact_latency;
   int unsigned latency_min;
   int unsigned latency_max;
+  int unsigned recirculated;
+  int unsigned reentered;
+  int unsigned recirculated_responses;
+  int unsigned recirculated_exact;
+  int unsigned recirculated_latency_max;
+  int unsigned single_latency_max;
   int unsigned max_occupancy;
   int unsigned full_cycles;
   int unsigned held_cycles;
@@ -55,6 +65,12 @@ class kl_tb_lookup_agent;
     exact_latency = 0;
     latency_min = '1;
     latency_max = 0;
+    recirculated = 0;
+    reentered = 0;
+    recirculated_responses = 0;
+    recirculated_exact = 0;
+    recirculated_latency_max = 0;
+    single_latency_max = 0;
     max_occupancy = 0;
     full_cycles = 0;
     held_cycles = 0;
@@ -67,6 +83,8 @@ class kl_tb_lookup_agent;
     presenting = 0;
     hold_left = 0;
     in_flight.delete();
+    unclassified = null;
+    reentries.delete();
     last_transfer = -1000;
     occupancy = 0;
     ready_seen = 0;
@@ -98,25 +116,51 @@ class kl_tb_lookup_agent;
     longint due;
     int unsigned latency;
     bit admit;
+    bit reentry;
     string reason;
 
-    // ready: low only in the write slot and when the completion buffer is full
+    // A lookup is classified at the edge after its admission, where it samples its descriptor, so
+    // a flip landing in between is seen as the block sees it.
+    if (unclassified != null) begin
+      void'(model.walker.lookup(unclassified.vrf, unclassified.family, unclassified.address,
+                                unclassified.hash));
+      unclassified.recirculated = model.walker.recirculated;
+      if (unclassified.recirculated) begin
+        reentries.push_back(unclassified.admitted + TB_REENTRY_DELAY);
+        recirculated++;
+        kl_tb_coverage::hit("lookup.recirculated");
+      end
+      unclassified = null;
+    end
+    reentry = reentries.size() > 0 && reentries[0] == at;
+    if (reentry) begin
+      void'(reentries.pop_front());
+      reentered++;
+      if (occupancy >= CB_DEPTH) kl_tb_coverage::hit("lookup.reentry_while_full");
+    end
+
+    // ready: low only in the write slot, when a lookup re-enters and when the completion buffer
+    // is full
     if (vif.req_ready && !ready_seen) begin
       ready_seen  = 1;
       first_ready = at;
     end
     if (ready_seen) begin
       if (phase < 0) begin
-        if (!vif.req_ready && occupancy < CB_DEPTH) phase = int'(at % 16);
-      end else if (vif.req_ready != ((at % 16) != longint'(phase) && occupancy < CB_DEPTH)) begin
+        if (!vif.req_ready && occupancy < CB_DEPTH && !reentry) phase = int'(at % 16);
+      end else if (vif.req_ready != ((at % 16) != longint'(phase) && occupancy < CB_DEPTH && !reentry))
+      begin
         kl_tb_report::fail($sformatf(
-                           "o_req_ready=%0d at edge %0d, slot %0d of 16 after the write slot, %0d in flight",
+                           "o_req_ready=%0d at edge %0d, slot %0d of 16 after the write slot, %0d in flight, re-entry %0d",
                            vif.req_ready,
                            at,
                            (at - phase + 16) % 16,
-                           occupancy
+                           occupancy,
+                           reentry
                            ));
       end
+      if (reentry && longint'(phase) == at % 16)
+        kl_tb_report::fail($sformatf("re-entry due in the write slot at edge %0d", at));
       if (occupancy >= CB_DEPTH) full_cycles++;
     end
 
@@ -127,22 +171,25 @@ class kl_tb_lookup_agent;
       current.admitted  = at;
       current.presented = -1;
       in_flight.push_back(current);
+      unclassified = current;
       current = null;
       presenting = 0;
       admitted++;
     end
 
-    // 15 admissions in every 16 cycles of continuous requests
+    // admissions and re-entries fill 15 of every 16 cycles of continuous requests
     if (ready_seen && phase >= 0) begin
       window_valid = {window_valid[14:0], vif.req_valid};
-      window_admit = {window_admit[14:0], admit};
+      window_admit = {window_admit[14:0], admit || reentry};
       window_open  = {window_open[14:0], occupancy < CB_DEPTH};
       if (&window_valid && &window_open) begin
         windows_checked++;
         if ($countones(window_admit) != 15)
-          kl_tb_report::fail(
-              $sformatf(
-              "%0d admissions in the 16 cycles ending at edge %0d", $countones(window_admit), at));
+          kl_tb_report::fail($sformatf(
+                             "%0d admissions and re-entries in the 16 cycles ending at edge %0d",
+                             $countones(window_admit),
+                             at
+                             ));
       end
     end
 
@@ -152,7 +199,7 @@ class kl_tb_lookup_agent;
         kl_tb_report::fail($sformatf("o_rsp_valid at edge %0d with no lookup in flight", at));
     end else begin
       head = in_flight[0];
-      due  = head.admitted + LOOKUP_LATENCY;
+      due  = head.admitted + (head.recirculated ? TB_RECIRCULATED_LATENCY : LOOKUP_LATENCY);
       if (last_transfer + 1 > due) due = last_transfer + 1;
       if (vif.rsp_valid) begin
         if (head.presented < 0) begin
@@ -175,9 +222,16 @@ class kl_tb_lookup_agent;
               vif.rsp_ecc_error
           );
           latency = int'(at - head.admitted);
-          if (latency == LOOKUP_LATENCY) exact_latency++;
           if (latency < latency_min) latency_min = latency;
           if (latency > latency_max) latency_max = latency;
+          if (head.recirculated) begin
+            recirculated_responses++;
+            if (latency == TB_RECIRCULATED_LATENCY) recirculated_exact++;
+            if (latency > recirculated_latency_max) recirculated_latency_max = latency;
+          end else begin
+            if (latency == LOOKUP_LATENCY) exact_latency++;
+            if (latency > single_latency_max) single_latency_max = latency;
+          end
           responded++;
           last_transfer = at;
           void'(in_flight.pop_front());
@@ -260,12 +314,15 @@ class kl_tb_lookup_agent;
 
   function string figures();
     return $sformatf(
-        "lookups=%0d responses=%0d latency min=%0d max=%0d exact44=%0d admission windows=%0d max in flight=%0d",
+        "lookups=%0d responses=%0d latency min=%0d max=%0d exact44=%0d recirculated=%0d (exact92=%0d max=%0d) admission windows=%0d max in flight=%0d",
         admitted,
         responded,
         responded > 0 ? latency_min : 0,
         latency_max,
         exact_latency,
+        recirculated_responses,
+        recirculated_exact,
+        recirculated_latency_max,
         windows_checked,
         max_occupancy
     );

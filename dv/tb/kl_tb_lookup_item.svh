@@ -6,6 +6,7 @@ class kl_tb_lookup_request;
   bit [HASH_W-1:0] hash;
   longint admitted;
   longint presented;
+  bit recirculated;
 
   function string show();
     if (family == FAMILY_IPV4)

@@ -14,8 +14,17 @@ package kl_tb_pkg;
   localparam int unsigned TB_WORD_W = 320;
   localparam int unsigned TB_CODEWORD_W = 330;
 
-  // lines unlinked by a flip are reused only after this many cycles
-  localparam int unsigned TB_GRACE_CYCLES = 64;
+  // lines unlinked by a flip are reused only after this many cycles, which covers the 92 cycles
+  // of a recirculated lookup
+  localparam int unsigned TB_GRACE_CYCLES = 96;
+
+  // a recirculating lookup takes the admission slot 48 edges after its own and responds 92 edges
+  // after it with the response port ready
+  localparam int unsigned TB_REENTRY_DELAY = 48;
+  localparam int unsigned TB_RECIRCULATED_LATENCY = 92;
+
+  // strides below the root: eight of the first pass, six of the recirculated pass
+  localparam int unsigned TB_LEVELS = (ADDR_W - ROOT_BITS) / STRIDE_BITS;
 
   typedef enum int {
     TB_DESCRIPTOR    = 0,
@@ -99,6 +108,11 @@ package kl_tb_pkg;
     return {LENGTH_W'(length), prefix & tb_mask(length)};
   endfunction
 
+  // walk stage memory that holds a level
+  function automatic int unsigned tb_level_stage(int unsigned level);
+    return level > NUM_WALK_STAGES ? level - NUM_WALK_STAGES : level;
+  endfunction
+
   `include "kl_tb_report.svh"
   `include "kl_tb_random.svh"
   `include "kl_tb_coverage.svh"
@@ -117,6 +131,7 @@ package kl_tb_pkg;
   `include "kl_tb_env.svh"
   `include "kl_tb_test.svh"
   `include "kl_tb_tests_lookup.svh"
+  `include "kl_tb_tests_ipv6.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

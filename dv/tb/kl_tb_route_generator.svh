@@ -76,6 +76,39 @@ class kl_tb_route_generator;
     end
   endfunction
 
+  // IPv6 prefixes past /80, which take the second pass, under a few /64s; some of the first
+  // pass and a share of /127 and /128
+  function void ipv6_deep_routes(kl_tb_route_table route_set, int unsigned count,
+                                 bit [15:0] pool[$]);
+    int unsigned length;
+    int unsigned roll;
+    bit [ADDR_W-1:0] address;
+    int unsigned added;
+    int unsigned tries;
+    added = 0;
+    tries = 0;
+    while (added < count && tries < 20 * count) begin
+      tries++;
+      roll = kl_tb_random::below(100);
+      if (roll < 25) length = 128;
+      else if (roll < 35) length = 127;
+      else if (roll < 50) length = 96;
+      else if (roll < 58) length = 112;
+      else if (roll < 66) length = 81;
+      else if (roll < 72) length = 80;
+      else if (roll < 76) length = 64;
+      else length = kl_tb_random::range(81, 128);
+      address = kl_tb_random::bits128();
+      address[127:112] = pool[kl_tb_random::below(pool.size())];
+      address[111:64] = 48'(kl_tb_random::below(6));
+      address[63:48] = 16'(kl_tb_random::below(4));
+      if (kl_tb_random::chance(50)) address[47:16] = 32'(kl_tb_random::below(4));
+      if (route_set.present(FAMILY_IPV6, length, address)) continue;
+      route_set.add(FAMILY_IPV6, length, address, result());
+      added++;
+    end
+  endfunction
+
   static function void make_pool(int unsigned size, ref bit [15:0] pool[$]);
     bit [15:0] value;
     pool.delete();

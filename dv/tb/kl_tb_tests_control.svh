@@ -438,6 +438,18 @@ class kl_tb_tests;
         kl_tb_test_ipv6_single_pass test = new(env);
         return test;
       end
+      "ipv6_recirculation": begin
+        kl_tb_test_ipv6_recirculation test = new(env);
+        return test;
+      end
+      "ipv6_backpressure": begin
+        kl_tb_test_ipv6_backpressure test = new(env);
+        return test;
+      end
+      "ipv6_admission": begin
+        kl_tb_test_ipv6_admission test = new(env);
+        return test;
+      end
       "version_flip": begin
         kl_tb_test_version_flip test = new(env);
         return test;

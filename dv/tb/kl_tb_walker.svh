@@ -5,6 +5,9 @@ class kl_tb_walker;
   kl_tb_image image;
   kl_tb_word_ref_t used[$];
 
+  // the last lookup still held a child after walk stage 8 and needs the second pass
+  bit recirculated;
+
   function new(kl_tb_image image);
     this.image = image;
   endfunction
@@ -89,6 +92,7 @@ class kl_tb_walker;
     kl_tb_lookup_response response;
 
     used.delete();
+    recirculated = 0;
     key = family == FAMILY_IPV4 ? {address[127:96], 96'b0} : address;
 
     // descriptor
@@ -130,10 +134,14 @@ class kl_tb_walker;
     best_result = leaf_valid ? leaf_result : descriptor.default_result;
     best_length = leaf_valid ? leaf_length : 0;
 
-    // walk stages
-    for (int unsigned stage = 1; stage <= NUM_WALK_STAGES && child_valid; stage++) begin
-      if (family == FAMILY_IPV4 && stage > 2) break;
-      walk_stage(stage, child, key, child_valid, best_valid, best_result, best_length);
+    // walk stages, then the second pass of an IPv6 lookup through stages 1 to 6
+    for (int unsigned level = 1; level <= TB_LEVELS && child_valid; level++) begin
+      if (family == FAMILY_IPV4 && level > 2) break;
+      if (level == NUM_WALK_STAGES + 1) begin
+        if (path_error()) break;
+        recirculated = 1;
+      end
+      walk_stage(level, child, key, child_valid, best_valid, best_result, best_length);
     end
     if (!best_valid) return finish(kl_tb_lookup_response::miss(descriptor.miss_action));
 
@@ -164,7 +172,7 @@ class kl_tb_walker;
   endfunction
 
   local function void walk_stage(
-      int unsigned stage, inout node_ptr_t node, input bit [ADDR_W-1:0] key, output bit child_valid,
+      int unsigned level, inout node_ptr_t node, input bit [ADDR_W-1:0] key, output bit child_valid,
       inout bit best_valid, inout kl_tb_result_t best_result, inout int unsigned best_length);
     walk_fence_line_t fence;
     walk_entry_t entries[ENTRIES_PER_LINE];
@@ -176,9 +184,11 @@ class kl_tb_walker;
     int unsigned count;
     int selected;
     bit [7:0] byte_value;
+    int unsigned stage;
 
     child_valid = 0;
-    base = ROOT_BITS + STRIDE_BITS * (stage - 1);
+    stage = tb_level_stage(level);
+    base = ROOT_BITS + STRIDE_BITS * (level - 1);
     byte_value = key[ADDR_W-1-base-:8];
     line = node.line;
     first = first_entry(node);
@@ -246,8 +256,13 @@ class kl_tb_walker;
   endfunction
 
   // an uncorrectable word on the path turns the answer into a punt
+  local function bit path_error();
+    foreach (used[i]) if (image.error_bits(used[i]) >= 2) return 1;
+    return 0;
+  endfunction
+
   local function kl_tb_lookup_response finish(kl_tb_lookup_response response);
-    foreach (used[i]) if (image.error_bits(used[i]) >= 2) return kl_tb_lookup_response::ecc_punt();
+    if (path_error()) return kl_tb_lookup_response::ecc_punt();
     return response;
   endfunction
 

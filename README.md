@@ -2,7 +2,8 @@
 
 Koratla-LPM is an SRAM-based longest-prefix-match route lookup engine for a provider-edge router's
 forwarding ASIC. It is sized for 512K IPv4 and 128K IPv6 routes across 1,024 VRFs and answers one
-lookup per slot (15 of every 16 cycles) at a fixed latency of 44 cycles, in one 360 MHz clock domain.
+lookup per slot (15 of every 16 cycles) at a fixed latency of 44 cycles (92 for an IPv6 lookup that
+recirculates), in one 360 MHz clock domain.
 
 ```
                  +-----------+   +------------+   +--------------+        +--------------+
@@ -54,7 +55,9 @@ asap7 platform for synthesis.
   roots with overlays (scope length, replacement leaf, child modes), eight walk stages with quarter,
   half, line and fence nodes, header and attached entries, and the result stage with ECMP member
   choice by folded flow hash and next-hop actions.
-- IPv6 lookups whose longest match ends within the first pass (prefixes up to /80).
+- IPv6 lookups of every prefix length. A lookup that still holds a child after walk stage 8
+  recirculates once, taking the admission slot 48 cycles after its own, and walks stages 1 to 6
+  over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - SECDED on every RAM, punt with the ECC-error flag on an uncorrectable word a lookup uses, and
   poison writes. Error counters and the last uncorrectable location in the CSRs.
 - The initialization pass after reset, the CSR map, the command FIFO (commands are held there, see
@@ -73,6 +76,8 @@ asap7 platform for synthesis.
 | --- | --- | --- | --- |
 | Single-pass latency, response port ready | 44 cycles | 44 on every response (30,000 lookups at full rate) | `make test` (`top_ipv4_full_rate_1`) |
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
+| Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
+| Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 66.8 (worst of three tables), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
 | Cycles per change over a 2,000-change burst | at most 1,440 | not measured (update path not built) | |
@@ -90,8 +95,6 @@ asap7 platform for synthesis.
   under updates, ECMP member swap mid-flow, an error in a line being replaced, add and delete within
   one grace period, a VRF commit with the response port held) are planned in
   `doc/verification.rst` and not written.
-- IPv6 recirculation is not built. An IPv6 lookup that still holds a child pointer after walk stage 8
-  is answered with its best match so far.
 - The scrubber and build B (host-route table) are not built.
 - A cluster that needs more than 256 entries is refused, which includes some ordinary dense clusters
   (255 distinct /24 runs beside one address with both a child and a /17 match). A fence node can also
