@@ -119,8 +119,9 @@ never waits for a free completion-buffer entry or for the response port.
 With ``i_req_valid`` held high and ``i_rsp_ready`` always high, the completion buffer never fills
 (every response then transfers within 92 cycles of its admission, and at most 87 requests are
 admitted in any 92 consecutive cycles). The admissions and re-entries in any 16 consecutive cycles
-then number exactly 15. When a share r of the admitted lookups recirculate, the block admits on
-average 15 / (1 + r) requests per 16 cycles, as the following table gives.
+then number exactly 15, so the requests admitted in them number 15 minus the recirculating lookups
+admitted in the 16 cycles 48 edges earlier. When a share r of the admitted lookups recirculate over a run, the block
+admits on average 15 / (1 + r) requests per 16 cycles, as the following table gives.
 
 .. list-table::
    :header-rows: 1

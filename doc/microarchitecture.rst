@@ -104,9 +104,9 @@ Stages 7 and 8 pass it through, and the result stage treats it as any lookup.
    * - Response transfers (port ready, no earlier response waiting)
      - n + 92
 
-The buffer has one entry per slot value. An entry is written when its lookup is captured and read
-into the stage-1 register exactly one frame later, one cycle before the slot value returns, so it is
-never rewritten before it is read. The entry due for re-entry is the one written nine cycles
+The buffer has one entry per slot value. An entry is written when its lookup is captured, read into
+the buffer's output register 15 cycles later and presented to stage 1 one frame after the capture,
+so it is never rewritten before it is read. The entry due for re-entry is the one written nine cycles
 earlier, which gives the ready gate from registers only. A re-entry never waits: its slot is fixed
 when its lookup is admitted, a full completion buffer stops only new requests, and the response port
 affects only the completion buffer.

@@ -193,7 +193,8 @@ listed known issue, the word ``known``.
 Tests
 -----
 
-Every test below passes on seeds 1 to 15.
+Every test below passes on seeds 1 to 15, except ``ipv6_recirculation``, ``ipv6_backpressure`` and
+``ipv6_admission``, which have been run on seeds 1 to 6 only.
 
 .. list-table::
    :header-rows: 1
