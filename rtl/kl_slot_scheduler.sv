@@ -454,7 +454,7 @@ module kl_slot_scheduler
         .o_ecc            (o_ecc[LANE])
     );
 
-    assign lane_response[LANE].rdata = SLOT_DATA_W'(response_rdata);
+    assign lane_response[LANE].rdata  = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
   end
 
@@ -579,7 +579,7 @@ module kl_slot_scheduler
     assign lane_full[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '1;
     assign lane_empty[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
     assign lane_write_pop[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
-    assign lane_response[LANE].rdata  = SLOT_DATA_W'(response_rdata);
+    assign lane_response[LANE].rdata = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
   end
 

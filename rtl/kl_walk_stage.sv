@@ -544,7 +544,7 @@ module kl_walk_stage
   logic run_decoded;
 
   assign fence_decoded = fence_decode_read || fence_slot_rvalid_r;
-  assign run_decoded = run_decode_read || run_slot_rvalid_r;
+  assign run_decoded   = run_decode_read || run_slot_rvalid_r;
 
   // a lookup reports the leaf word it used, a slot read every word
   logic [QUARTERS-1:0] leaf_counted;

@@ -551,8 +551,8 @@ class kl_tb_compiler;
     bit line_has_leaf;
     walk_entry_t entry;
 
-    node   = new();
-    what   = $sformatf("stage %0d", stage);
+    node = new();
+    what = $sformatf("stage %0d", stage);
     runs = 0;
     foreach (entries[i]) if (entries[i].kind != ENTRY_ATTACHED) runs++;
     format = choose_format(entries.size() + 32'(header_valid), runs);

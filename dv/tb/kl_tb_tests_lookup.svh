@@ -855,7 +855,7 @@ class kl_tb_test_dense_clusters extends kl_tb_test;
 
   virtual task body();
     int unsigned child;
-    int unsigned picks[$];
+    int unsigned picks [$];
     next_hops(1, 2000);
     configure(40, 1);
 
@@ -890,7 +890,8 @@ class kl_tb_test_dense_clusters extends kl_tb_test;
     // attached one), and one run more
     for (int unsigned r = 0; r < 13; r++) route(40, ipv4(10, 7, 16 * r, 0), 20, RESULT_W'(980 + r));
     route(40, ipv4(10, 7, 0, 1), 32, 999);
-    for (int unsigned r = 0; r < 14; r++) route(40, ipv4(10, 8, 16 * r, 0), 20, RESULT_W'(1000 + r));
+    for (int unsigned r = 0; r < 14; r++)
+      route(40, ipv4(10, 8, 16 * r, 0), 20, RESULT_W'(1000 + r));
     route(40, ipv4(10, 8, 0, 1), 32, 1020);
     publish(40);
     env.wait_cycles(10);

@@ -379,9 +379,9 @@ package kl_bits_tb_pkg;
 
     function new();
       foreach (walk_bits[s]) begin
-        walk_bits[s] = 0;
-        clusters[s]  = 0;
-        run_lines[s] = 0;
+        walk_bits[s]  = 0;
+        clusters[s]   = 0;
+        run_lines[s]  = 0;
         leaf_lines[s] = 0;
         foreach (formats[s][f]) formats[s][f] = 0;
       end
@@ -408,7 +408,8 @@ package kl_bits_tb_pkg;
             got.run_lines,
             got.capacity ? " refused" : ""
         );
-        if (got.leaf_lines != 0) builder = {builder, $sformatf(" and %0d leaf lines", got.leaf_lines)};
+        if (got.leaf_lines != 0)
+          builder = {builder, $sformatf(" and %0d leaf lines", got.leaf_lines)};
         expected = $sformatf(
             ", model %0d entries, %s with %0d run lines%s",
             model.entries,
@@ -418,7 +419,8 @@ package kl_bits_tb_pkg;
             model.run_lines,
             model.capacity ? " refused" : ""
         );
-        if (model.leaf_lines != 0) expected = {expected, $sformatf(" and %0d leaf lines", model.leaf_lines)};
+        if (model.leaf_lines != 0)
+          expected = {expected, $sformatf(" and %0d leaf lines", model.leaf_lines)};
         mismatches.push_back({cluster.shape(got), builder, expected});
       end
       // the node memory is counted in the layout of the model, which the builder must match
@@ -467,9 +469,10 @@ package kl_bits_tb_pkg;
       for (int unsigned s = 0; s < STAGES; s++) begin
         $display("  walk stage %0d: %0d clusters, %0d bits, %0.1f per route", s + 1, clusters[s],
                  walk_bits[s], real'(walk_bits[s]) / real'(routes));
-        $display("    quarter %0d, half %0d, line %0d, fence %0d over %0d run lines and %0d leaf lines",
-                 formats[s][FORMAT_QUARTER], formats[s][FORMAT_HALF], formats[s][FORMAT_LINE],
-                 formats[s][FORMAT_FENCE], run_lines[s], leaf_lines[s]);
+        $display(
+            "    quarter %0d, half %0d, line %0d, fence %0d over %0d run lines and %0d leaf lines",
+            formats[s][FORMAT_QUARTER], formats[s][FORMAT_HALF], formats[s][FORMAT_LINE],
+            formats[s][FORMAT_FENCE], run_lines[s], leaf_lines[s]);
       end
       if (direct) begin
         $display("  root: %0d runs, over %0d, so a direct root with an empty overlay, 0 bits",

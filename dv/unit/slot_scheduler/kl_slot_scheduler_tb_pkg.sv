@@ -159,7 +159,8 @@ package kl_slot_scheduler_tb_pkg;
       M_DESCRIPTOR, M_ROOT_RUN, M_ECMP, M_NEXT_HOP: return 4;
       M_ROOT_FENCE: return 2;
       M_DIRECT: return 3;
-      default: return ((is_fence(memory) || is_leaf(memory)) ? 0 : 2) + ((stage_of(memory) > 4) ? 1 : 0);
+      default:
+      return ((is_fence(memory) || is_leaf(memory)) ? 0 : 2) + ((stage_of(memory) > 4) ? 1 : 0);
     endcase
   endfunction
 

@@ -298,7 +298,7 @@ package kl_walk_stage_tb_pkg;
             value[q*word_width(write.memory)+b] = write.data[q*word_width(write.memory)+b];
           end
           good[q] = 1'b0;
-          bad[q] = write.poison[q];
+          bad[q]  = write.poison[q];
         end
       end
       data[write.memory][write.line] = value;
@@ -310,8 +310,13 @@ package kl_walk_stage_tb_pkg;
     function void load(line_write_t write);
       apply(write);
       backdoor.write(write.memory, write.line, kl_secded_model::encode_line(
-                     write.memory, read(write.memory, write.line),
-                     uncorrectable_words(write.memory, write.line)));
+                     write.memory,
+                     read(
+                         write.memory, write.line
+                     ),
+                     uncorrectable_words(
+                         write.memory, write.line)
+                     ));
     endfunction
 
     function void restore(memory_e memory, int unsigned line);
@@ -367,8 +372,8 @@ package kl_walk_stage_tb_pkg;
 
     function new(int unsigned fence_lines, int unsigned run_lines, int unsigned leaf_lines);
       this.fence_lines = fence_lines;
-      this.run_lines   = run_lines;
-      this.leaf_lines  = leaf_lines;
+      this.run_lines = run_lines;
+      this.leaf_lines = leaf_lines;
       leaf_mode = 1'b0;
       restart();
     endfunction
@@ -592,10 +597,11 @@ package kl_walk_stage_tb_pkg;
         walk_leaf_t run_leaf[$];
         bit run_has_leaf[$];
         if (leaf_mode) fold_attached(runs, run_leaf, run_has_leaf);
-        else foreach (runs[i]) begin
-          run_leaf.push_back('0);
-          run_has_leaf.push_back(1'b0);
-        end
+        else
+          foreach (runs[i]) begin
+            run_leaf.push_back('0);
+            run_has_leaf.push_back(1'b0);
+          end
         node.entries = runs;
         if (runs.size() > MAX_ENTRIES || free_fence_lines() == 0) return null;
         split(runs,
@@ -667,7 +673,13 @@ package kl_walk_stage_tb_pkg;
           end
           writes.push_back(write);
           if (any) begin
-            leaf_write = '{memory: MEMORY_LEAF, line: write.line, data: '0, mask: '1, poison: '0};
+            leaf_write = '{
+                memory: MEMORY_LEAF,
+                line: write.line,
+                data: '0,
+                mask: '1,
+                poison: '0
+            };
             for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
               leaf_write.data[i*LEAF_BITS+:LEAF_BITS] = leaves[i];
             end
@@ -738,8 +750,8 @@ package kl_walk_stage_tb_pkg;
 
     function new(int unsigned stage);
       memory_number[MEMORY_FENCE] = 8 + 2 * (stage - 1);
-      memory_number[MEMORY_RUN] = 9 + 2 * (stage - 1);
-      memory_number[MEMORY_LEAF] = 34 + (stage - 1);
+      memory_number[MEMORY_RUN]   = 9 + 2 * (stage - 1);
+      memory_number[MEMORY_LEAF]  = 34 + (stage - 1);
     endfunction
 
     function void fail(longint cycle, string message);
@@ -1126,7 +1138,7 @@ package kl_walk_stage_tb_pkg;
       if (run_line >= 0 && node.pointer.format == FORMAT_FENCE) begin
         int selected;
         int line_index;
-        selected = -1;
+        selected   = -1;
         line_index = -1;
         foreach (node.run_line[j]) if (node.run_line[j] == run_line) line_index = j;
         for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
@@ -1141,13 +1153,13 @@ package kl_walk_stage_tb_pkg;
         if (selected >= 0 &&
             node.line_entry[line_index*ENTRIES_PER_LINE+selected].kind == ENTRY_CHILD_LEAF) begin
           event_expect_t value;
-          int unsigned word;
+          int unsigned   word;
           word = selected / ENTRIES_PER_QUARTER;
           if (run_line >= int'(leaf_lines)) begin
             scoreboard.fail(cycle, "testbench: child with leaf outside the leaf-backed lines");
           end
-          value.corrected = memory.corrected_words(MEMORY_LEAF, run_line)[word];
-          value.uncorrectable = memory.uncorrectable_words(MEMORY_LEAF, run_line)[word];
+          value.corrected = memory.corrected_words(MEMORY_LEAF, run_line) [word];
+          value.uncorrectable = memory.uncorrectable_words(MEMORY_LEAF, run_line) [word];
           value.line = run_line;
           scoreboard.expect_event(cycle + 4, MEMORY_LEAF, value);
           if (value.uncorrectable) begin
@@ -1182,7 +1194,7 @@ package kl_walk_stage_tb_pkg;
         memory.apply(write);
       end else begin
         slot_read_expect_t read;
-        read.data   = memory.read(which, op.addr);
+        read.data = memory.read(which, op.addr);
         read.rerror = memory.uncorrectable_words(which, op.addr);
         scoreboard.reads[which][cycle+2] = read;
         scoreboard.expect_event(cycle + 2, which, line_event(which, op.addr));
@@ -1785,7 +1797,10 @@ package kl_walk_stage_tb_pkg;
       if (node.pointer.format != format || node.entries.size() != count || seen != child_leaves) begin
         env.scoreboard.fail(env.cycle, $sformatf(
                             "testbench: node of format %0d with %0d entries and %0d children with leaf",
-                            node.pointer.format, node.entries.size(), seen));
+                            node.pointer.format,
+                            node.entries.size(),
+                            seen
+                            ));
       end
     endfunction
 
@@ -1798,7 +1813,7 @@ package kl_walk_stage_tb_pkg;
       begin_test("dense clusters");
 
       // 255 distinct full-length runs beside one address with a child and a length-1 match
-      child = $urandom_range(255, 0);
+      child   = $urandom_range(255, 0);
       cluster = new(stage, 1'b0);
       cluster.add_prefix(1, child, random_result());
       cluster.add_child(child, random_pointer());
@@ -1852,7 +1867,8 @@ package kl_walk_stage_tb_pkg;
         if (a >= 8'h40 && a < 8'h80) continue;
         cluster.add_prefix(STRIDE_BITS, a, random_result());
       end
-      for (int unsigned a = 8'h42; a < 8'h80; a++) cluster.add_prefix(STRIDE_BITS, a, random_result());
+      for (int unsigned a = 8'h42; a < 8'h80; a++)
+        cluster.add_prefix(STRIDE_BITS, a, random_result());
       node = place_dense(cluster);
       expect_entries(node, FORMAT_FENCE, 255, 1);
       sweep(node);
@@ -1949,8 +1965,13 @@ package kl_walk_stage_tb_pkg;
       line = node.run_line[0];
       begin
         line_write_t write;
-        write = '{memory: MEMORY_LEAF, line: line, data: env.memory.read(MEMORY_LEAF, line),
-                  mask: 4'b0100, poison: 4'b0100};
+        write = '{
+            memory: MEMORY_LEAF,
+            line: line,
+            data: env.memory.read(MEMORY_LEAF, line),
+            mask: 4'b0100,
+            poison: 4'b0100
+        };
         env.memory.load(write);
       end
       sweep(node);
@@ -1994,7 +2015,9 @@ package kl_walk_stage_tb_pkg;
       int unsigned fence_used[$];
       int unsigned run_used[$];
       int unsigned published;
+      int unsigned leaf_writes;
       begin_test("slot accesses under full-rate lookups");
+      leaf_writes = 0;
       repeat (12) void'(random_node(1'b0));
       foreach (env.pool[i]) begin
         kl_walk_node node;
@@ -2044,7 +2067,8 @@ package kl_walk_stage_tb_pkg;
       repeat (4) leaf_scratch.push_back(env.encoder.take_leaf_line());
       foreach (env.pool[i]) begin
         foreach (env.pool[i].run_line[j]) begin
-          if (env.pool[i].run_line[j] < env.leaf_lines) leaf_used.push_back(env.pool[i].run_line[j]);
+          if (env.pool[i].run_line[j] < env.leaf_lines)
+            leaf_used.push_back(env.pool[i].run_line[j]);
         end
       end
 
@@ -2097,6 +2121,7 @@ package kl_walk_stage_tb_pkg;
             write = leaf_queue.pop_front();
             leaf_owner = owner_leaf.pop_front();
             leaf_op = env.slot_write(write);
+            leaf_writes++;
             writes_left[leaf_owner]--;
             leaf_done = writes_left[leaf_owner] == 0;
           end else if ($urandom_range(1, 0) == 0) begin
@@ -2126,6 +2151,8 @@ package kl_walk_stage_tb_pkg;
         env.scoreboard.fail(env.cycle, $sformatf(
                             "only %0d of %0d nodes published", published, pending.size()));
       end
+      $display("  %0d of %0d nodes written through the slot ports, %0d leaf lines among them",
+               published, pending.size(), leaf_writes);
       env.drain();
       for (int unsigned i = env.pool.size() - published; i < env.pool.size(); i++)
         sweep(env.pool[i]);
