@@ -94,11 +94,13 @@ module kl_alloc_mux
     end
   end
 
+`ifndef SYNTHESIS
   a_classes_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc[0] & i_alloc[1]) == '0);
 
   a_returns_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (&i_return_valid) |-> (i_return_count[0] & i_return_count[1]) == '0);
+`endif
 
 endmodule

@@ -339,7 +339,8 @@ module kl_slot_lane
     end
   end
 
-  assign o_slot_valid  = slot_valid_r;
+  // the lane registers hold random values until the first reset edge
+  assign o_slot_valid  = i_rst_n ? slot_valid_r : '0;
   assign o_slot_write  = slot_write_r;
   assign o_slot_addr   = slot_addr_r;
   assign o_slot_wdata  = slot_wdata_r;

@@ -55,11 +55,13 @@ module kl_slot_port_mux
     end
   end
 
+`ifndef SYNTHESIS
   // a waiting request is never withdrawn or changed
   a_held_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r |-> o_valid && $stable(o_req));
 
   a_one_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_ready));
+`endif
 
 endmodule
