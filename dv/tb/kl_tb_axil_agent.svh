@@ -6,6 +6,8 @@ class kl_tb_axil_item;
   bit [1:0] response;
   bit done;
   bit aborted;
+  longint accepted;
+  longint finished;
 endclass
 
 // AXI4-Lite master for CSRs and commands, one read and one write at a time, random channel delays
@@ -62,11 +64,13 @@ class kl_tb_axil_agent;
     if (write_item != null) begin
       if (vif.awvalid && vif.awready) aw_done = 1;
       if (vif.wvalid && vif.wready) w_done = 1;
+      if (aw_done && w_done && write_item.accepted < 0) write_item.accepted = at;
       if (vif.bvalid && vif.bready) begin
         if (!aw_done || !w_done)
           kl_tb_report::fail($sformatf(
                              "AXI4-Lite write response before address and data, edge %0d", at));
         write_item.response = vif.bresp;
+        write_item.finished = at;
         write_item.done = 1;
         write_item = null;
       end
@@ -75,12 +79,16 @@ class kl_tb_axil_agent;
     end
 
     if (read_item != null) begin
-      if (vif.arvalid && vif.arready) ar_done = 1;
+      if (vif.arvalid && vif.arready) begin
+        ar_done = 1;
+        read_item.accepted = at;
+      end
       if (vif.rvalid && vif.rready) begin
         if (!ar_done)
           kl_tb_report::fail($sformatf("AXI4-Lite read data before address, edge %0d", at));
         read_item.data = vif.rdata;
         read_item.response = vif.rresp;
+        read_item.finished = at;
         read_item.done = 1;
         read_item = null;
       end
@@ -153,6 +161,7 @@ class kl_tb_axil_agent;
                                        bit [3:0] strobe = 4'hf);
     kl_tb_axil_item item;
     item = new();
+    item.accepted = -1;
     item.write = 1;
     item.address = address;
     item.data = data;
@@ -164,6 +173,7 @@ class kl_tb_axil_agent;
   function kl_tb_axil_item queue_read(bit [11:0] address);
     kl_tb_axil_item item;
     item = new();
+    item.accepted = -1;
     item.address = address;
     reads.push_back(item);
     return item;

@@ -40,6 +40,7 @@ class kl_tb_env;
   kl_tb_lookup_agent lookup;
   kl_tb_axil_agent csr;
   kl_tb_host_memory host;
+  kl_tb_command_agent commands;
 
   longint cycle;
   longint watchdog = 400000;
@@ -59,6 +60,7 @@ class kl_tb_env;
     lookup = new(lookup_vif, model);
     csr = new(axil_vif);
     host = new(axi_vif);
+    commands = new(this, model);
     reset_request = 1;
     in_reset = 1;
   endfunction
@@ -86,11 +88,13 @@ class kl_tb_env;
       cycle++;
       kl_tb_report::cycle = cycle;
       if (cycle > watchdog) kl_tb_report::fail($sformatf("watchdog after %0d cycles", watchdog));
+      commands.watch(cycle);
       #1;
       if (reset_request && !in_reset) begin
         lookup.reset();
         csr.reset();
         host.reset();
+        commands.reset();
         model.clear();
         image.clear();
         compiler.clear();
@@ -224,7 +228,7 @@ class kl_tb_env;
 
   function void write_next_hop(int unsigned index, action_e action);
     image.write(TB_NEXT_HOP, 0, index, kl_tb_data_t'(action), 64'h1);
-    model.results.set_action(index, action, cycle + 1);
+    void'(model.results.set_action(index, action, cycle + 1));
   endfunction
 
   // one group line, both RAMs between the same two edges
@@ -238,7 +242,7 @@ class kl_tb_env;
     boundaries[509:504] = group.last_member;
     image.write(TB_ECMP_MEMBER, 0, index, members, '1);
     image.write(TB_ECMP_BOUNDARY, 0, index, boundaries, '1);
-    model.results.set_group(index, group, cycle + 1);
+    void'(model.results.set_group(index, group, cycle + 1));
   endfunction
 
   task wait_lookups_done(longint limit = 200000);

@@ -31,6 +31,10 @@ class kl_tb_lookup_agent;
   bit [15:0] window_open;
   int unsigned windows_checked;
 
+  // count admission slots lost beyond the write slot instead of failing on the first
+  bit count_lost;
+  int unsigned lost_slots;
+
   // figures
   int unsigned admitted;
   int unsigned responded;
@@ -108,6 +112,9 @@ class kl_tb_lookup_agent;
     if (ready_seen) begin
       if (phase < 0) begin
         if (!vif.req_ready && occupancy < CB_DEPTH) phase = int'(at % 16);
+      end else if (count_lost && !vif.req_ready && (at % 16) != longint'(phase)
+                   && occupancy < CB_DEPTH) begin
+        lost_slots++;
       end else if (vif.req_ready != ((at % 16) != longint'(phase) && occupancy < CB_DEPTH)) begin
         kl_tb_report::fail($sformatf(
                            "o_req_ready=%0d at edge %0d, slot %0d of 16 after the write slot, %0d in flight",
@@ -139,7 +146,7 @@ class kl_tb_lookup_agent;
       window_open  = {window_open[14:0], occupancy < CB_DEPTH};
       if (&window_valid && &window_open) begin
         windows_checked++;
-        if ($countones(window_admit) != 15)
+        if ($countones(window_admit) != 15 && !count_lost)
           kl_tb_report::fail(
               $sformatf(
               "%0d admissions in the 16 cycles ending at edge %0d", $countones(window_admit), at));

@@ -5,6 +5,8 @@ class kl_tb_version;
   kl_tb_route_table route_set;
 endclass
 
+typedef class kl_tb_command_model;
+
 // versioned scoreboard: a response must equal the longest match in some version of its VRF's
 // table open between admission and response, never older than one an earlier lookup saw
 class kl_tb_model;
@@ -14,6 +16,7 @@ class kl_tb_model;
   int unsigned next_number[int unsigned];
   kl_tb_result_tables results;
   kl_tb_walker walker;
+  kl_tb_command_model commands;
 
   int unsigned checked;
   int unsigned only_older;
@@ -23,6 +26,7 @@ class kl_tb_model;
   function new(kl_tb_walker walker);
     this.walker = walker;
     results = new();
+    commands = new(this);
   endfunction
 
   function void clear();
@@ -30,6 +34,7 @@ class kl_tb_model;
     floor_number.delete();
     next_number.delete();
     results.clear();
+    commands.clear();
   endfunction
 
   local function void ensure(int unsigned vrf);
@@ -63,31 +68,39 @@ class kl_tb_model;
     versions[vrf].push_back(version);
   endfunction
 
-  // the group line is read before the next hop, each at an edge of its own
+  // the group line is read with the first k_group result writes applied, the next hop later, with
+  // the first k_next_hop
   function kl_tb_lookup_response evaluate(kl_tb_route_table route_set, kl_tb_lookup_request request,
-                                          longint at, longint next_hop_at = -1);
+                                          longint k_group, longint k_next_hop = -1);
     kl_tb_result_t result;
     int unsigned length;
-    int unsigned next_hop;
-    kl_tb_ecmp_group group;
     if (!route_set.enabled) return kl_tb_lookup_response::miss(route_set.miss_action);
     if (!route_set.lookup(request.family, request.address, result, length))
       return kl_tb_lookup_response::miss(route_set.miss_action);
+    return resolve(result, length, request, k_group, k_next_hop);
+  endfunction
+
+  function kl_tb_lookup_response resolve(kl_tb_result_t result, int unsigned length,
+                                         kl_tb_lookup_request request, longint k_group,
+                                         longint k_next_hop);
+    int unsigned next_hop;
+    kl_tb_ecmp_group group;
     next_hop = result[NEXT_HOP_W-1:0];
     if (result[RESULT_W-1]) begin
-      group = results.group_at(result[ECMP_GROUP_W-1:0], at);
+      group = results.group_at(result[ECMP_GROUP_W-1:0], k_group);
       next_hop = group.next_hop[group.member(request.hash)];
     end
-    if (next_hop_at < at) next_hop_at = at;
+    if (k_next_hop < k_group) k_next_hop = k_group;
     return kl_tb_lookup_response::make(
-        results.action_at(next_hop, next_hop_at), next_hop, 1, length, 0
+        results.action_at(next_hop, k_next_hop), next_hop, 1, length, 0
     );
   endfunction
 
   // "" when the response fits some open version, otherwise the reason
   function string check(kl_tb_lookup_request request, kl_tb_lookup_response got, longint responded);
     kl_tb_version list[$];
-    longint points[$];
+    longint k_low;
+    longint k_high;
     kl_tb_lookup_response expected;
     int unsigned matched[$];
     int unsigned eligible[$];
@@ -97,6 +110,11 @@ class kl_tb_model;
     int unsigned vrf;
 
     vrf = request.vrf;
+    if (commands.manages(vrf)) begin
+      results.prune(request.admitted);
+      checked++;
+      return commands.check(request, got, responded);
+    end
     ensure(vrf);
     checked++;
 
@@ -111,18 +129,18 @@ class kl_tb_model;
     if (walker.image.has_uncorrectable())
       ecc_hit = walker.lookup(vrf, request.family, request.address, request.hash).ecc_error;
 
-    results.change_points(request.admitted, responded, points);
+    k_low  = results.applied_by(request.admitted);
+    k_high = results.opened_by(responded);
     wanted = "";
     foreach (list[i]) begin
       if (list[i].number < floor_number[vrf]) continue;
       if (list[i].opened > responded) continue;
       eligible.push_back(list[i].number);
       found = 0;
-      foreach (points[p]) begin
-        foreach (points[q]) begin
-          if (found || points[q] < points[p]) continue;
+      for (longint p = k_low; p <= k_high && !found; p++) begin
+        for (longint q = p; q <= k_high && !found; q++) begin
           expected = ecc_hit ? kl_tb_lookup_response::ecc_punt() :
-              evaluate(list[i].route_set, request, points[p], points[q]);
+              evaluate(list[i].route_set, request, p, q);
           if (expected.same(got)) found = 1;
           else if (p == q) wanted = {wanted, $sformatf(" v%0d%s", list[i].number, expected.show())};
         end

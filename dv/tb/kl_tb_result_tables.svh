@@ -31,7 +31,10 @@ class kl_tb_ecmp_group;
 endclass
 
 class kl_tb_result_change;
-  longint at;
+  longint number;
+  longint opened;
+  longint certain;
+  int unsigned seq;
   bit is_group;
   int unsigned index;
   action_e old_action;
@@ -40,17 +43,25 @@ class kl_tb_result_change;
   kl_tb_ecmp_group new_group;
 endclass
 
-// next-hop actions and ecmp groups, which change by single writes and are not versioned
+// Next-hop actions and ECMP groups, which change by single writes and are not versioned. Writes
+// take effect in the order they are logged, each at some edge between its opening and the edge at
+// which it is certain, so the tables at any edge hold the first k writes for some k, and k never
+// decreases. A backdoor write opens and is certain at the same edge. A write made by a command
+// carries the command's sequence number (0 otherwise).
 class kl_tb_result_tables;
+
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
   action_e action[int unsigned];
   kl_tb_ecmp_group group[int unsigned];
   kl_tb_result_change log[$];
+  longint logged;
 
   function void clear();
     action.delete();
     group.delete();
     log.delete();
+    logged = 0;
   endfunction
 
   function action_e current_action(int unsigned index);
@@ -66,59 +77,103 @@ class kl_tb_result_tables;
     return empty;
   endfunction
 
-  function void set_action(int unsigned index, action_e value, longint at);
+  local function kl_tb_result_change append(longint opened, longint certain, int unsigned seq);
     kl_tb_result_change change;
     change = new();
-    change.at = at;
+    change.number = logged++;
+    change.opened = opened;
+    change.certain = certain;
+    change.seq = seq;
+    log.push_back(change);
+    return change;
+  endfunction
+
+  function kl_tb_result_change set_action(int unsigned index, action_e value, longint at,
+                                          longint certain = -1, int unsigned seq = 0);
+    kl_tb_result_change change;
+    change = append(at, certain < 0 ? at : certain, seq);
     change.index = index;
     change.old_action = current_action(index);
     change.new_action = value;
-    log.push_back(change);
     action[index] = value;
+    return change;
   endfunction
 
-  function void set_group(int unsigned index, kl_tb_ecmp_group value, longint at);
+  function kl_tb_result_change set_group(int unsigned index, kl_tb_ecmp_group value, longint at,
+                                         longint certain = -1, int unsigned seq = 0);
     kl_tb_result_change change;
-    change = new();
-    change.at = at;
+    change = append(at, certain < 0 ? at : certain, seq);
     change.is_group = 1;
     change.index = index;
     change.old_group = current_group(index);
     change.new_group = value.copy();
-    log.push_back(change);
     group[index] = value.copy();
+    return change;
   endfunction
 
-  // value in force at an edge: undo the later changes
-  function action_e action_at(int unsigned index, longint at);
+  // value with the first k writes applied: undo the later ones
+  function action_e action_at(int unsigned index, longint k);
     action_e value;
     value = current_action(index);
     for (int i = log.size() - 1; i >= 0; i--) begin
-      if (log[i].at > at && !log[i].is_group && log[i].index == index) value = log[i].old_action;
+      if (log[i].number < k) break;
+      if (!log[i].is_group && log[i].index == index) value = log[i].old_action;
     end
     return value;
   endfunction
 
-  function kl_tb_ecmp_group group_at(int unsigned index, longint at);
+  function kl_tb_ecmp_group group_at(int unsigned index, longint k);
     kl_tb_ecmp_group value;
     value = current_group(index);
     for (int i = log.size() - 1; i >= 0; i--) begin
-      if (log[i].at > at && log[i].is_group && log[i].index == index) value = log[i].old_group;
+      if (log[i].number < k) break;
+      if (log[i].is_group && log[i].index == index) value = log[i].old_group;
     end
     return value;
   endfunction
 
-  // edges at which a lookup between admission and response could have read a different value
-  function void change_points(longint admitted, longint responded, ref longint points[$]);
-    points.delete();
-    points.push_back(admitted);
+  // writes applied for certain by an edge
+  function longint applied_by(longint at);
+    longint k;
+    k = logged - log.size();
     foreach (log[i]) begin
-      if (log[i].at > admitted && log[i].at <= responded) points.push_back(log[i].at);
+      if (log[i].certain > at) break;
+      k = log[i].number + 1;
     end
+    return k;
+  endfunction
+
+  // writes that may have been applied by an edge
+  function longint opened_by(longint at);
+    longint k;
+    k = logged - log.size();
+    foreach (log[i]) begin
+      if (log[i].opened > at) break;
+      k = log[i].number + 1;
+    end
+    return k;
+  endfunction
+
+  // the write with number k - 1, if still logged
+  function kl_tb_result_change entry(longint number);
+    longint first;
+    int position;
+    first = logged - log.size();
+    if (number < first || number >= logged) return null;
+    position = int'(number - first);
+    return log[position];
+  endfunction
+
+  // writes of commands earlier than sequence number seq
+  function longint before_seq(int unsigned seq);
+    longint k;
+    k = logged - log.size();
+    foreach (log[i]) if (log[i].seq != 0 && log[i].seq < seq) k = log[i].number + 1;
+    return k;
   endfunction
 
   function void prune(longint oldest);
-    while (log.size() > 0 && log[0].at < oldest) void'(log.pop_front());
+    while (log.size() > 0 && log[0].certain < oldest) void'(log.pop_front());
   endfunction
 
 endclass
