@@ -270,7 +270,6 @@ class kl_tb_command_model;
     end
 
     set_allowed(command, STATUS_OK);
-    if (host_memory_possible) command.allowed[STATUS_HOST_MEMORY] = 1;
     unit.ops.push_back(op);
     command.unit = unit;
     if (vrf_state.txn != null) begin
@@ -454,6 +453,8 @@ class kl_tb_command_model;
       result_queued(command, at);
       default: set_allowed(command, STATUS_BAD_COMMAND);
     endcase
+    if (host_memory_possible && command.is_route() && command.expected != STATUS_BAD_COMMAND)
+      command.allowed[STATUS_HOST_MEMORY] = 1;
   endfunction
 
   // "" when the completion is one the model allows

@@ -120,6 +120,8 @@ package kl_tb_pkg;
   `include "kl_tb_env.svh"
   `include "kl_tb_test.svh"
   `include "kl_tb_tests_lookup.svh"
+  `include "kl_tb_tests_command.svh"
+  `include "kl_tb_tests_churn.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

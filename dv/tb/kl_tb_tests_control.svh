@@ -454,6 +454,66 @@ class kl_tb_tests;
         kl_tb_test_cmd_fifo_init test = new(env);
         return test;
       end
+      "cmd_route_basic": begin
+        kl_tb_test_cmd_route_basic test = new(env);
+        return test;
+      end
+      "cmd_route_churn": begin
+        kl_tb_test_cmd_route_churn test = new(env);
+        return test;
+      end
+      "cmd_default_delete": begin
+        kl_tb_test_cmd_default_delete test = new(env);
+        return test;
+      end
+      "cmd_grace": begin
+        kl_tb_test_cmd_grace test = new(env);
+        return test;
+      end
+      "cmd_cross16": begin
+        kl_tb_test_cmd_cross16 test = new(env);
+        return test;
+      end
+      "cmd_dense": begin
+        kl_tb_test_cmd_dense test = new(env);
+        return test;
+      end
+      "cmd_last_route": begin
+        kl_tb_test_cmd_last_route test = new(env);
+        return test;
+      end
+      "cmd_ecmp_swap": begin
+        kl_tb_test_cmd_ecmp_swap test = new(env);
+        return test;
+      end
+      "cmd_nh_barrier": begin
+        kl_tb_test_cmd_nh_barrier test = new(env);
+        return test;
+      end
+      "cmd_txn": begin
+        kl_tb_test_cmd_txn test = new(env);
+        return test;
+      end
+      "cmd_commit_held": begin
+        kl_tb_test_cmd_commit_held test = new(env);
+        return test;
+      end
+      "cmd_flip_every_slot": begin
+        kl_tb_test_cmd_flip_every_slot test = new(env);
+        return test;
+      end
+      "cmd_host_error": begin
+        kl_tb_test_cmd_host_error test = new(env);
+        return test;
+      end
+      "cmd_direct_nested": begin
+        kl_tb_test_cmd_direct_nested test = new(env);
+        return test;
+      end
+      "cmd_burst": begin
+        kl_tb_test_cmd_burst test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -1,0 +1,376 @@
+// route changes, next-hop and ECMP writes and transactions through commands
+virtual class kl_tb_command_test extends kl_tb_test;
+
+  int interrupt_mode = -1;
+  int unsigned host_errors_expected;
+  bit [15:0] pools[int unsigned][$];
+  kl_tb_route_key_t known[int unsigned][$];
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task run();
+    env.watchdog = 4000000;
+    env.start();
+    env.reset(8);
+    env.wait_init();
+    setup();
+    body();
+    env.commands.wait_idle();
+    env.wait_lookups_done();
+    closing_checks();
+    kl_tb_report::note(env.commands.figures());
+    kl_tb_report::note(env.model.commands.figures());
+    finish();
+  endtask
+
+  task setup();
+    env.write_ok(REG_RECORD_BASE_LO, 32'(kl_tb_random::next()) & 32'hffff_f000);
+    env.write_ok(REG_RECORD_BASE_HI, 32'(kl_tb_random::range(1, 255)));
+    env.commands.use_interrupt = interrupt_mode < 0 ? kl_tb_random::chance(50) : interrupt_mode == 1;
+    kl_tb_coverage::hit(env.commands.use_interrupt ? "cmd.interrupt" : "cmd.polling");
+    next_hops(1, 2000);
+    random_groups(1, 16, 1, 2000);
+    routes.group_high = 16;
+    routes.group_percent = 8;
+    env.commands.start();
+  endtask
+
+  // counters and FIFO levels once every command has completed
+  task closing_checks();
+    bit [31:0] value;
+    env.read_ok(REG_CMD_ACCEPTED, value);
+    if (value != env.commands.pushed)
+      kl_tb_report::fail($sformatf(
+                         "CMD_ACCEPTED reads %0d after %0d commands", value, env.commands.pushed));
+    env.read_ok(REG_CMD_FAILED, value);
+    if (value != env.commands.failed)
+      kl_tb_report::fail($sformatf(
+                         "CMD_FAILED reads %0d after %0d failed completions",
+                         value,
+                         env.commands.failed
+                         ));
+    env.read_ok(REG_CPL_COUNT, value);
+    if (value != 0) kl_tb_report::fail($sformatf("CPL_COUNT reads %0d at the end", value));
+    env.read_ok(REG_CMD_FREE, value);
+    if (value != 64) kl_tb_report::fail($sformatf("CMD_FREE reads %0d at the end", value));
+    env.read_ok(REG_STATUS, value);
+    if (value[3:1] != 0 || value[22:16] != 0 || value[30:24] != 0)
+      kl_tb_report::fail($sformatf("STATUS reads %08h at the end", value));
+    env.read_ok(REG_HOST_ERRORS, value);
+    if (host_errors_expected == 0 && value != 0)
+      kl_tb_report::fail($sformatf("HOST_ERRORS reads %0d with no error injected", value));
+  endtask
+
+  // command builders
+  function kl_tb_command route_command(opcode_e opcode, int unsigned vrf, bit [ADDR_W-1:0] address,
+                                       int unsigned length, kl_tb_result_t result = 0,
+                                       bit family = FAMILY_IPV4);
+    kl_tb_command command;
+    command = new();
+    command.opcode = opcode;
+    command.vrf = vrf;
+    command.family = family;
+    command.length = length;
+    command.address = address;
+    command.result = result;
+    return command;
+  endfunction
+
+  function kl_tb_command configure_command(int unsigned vrf, bit enable, action_e miss_action,
+                                           bit direct = 0, int unsigned direct_index = 0,
+                                           bit family = FAMILY_IPV4);
+    kl_tb_command command;
+    command = new();
+    command.opcode = OP_VRF_CONFIGURE;
+    command.vrf = vrf;
+    command.family = family;
+    command.operand_lo = {26'd0, 2'(miss_action), 2'(direct_index), direct, enable};
+    return command;
+  endfunction
+
+  function kl_tb_command next_hop_command(int unsigned index, action_e action);
+    kl_tb_command command;
+    command = new();
+    command.opcode = OP_NEXT_HOP_WRITE;
+    command.operand_lo = {14'd0, 2'(action), 16'(index)};
+    return command;
+  endfunction
+
+  function kl_tb_command member_command(int unsigned group, int unsigned member,
+                                        int unsigned next_hop);
+    kl_tb_command command;
+    command = new();
+    command.opcode = OP_ECMP_MEMBER_REPLACE;
+    command.operand_lo = {14'd0, 6'(member), 12'(group)};
+    command.operand_hi = {16'd0, 16'(next_hop)};
+    return command;
+  endfunction
+
+  function kl_tb_command weight_command(int unsigned group, int unsigned last_member,
+                                        int unsigned chunk, bit apply, bit [7:0] boundary[63]);
+    kl_tb_command command;
+    command = new();
+    command.opcode = OP_ECMP_WEIGHT_WRITE;
+    command.operand_lo = {11'd0, apply, 2'(chunk), 6'(last_member), 12'(group)};
+    command.address = '0;
+    for (int unsigned i = 0; i < 16; i++) begin
+      if (16 * chunk + i < ECMP_BOUNDARIES) command.address[8*i+:8] = boundary[16*chunk+i];
+    end
+    return command;
+  endfunction
+
+  function kl_tb_command transaction_command(opcode_e opcode, int unsigned vrf);
+    kl_tb_command command;
+    command = new();
+    command.opcode = opcode;
+    command.vrf = vrf;
+    return command;
+  endfunction
+
+  // push; an add also gives the lookup generator a new key
+  task send(kl_tb_command command, bit wait_done = 0);
+    kl_tb_route_key_t key;
+    int unsigned slot;
+    env.commands.push(command);
+    if (command.is_route() && command.family == FAMILY_IPV4 && command.allows(STATUS_OK)
+        && command.opcode == OP_ROUTE_ADD) begin
+      key = tb_route_key(command.length, command.address);
+      if (env.lookup.generator.keys[command.vrf].size() < 3000)
+        env.lookup.generator.keys[command.vrf].push_back(key);
+      else begin
+        slot = kl_tb_random::below(3000);
+        env.lookup.generator.keys[command.vrf][slot] = key;
+      end
+      known[command.vrf].push_back(key);
+    end
+    if (wait_done) env.commands.wait_done(command);
+  endtask
+
+  task add(int unsigned vrf, bit [ADDR_W-1:0] address, int unsigned length, kl_tb_result_t result,
+           bit wait_done = 0);
+    send(route_command(OP_ROUTE_ADD, vrf, address, length, result), wait_done);
+  endtask
+
+  task modify(int unsigned vrf, bit [ADDR_W-1:0] address, int unsigned length,
+              kl_tb_result_t result, bit wait_done = 0);
+    send(route_command(OP_ROUTE_MODIFY, vrf, address, length, result), wait_done);
+  endtask
+
+  task remove(int unsigned vrf, bit [ADDR_W-1:0] address, int unsigned length,
+              bit wait_done = 0);
+    send(route_command(OP_ROUTE_DELETE, vrf, address, length), wait_done);
+  endtask
+
+  task configure_vrf(int unsigned vrf, action_e miss_action, bit direct = 0,
+                     int unsigned direct_index = 0, bit family = FAMILY_IPV4);
+    send(configure_command(vrf, 1, miss_action, direct, direct_index, family), 1);
+  endtask
+
+  task write_weights(int unsigned group, int unsigned last_member, bit [7:0] boundary[63],
+                     bit wait_done = 0);
+    for (int unsigned chunk = 0; chunk < 4; chunk++)
+      send(weight_command(group, last_member, chunk, chunk == 3, boundary), wait_done && chunk == 3);
+  endtask
+
+  // nondecreasing boundaries below the last member
+  function void random_boundaries(int unsigned last_member, output bit [7:0] boundary[63]);
+    bit [7:0] value;
+    value = 0;
+    foreach (boundary[i]) begin
+      if (i < last_member) begin
+        if (!kl_tb_random::chance(15)) value = 8'(kl_tb_random::range(int'(value), 255));
+        boundary[i] = value;
+      end else begin
+        boundary[i] = 8'(kl_tb_random::next());
+      end
+    end
+  endfunction
+
+  function bit present(int unsigned vrf, bit [ADDR_W-1:0] address, int unsigned length);
+    return env.model.commands.ordered(vrf).present(FAMILY_IPV4, length, address);
+  endfunction
+
+  // a command to this prefix has not completed yet
+  function bit pending(int unsigned vrf, kl_tb_route_key_t key);
+    foreach (env.commands.outstanding[i]) begin
+      kl_tb_command command;
+      command = env.commands.outstanding[i];
+      if (command.is_route() && command.vrf == vrf
+          && tb_route_key(command.length, command.address) == key)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // lookups inside a prefix, at both of its edges and just outside it
+  function void probe(int unsigned vrf, bit [ADDR_W-1:0] address, int unsigned length,
+                      int unsigned count = 6);
+    bit [ADDR_W-1:0] mask;
+    bit [ADDR_W-1:0] low;
+    bit [ADDR_W-1:0] high;
+    mask = tb_mask(length);
+    low  = address & mask;
+    high = low | (~mask & {32'hffff_ffff, 96'd0});
+    env.lookup.push(vrf, FAMILY_IPV4, low, HASH_W'(kl_tb_random::next()));
+    env.lookup.push(vrf, FAMILY_IPV4, high, HASH_W'(kl_tb_random::next()));
+    if (length > 0) begin
+      env.lookup.push(vrf, FAMILY_IPV4, low - {32'd1, 96'd0}, HASH_W'(kl_tb_random::next()));
+      env.lookup.push(vrf, FAMILY_IPV4, high + {32'd1, 96'd0}, HASH_W'(kl_tb_random::next()));
+    end
+    for (int unsigned i = 0; i < count; i++) begin
+      env.lookup.push(vrf, FAMILY_IPV4, low | (kl_tb_random::bits128() & ~mask),
+                      HASH_W'(kl_tb_random::next()));
+    end
+  endfunction
+
+  // an IPv4 prefix under one of the VRF's /16s
+  function void random_prefix(int unsigned vrf, output bit [ADDR_W-1:0] address,
+                              output int unsigned length);
+    length = routes.ipv4_length();
+    if (length < 16 && !kl_tb_random::chance(15)) length = 16;
+    address = kl_tb_random::bits128();
+    if (pools.exists(vrf) && pools[vrf].size() > 0) address[127:112] = pools[vrf][kl_tb_random::below(pools[vrf].size())];
+    address &= tb_mask(length);
+  endfunction
+
+  // one random change: mostly adds early, a mix later, some that must fail
+  task random_change(int unsigned vrf, int unsigned fail_percent = 5, bit avoid_pending = 0,
+                     int unsigned add_percent = 45);
+    bit [ADDR_W-1:0] address;
+    int unsigned length;
+    kl_tb_route_key_t key;
+    int unsigned roll;
+    for (int unsigned tries = 0; tries < 20; tries++) begin
+      roll = kl_tb_random::below(100);
+      if (roll < add_percent || known[vrf].size() == 0) begin
+        random_prefix(vrf, address, length);
+      end else begin
+        key = known[vrf][kl_tb_random::below(known[vrf].size())];
+        length = key[ADDR_W+:LENGTH_W];
+        address = key[ADDR_W-1:0];
+      end
+      if (avoid_pending && pending(vrf, tb_route_key(length, address))) continue;
+      if (kl_tb_random::chance(fail_percent)) begin
+        if (present(vrf, address, length)) add(vrf, address, length, routes.result());
+        else if (kl_tb_random::chance(50)) remove(vrf, address, length);
+        else modify(vrf, address, length, routes.result());
+      end else if (!present(vrf, address, length)) begin
+        add(vrf, address, length, routes.result());
+      end else if (kl_tb_random::chance(50)) begin
+        modify(vrf, address, length, routes.result());
+      end else begin
+        remove(vrf, address, length);
+      end
+      return;
+    end
+  endtask
+
+  task compact_vrfs(int unsigned first, int unsigned count, int unsigned pool_size);
+    bit [15:0] pool[$];
+    for (int unsigned v = first; v < first + count; v++) begin
+      configure_vrf(v, kl_tb_random::chance(50) ? ACTION_DROP : ACTION_PUNT);
+      kl_tb_route_generator::make_pool(pool_size, pool);
+      pools[v] = pool;
+    end
+  endtask
+
+endclass
+
+class kl_tb_test_cmd_route_basic extends kl_tb_command_test;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    interrupt_mode = 1;
+    required = '{
+        "cmd.ROUTE_ADD.OK",
+        "cmd.ROUTE_MODIFY.OK",
+        "cmd.ROUTE_DELETE.OK",
+        "cmd.ROUTE_ADD.EXISTS",
+        "cmd.ROUTE_MODIFY.NOT_FOUND",
+        "cmd.ROUTE_DELETE.NOT_FOUND",
+        "cmd.ROUTE_ADD.BAD_COMMAND",
+        "cmd.ROUTE_ADD.CAPACITY",
+        "cmd.VRF_CONFIGURE.OK",
+        "scoreboard.command_window"
+    };
+  endfunction
+
+  virtual task body();
+    bit [ADDR_W-1:0] base;
+    bit [ADDR_W-1:0] address[33];
+    kl_tb_command command;
+    bit [31:0] value;
+
+    // a route to a VRF that is not configured
+    add(201, ipv4(10, 0, 0, 0), 8, 5, 1);
+    configure_vrf(200, ACTION_PUNT);
+    start_traffic('{200, 201}, 100, 100);
+    env.lookup.generator.random_percent = 25;
+
+    // every length, added, checked, modified, checked
+    base = ipv4(10, 77, 200, 129);
+    for (int unsigned l = 0; l <= 32; l++) begin
+      address[l] = base & tb_mask(l);
+      add(200, address[l], l, RESULT_W'(100 + l), 1);
+      probe(200, address[l], l);
+    end
+    for (int unsigned l = 0; l <= 32; l++) begin
+      modify(200, address[l], l, RESULT_W'(300 + l), 1);
+      probe(200, address[l], l);
+    end
+    modify(200, address[24], 24, {1'b1, 16'd3}, 1);
+    probe(200, address[24], 24, 30);
+
+    // statuses
+    add(200, address[20], 20, 9, 1);
+    modify(200, ipv4(10, 77, 0, 0), 17, 9, 1);
+    remove(200, ipv4(11, 0, 0, 0), 8, 1);
+    send(route_command(OP_ROUTE_ADD, 200, ipv4(10, 1, 1, 1), 33, 9), 1);
+    send(route_command(OP_ROUTE_ADD, 200, ipv4(10, 1, 1, 1), 24, 9), 1);
+    send(route_command(OP_ROUTE_ADD, 200, ipv4(10, 1, 1, 0), 24, {1'b1, 16'd4096}), 1);
+    command = route_command(OP_ROUTE_ADD, 200, ipv4(10, 1, 2, 0), 24, 9);
+    command.encode();
+    command.words[0][7:4] = 4'h1;
+    command.raw = 1;
+    send(command, 1);
+    command = route_command(OP_ROUTE_ADD, 200, ipv4(10, 1, 2, 0), 24, 9);
+    command.encode();
+    command.words[1][31] = 1'b1;
+    command.raw = 1;
+    send(command, 1);
+    command = new();
+    command.opcode = opcode_e'(4'hf);
+    command.encode();
+    command.raw = 1;
+    send(command, 1);
+    send(next_hop_command(7, ACTION_RSVD), 1);
+    send(configure_command(200, 1, ACTION_RSVD), 1);
+    probe(200, ipv4(10, 1, 1, 0), 24);
+
+    // deletes, inner first
+    for (int l = 32; l >= 0; l--) begin
+      remove(200, address[l], l, 1);
+      probe(200, address[l], l);
+    end
+
+    // a compact root filled to its run limit: one child /16 in every other /16
+    configure_vrf(202, ACTION_DROP);
+    start_traffic('{200, 202}, 100, 100);
+    for (int unsigned i = 0; i < 130; i++) begin
+      if (i == 110) env.commands.wait_idle();
+      add(202, ipv4(20 + i / 128, (2 * i + 1) % 256, 5, 0), 24, RESULT_W'(1 + i), i >= 110);
+    end
+    env.commands.wait_idle();
+    remove(202, ipv4(20, 3, 5, 0), 24, 1);
+    add(202, ipv4(21, 7, 5, 0), 24, 77, 1);
+    probe(202, ipv4(21, 7, 5, 0), 24);
+    stop_traffic();
+
+    env.read_ok(REG_FLIPS, value);
+    if (value == 0) kl_tb_report::fail("FLIPS reads 0 after route changes");
+    kl_tb_report::note($sformatf("FLIPS reads %0d", value));
+  endtask
+
+endclass
