@@ -7,11 +7,12 @@ from that model alone. The design is never consulted for them. Tests are constra
 fixed seeds, with directed parts where a case must be reached, and every run starts from random
 initial state with assertions enabled.
 
-Until the command dispatcher and the update path exist, tables are installed through a backdoor.
-A table compiler in the testbench, written from the microarchitecture specification, builds the
-memory images of a route set and writes them into the RAM models' arrays. New versions go into
-unused lines and the pending descriptor bank while lookups run, and a bank flip publishes them, so
-the versioned scoreboard is exercised already.
+Tables reach the block in two ways. The lookup tests install them through a backdoor: a table
+compiler in the testbench, written from the microarchitecture specification, builds the memory
+images of a route set and writes them into the RAM models' arrays. New versions go into unused
+lines and the pending descriptor bank while lookups run, and a bank flip publishes them. The update
+tests change the tables only through commands at the AXI4-Lite port, as host software does, and
+the block builds every line itself. Both kinds of test use the same versioned scoreboard.
 
 Testbench
 ---------
@@ -39,7 +40,15 @@ initialization pass takes 65,536 cycles. The testbench consists of plain classes
      - Keys inside installed prefixes, at prefix edges and at random, both families
    * - AXI4-Lite agent
      - ``kl_tb_axil_agent``
-     - CSR reads and writes with random delays on every channel, interrupt monitor
+     - CSR reads and writes with random delays on every channel, interrupt monitor, the edges at
+       which each access was accepted and answered
+   * - Command agent
+     - ``kl_tb_command_agent``, ``kl_tb_command``
+     - Staging words, ``CMD_PUSH`` within the ``CMD_FREE`` credit, completions collected on the
+       interrupt or by polling, matched by tag, completion order, command watchdog
+   * - Command model
+     - ``kl_tb_command_model``
+     - Expected status of every command, and the changes that lookups may or may not see yet
    * - Host memory
      - ``kl_tb_host_memory``, ``kl_tb_axi_if``
      - AXI4 slave with sparse memory, read and write latency drawn from 50 to 400 cycles, SLVERR and
@@ -78,9 +87,11 @@ same VRF can be explained by, so a VRF's lookups never see a newer version and t
 The expected response is the longest match over the version's route set, formed as the response
 table of the interface specification gives it, with the ECMP member chosen by its folded hash.
 
-Next-hop actions and ECMP groups are not versioned. Each write is logged with its edge, and a lookup
-may use the value in force at its admission or after any write before its response. The group line
-is read before the next hop, so a later next-hop value may be combined with an earlier group.
+Next-hop actions and ECMP groups are not versioned. Each write is logged in the order in which it
+takes effect, with the edge from which it may have taken effect and the edge by which it certainly
+has (the same edge for a backdoor write). A lookup may use the values after any number of writes
+from those certain at its admission to those open at its response. The group line is read before
+the next hop, so a later next-hop value may be combined with an earlier group.
 
 An injected uncorrectable error changes the expected response only for the lookups that use the
 word. The walker lists the words that the lookup reads and uses: the descriptor, the direct entry of
@@ -88,6 +99,99 @@ a direct-root VRF, the quarters of the root and walk nodes on its path (all four
 or its run line), all eight boundary words and the chosen member word of an ECMP group, and the
 next-hop word. When one of them holds a double-bit error the expected response is a punt with the
 ECC-error flag.
+
+Commands
+~~~~~~~~
+
+The command agent stages a command by writing only the ``CMD_WORD`` registers whose value differs
+from the last one written (and, one time in ten, an unchanged one as well), with random gaps of up
+to three cycles between accesses. Words and fields that the opcode does not use are written as
+zero. It pushes only while its credit, the last value read from ``CMD_FREE`` less the pushes made
+since, is above zero, and it reads ``CMD_FREE`` again when the credit runs out. Every push must be
+answered with OKAY. Tags are drawn so that no two outstanding commands share one.
+
+Completions are collected either on ``o_irq`` with ``IRQ_ENABLE`` bit 0 set, or by reading
+``CPL_COUNT`` at random intervals of 1 to 40 cycles. The test chooses the mode, or the seed does.
+For each completion that ``CPL_COUNT`` showed, the agent reads ``CPL_WORD0`` and ``CPL_WORD1`` and
+writes ``CPL_POP``, which must answer OKAY. The completion must carry the tag of an outstanding
+command and that command's opcode, and its reserved bits must be zero.
+
+The interface specification fixes part of the completion order, and the agent checks it. A
+next-hop or ECMP write completes after every earlier command and before every later one. Commands of
+one lock key complete in command order. A lock key is the VRF, the family and the first 16 address
+bits for a route change of length above 16, and the VRF alone for a route change of length 16 or
+less, a VRF configuration, a begin or a commit. Commands that the model expects to fail with
+``BAD_COMMAND`` are exempt from the lock-key rule.
+
+A command watchdog runs in every test, counted in cycles. When commands are outstanding and neither
+a completion has arrived nor the oldest command has been queued within the last 30,000 cycles, the
+test fails and names the oldest command, the edge at which it was queued and the ``CMD_FREE``
+credit. The environment's overall cycle limit stays as a second bound.
+
+The command model
+~~~~~~~~~~~~~~~~~
+
+The command model keeps, for every VRF changed through commands, three things: the table that every
+later lookup certainly sees, the uncertain changes on top of it, and the table in command order.
+The table in command order decides each command's expected status when the command is queued, in
+queue order, from the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Expected status
+   * - Route add, modify, delete
+     - ``BAD_COMMAND`` for a length beyond the family's, an address bit set beyond the length, an
+       ECMP group of 4,096 or above, or a VRF and family that are not enabled. Otherwise
+       ``EXISTS`` for an add of a present prefix and ``NOT_FOUND`` for a modify or delete of a
+       missing one. Otherwise ``CAPACITY`` when the change would raise the compact IPv4 root of the
+       VRF above 256 runs, and ``OK``.
+   * - ``VRF_CONFIGURE``
+     - ``BAD_COMMAND`` for a reserved operand bit or a miss action other than drop or punt.
+       ``BUSY`` for a change of root kind while the VRF holds routes, or a direct root held by
+       another VRF. ``OK`` otherwise, or ``BUSY`` as well for a direct root that another VRF has
+       released, whose drain the testbench cannot see.
+   * - ``TXN_BEGIN``, ``TXN_COMMIT``
+     - ``TXN_ORDER`` for a begin while a transaction of the VRF is open or a commit while none is,
+       ``OK`` otherwise.
+   * - ``NEXT_HOP_WRITE``, ``ECMP_MEMBER_REPLACE``, ``ECMP_WEIGHT_WRITE``
+     - ``BAD_COMMAND`` for a reserved operand bit, action 3, or applied boundaries that decrease
+       below the last member. ``OK`` otherwise.
+   * - Malformed words built by a test, unknown opcodes
+     - ``BAD_COMMAND``.
+
+The run count of a compact root is the number of maximal ranges of /16s that share one leaf (result
+and length, from the prefixes of lengths 1 to 16) and hold no longer routes, plus one for every /16
+that holds longer routes. The first range starts at 0 whether or not it has a leaf. The model
+predicts ``CAPACITY`` only from this count, so a test near the limit waits for every earlier change
+of the VRF before the next one. Where a test injects host-memory errors, every route change may also
+complete with ``HOST_MEMORY``.
+
+A command that the model expects to succeed becomes an uncertain change when it is queued, which is
+before its push is written, so the change opens no later than the push. It becomes certain at the
+edge at which its completion was transferred from ``CPL_WORD0``. A route change is one change, a
+VRF configuration another. A route change inside a transaction joins the transaction, which
+becomes one change only when its commit is queued and is certain at the commit's completion, so
+staged changes stay invisible until the commit. A change that completes with another status than
+``OK`` had no effect. If a lookup needed it to explain its response, the test fails.
+
+A lookup admitted at edge a and answered at edge r is checked against the certain table with any
+choice of the uncertain changes that had opened by edge r, under these rules.
+
+* Every change that was certain by edge a is in.
+* Changes of one lock key are in or out in command order, and a transaction is ordered against
+  every change of its VRF.
+* Every change that an earlier lookup of the VRF needed is in.
+* Next-hop and ECMP writes are taken in command order, a prefix of them for the group read and a
+  longer or equal prefix for the next-hop read, from those certain by edge a to those queued by edge
+  r. A write that the lookup sees brings in every route change of the VRF queued before it, and a
+  route change that the lookup sees brings in every write queued before it.
+
+Only the changes whose prefix covers the address are chosen freely, and the others come in as the
+ordering rules require. The response must equal the longest match of one such choice, formed as the
+response table of the interface specification gives it. The changes that every matching choice
+needed join the VRF's floor, so no later lookup sees less.
 
 Table loading
 -------------
@@ -171,8 +275,9 @@ with status 0 only on a pass. A failing response names the request, its admissio
 edges, the response received and the response of every version it could have seen. Every test has
 a cycle watchdog. Before that line a run prints its figures: lookups and responses, the lowest and
 highest latency, the number of responses at exactly 44 cycles, the admission windows checked, the
-most lookups in flight, the scoreboard counts and the cover points reached. An assertion in the
-design stops the run with Verilator's own message and a non-zero exit status.
+most lookups in flight, the scoreboard counts and the cover points reached. An update test also prints the command agent's
+figures (pushes, completions by status, interrupts and polls) and the command model's. An assertion
+in the design stops the run with Verilator's own message and a non-zero exit status.
 
 Build and run
 -------------
@@ -188,7 +293,8 @@ The testbench is built once, from the repository root, and each test is a run of
 The file list ``dv/tb/tb.f`` reads the design through ``rtl/kl_lpm.f`` and also holds the
 time scale, the include path and the lint configuration ``dv/tb/kl_tb.vlt``. The list of runs is
 ``dv/tests/top.list``, one line per run with the test, its seed and, for a test that fails for a
-listed known issue, the word ``known``.
+listed known issue, the word ``known``. The update tests are listed in ``dv/tests/top_update.list``
+in the same format and run with ``make test-update`` until the update path is part of ``kl_lpm``.
 
 Tests
 -----
@@ -263,41 +369,113 @@ Every test below passes on seeds 1 to 15.
        after each push, the 65th push answered SLVERR and counted in ``CMD_OVERFLOW``, the staging
        words kept, ``IRQ_STATUS`` bit 3 and ``o_irq``, and the FIFO held full until the pass ends.
 
+Update tests
+------------
+
+The update tests change the tables only through commands and check every response against the
+command model while lookups run at full rate. Each sets ``RECORD_BASE`` to a random 4 KB-aligned
+address above 4 GB, writes the next-hop actions and ECMP groups it starts from through the backdoor,
+and ends by checking ``CMD_ACCEPTED`` and ``CMD_FAILED`` against the agent's counts, ``CPL_COUNT``
+zero, ``CMD_FREE`` 64, the ``STATUS`` error bits and FIFO levels zero, and ``HOST_ERRORS`` zero
+unless errors were injected. Until the update path is part of ``kl_lpm`` every one of them fails by
+the command watchdog on its first command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``cmd_route_basic``
+     - A route to an unconfigured VRF (``BAD_COMMAND``), then a compact VRF configured with miss
+       action punt. One prefix of every length from 0 to 32 added, each checked at its edges, just
+       outside them and inside, then each modified and checked, one moved to an ECMP group.
+       ``EXISTS``, ``NOT_FOUND`` for modify and delete, ``BAD_COMMAND`` for length 33, an address
+       bit beyond the length, group 4096, a reserved bit in words 0 and 1, opcode 0xF, next-hop
+       action 3 and miss action 3. Deletes from /32 down to /0. A second VRF with one child /16 in
+       every other /16 up to the 257th root run, which fails with ``CAPACITY``, then a delete and an
+       add that fits again. ``FLIPS`` above zero.
+   * - ``cmd_route_churn``
+     - 1,500 random adds, modifies and deletes (the reference paper's length mix, some of 16 or
+       less) over three compact VRFs of 12 /16s each and a direct-root VRF, with 6% that must fail
+       with ``EXISTS`` or ``NOT_FOUND``, changes to one prefix back to back, random request gaps
+       and random response back-pressure with holds of up to 120 cycles. Completions by polling.
+   * - ``cmd_default_delete``
+     - Default routes of a compact and a direct-root VRF, and an IPv6 default route, deleted,
+       added again with another result, modified and deleted under traffic with half of the keys
+       random. Responses of the default route and both miss actions.
+   * - ``cmd_grace``
+     - With host-memory latency of 4 to 20 cycles, 48 pairs of an add and a delete of one prefix
+       pushed back to back (a /24 in an existing /16, a /24 in a new /16, a /32 and a /12), each
+       followed by another add, with lookups aimed at the prefix. Prints how many pairs completed
+       within 85 cycles of each other.
+   * - ``cmd_cross16``
+     - Up to 40 routes of alternating results added one by one in a stage-1 cluster and in a
+       stage-2 cluster, so the node passes from quarter to half to line to fence, then modified and
+       deleted in random order back to empty. All 256 key bytes of the cluster are looked up after
+       every change.
+   * - ``cmd_dense``
+     - One /16 with a /24 and a /32 at every address, then its /32s deleted. One /16 with 255
+       distinct /24s and a /17, beside one address that holds a /32 and the /17 match. 256 /32s of
+       alternating results under a /24. One /16 whose every address holds a /32 child and the
+       match of a /23 of its own. Every key byte of each cluster, and a key inside every child.
+   * - ``cmd_last_route``
+     - On a compact and a direct-root VRF, under a covering /8: the only route of a /16 (lengths
+       24, 17, 32 and 20) added and deleted, in a covered and an uncovered /16, and the last longer
+       route of a /16 that keeps its own /16 route. Repeated on the direct-root VRF after a wait
+       for its drain.
+   * - ``cmd_ecmp_swap``
+     - Four ECMP groups written through weight and member commands, routes and a default route on
+       them, then 80 member replacements and weight rewrites at random intervals under full-rate
+       traffic with random hashes.
+   * - ``cmd_nh_barrier``
+     - Thirty rounds of a route modified away from next hop N and a route moved away from ECMP
+       group G, each followed at once by a rewrite of N's action and of G's members, with every
+       lookup aimed at the two routes. A lookup that saw a route before its modify must see the old
+       action and members.
+   * - ``cmd_txn``
+     - Twelve transactions of six changes in one /16 with a next-hop write and an ECMP member
+       replacement between begin and commit, and in some a weight write. Lookups aimed at the
+       staged prefixes see none of them until the commit. Commit without begin, begin twice and
+       commit twice fail with ``TXN_ORDER``, changes of another VRF and changes right after the
+       commit go on meanwhile.
+   * - ``cmd_commit_held``
+     - Three transactions whose commit is pushed while the response port is held and the
+       completion buffer is full. The commit must complete within 20,000 cycles of the hold, before
+       the port is released. A next-hop write pushed behind it is reported as completed during or
+       after the hold.
+   * - ``cmd_flip_every_slot``
+     - With host-memory latency of 1 to 8 cycles, 800 changes over eight compact VRFs under
+       full-rate traffic. The bank-select flops of the VRFs are watched, and flips one write slot
+       (16 cycles) apart must occur. Prints the number of flips, of such pairs, and the longest run.
+   * - ``cmd_host_error``
+     - 600 changes over two VRFs with SLVERR and DECERR on chosen record reads and writes, spaced
+       so that a retried write succeeds. A change may fail with ``HOST_MEMORY`` and must then have
+       had no effect. At least one does, no more than the failed reads, and ``HOST_ERRORS`` counts
+       at least the error bursts. 150 changes without errors follow.
+   * - ``cmd_direct_nested``
+     - A direct-root VRF with 0/4, 10/8, 10.16/12 and longer routes: the /12 and then the /8
+       deleted at once, before any drain, and added again, then deleted with 20,000 cycles between,
+       after the drain, and the last route of a /16 under the overrides deleted.
+   * - ``cmd_burst``
+     - 2,000 IPv4 changes over eight compact VRFs of 32 /16s with host-memory latency of 50 to 400
+       cycles, full-rate lookups and the response port always ready. Prints one line with the
+       cycles from the first push to the last completion, the cycles per change (target at most
+       1,440) and the lookup slots lost beyond the write slot (target none), and fails when a
+       target is missed.
+
 Planned tests
 -------------
 
-Route changes through commands are not tested yet, because the command dispatcher, the shadow
-record agent and the update path are not built. The tests below will use the same scoreboard, with
-versions opened at the command push and made certain at the posting of the completion, and the host
-memory model on the AXI4 master port.
+These cases have no test yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it will check
-   * - ``route_changes``
-     - Add, modify and delete at every length under full-rate traffic, completions and statuses
-       (``EXISTS``, ``NOT_FOUND``, ``BAD_COMMAND``), and lookups after a completion seeing the change.
-   * - ``route_ordering``
-     - Changes to one prefix and under one /16 in command order, changes under different /16s in
-       parallel, root-level changes in order per VRF.
-   * - ``transactions``
-     - Begin and commit with several changes in one /16, next-hop and ECMP writes between them, a
-       commit while the response port is held, ``TXN_ORDER``, and a watchdog against deadlock.
-   * - ``barriers``
-     - A route modified and its old next hop and ECMP group rewritten at once: no lookup that
-       matched the old route reads the new entry.
-   * - ``change_corners``
-     - A default route deleted under traffic, a cluster crossing 16 runs in both directions, an
-       ECMP member swapped mid-flow, add and delete of one prefix inside one grace period, and the
-       capacity error at the cluster limit.
    * - ``update_errors``
-     - An uncorrectable error in a line being replaced, SLVERR and DECERR on record reads and
-       writes, the fatal host-memory status, and a reset in mid-churn followed by more changes.
-   * - ``change_burst``
-     - 2,000 changes with the host memory at 50 to 400 cycles of latency, reporting cycles per
-       change and any lookup slot lost beyond the write slot.
+     - An uncorrectable error in a line being replaced, the fatal host-memory status after eight
+       failed attempts of one write, and a reset in mid-churn followed by more changes.
    * - ``epoch_tag_reuse``
      - One change at a time under full-rate lookups, each taking one root run line and freeing one,
        with the never-used units of that class exhausted and 64 entries on its free list, for more
@@ -316,10 +494,6 @@ memory model on the AXI4 master port.
    * - ``host_route_generations``
      - Build B: a host route added and never removed stays visible over more than 2^18 flips of its
        VRF, run with a shortened generation width in the testbench.
-   * - ``dense_cluster``
-     - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
-       256 alternating /32 routes under a /24: the second fits, the first is refused with
-       ``CAPACITY`` as the specification's limit says (a listed known issue).
 
 Cover points
 ------------
@@ -374,3 +548,23 @@ a cover point it requires was not reached.
    * - ``cmd.held_through_init``
      - The command FIFO stayed full to the end of the initialization pass
      - ``cmd_fifo_init``
+   * - ``cmd.<opcode>.<status>``
+     - A completion of the opcode with the status
+     - ``cmd_route_basic`` (add, modify and delete ``OK``, ``EXISTS``, ``NOT_FOUND``,
+       ``BAD_COMMAND``, ``CAPACITY``), ``cmd_route_churn``, ``cmd_ecmp_swap``, ``cmd_nh_barrier``,
+       ``cmd_txn`` (begin and commit ``OK`` and ``TXN_ORDER``)
+   * - ``cmd.interrupt``, ``cmd.polling``
+     - Completions collected on the interrupt or by polling
+     - 
+   * - ``cmd.commit_while_held``
+     - A commit completed while the response port was held with the completion buffer full
+     - ``cmd_commit_held`` (checked by its own steps)
+   * - ``scoreboard.command_window``
+     - A response checked while an uncertain change covered its address
+     - ``cmd_route_basic``, ``cmd_route_churn``
+   * - ``flip.consecutive_write_slots``
+     - Two flips one write slot apart
+     - ``cmd_flip_every_slot``
+   * - ``host.read_error``, ``host.write_error``
+     - An error response given to a record read, a record write
+     - ``cmd_host_error``

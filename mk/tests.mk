@@ -29,7 +29,7 @@ $(TOP_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
 	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -f dv/tb/tb.f \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-$(BUILD)/test/top.list: dv/tests/top.list
+$(BUILD)/test/%.list: dv/tests/%.list
 	@mkdir -p $(@D)
 	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
 	  printf "top_%s_%s %s $(TOP_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
@@ -44,3 +44,8 @@ test: test-bins $(BUILD)/test/top.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/logs scripts/run_tests.sh $(BUILD)/test/all.list
+
+# top-level tests of route changes through commands, run once the update path is in kl_lpm
+.PHONY: test-update
+test-update: $(TOP_BIN) $(BUILD)/test/top_update.list
+	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/update_logs scripts/run_tests.sh $(BUILD)/test/top_update.list

@@ -1,11 +1,10 @@
-typedef class kl_tb_env;
-
 // Commands through the AXI4-Lite agent: staging words, CMD_PUSH within the CMD_FREE credit, and
 // completions collected on the interrupt or by polling and matched to their commands by tag.
 class kl_tb_command_agent;
 
   kl_tb_env env;
   kl_tb_model model;
+  kl_tb_command_loopback loopback;
 
   // settings
   bit use_interrupt = 1;
@@ -64,6 +63,12 @@ class kl_tb_command_agent;
     last_progress = env.cycle;
     if (use_interrupt) env.write_ok(REG_IRQ_ENABLE, 32'h1);
     else env.write_ok(REG_IRQ_ENABLE, 32'h0);
+    if (loopback != null) begin
+      fork
+        loopback.run();
+      join_none
+      return;
+    end
     fork
       collect();
     join_none
@@ -109,6 +114,19 @@ class kl_tb_command_agent;
       gap();
       env.write_ok(REG_CMD_WORD0 + 12'(4 * w), command.words[w]);
       staged[w] = command.words[w];
+    end
+
+    if (loopback != null) begin
+      model.commands.queued(command, env.cycle);
+      by_tag[command.tag] = command;
+      outstanding.push_back(command);
+      if (first_push < 0) first_push = env.cycle;
+      if (outstanding.size() == 1) last_progress = env.cycle;
+      command.pushed = env.cycle;
+      loopback.queue.push_back(command);
+      pushed++;
+      pushing = 0;
+      return;
     end
 
     while (credit == 0) begin
@@ -174,7 +192,6 @@ class kl_tb_command_agent;
     bit [1:0] response;
     completion_t completion;
     kl_tb_command command;
-    string reason;
 
     gap();
     word0 = env.csr.queue_read(REG_CPL_WORD0);
@@ -201,9 +218,15 @@ class kl_tb_command_agent;
     if (completion.opcode != command.words[0][3:0])
       kl_tb_report::fail($sformatf(
                          "completion of %s carries opcode %0h", command.show(), completion.opcode));
-    command.status = completion.status;
     command.detail = completion.detail;
-    command.completed = word0.finished;
+    complete(command, completion.status, word0.finished);
+  endtask
+
+  // a completion matched to its command, at the edge it was read
+  function void complete(kl_tb_command command, status_e status, longint at);
+    string reason;
+    command.status = status;
+    command.completed = at;
     command.done = 1;
     check_order(command);
 
@@ -223,7 +246,7 @@ class kl_tb_command_agent;
                                   kl_tb_command::status_name(command.status)));
     reason = model.commands.completed(command);
     if (reason != "") kl_tb_report::fail($sformatf("edge %0d: %s", command.completed, reason));
-  endtask
+  endfunction
 
   // completion order that the interface specification fixes
   local function void check_order(kl_tb_command command);

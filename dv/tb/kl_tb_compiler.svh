@@ -231,13 +231,13 @@ class kl_tb_compiler;
     bit use_direct;
 
     descriptor = '0;
-    descriptor.miss_action = route_set.miss_action;
+    descriptor.miss_action = route_set.miss_for(family);
     root = null;
     use_direct = route_set.direct && family == FAMILY_IPV4;
     fresh.delete();
     old_nodes = vrf_state.walk_nodes[family];
 
-    if (route_set.enabled) begin
+    if (route_set.enabled_for(family)) begin
       max_length = family == FAMILY_IPV4 ? 32 : ROOT_BITS + STRIDE_BITS * NUM_WALK_STAGES;
 
       // sort routes into the default, root lengths and clusters

@@ -61,6 +61,7 @@ class kl_tb_env;
     csr = new(axil_vif);
     host = new(axi_vif);
     commands = new(this, model);
+    if ($test$plusargs("CMD_LOOPBACK")) commands.loopback = new(this);
     reset_request = 1;
     in_reset = 1;
   endfunction
@@ -95,6 +96,7 @@ class kl_tb_env;
         csr.reset();
         host.reset();
         commands.reset();
+        if (commands.loopback != null) commands.loopback.reset();
         model.clear();
         image.clear();
         compiler.clear();
@@ -188,6 +190,13 @@ class kl_tb_env;
   // backdoor publication: new lines and the pending descriptors, then the bank flip
   task publish(int unsigned vrf, kl_tb_route_table route_set, bit direct_load = 0);
     longint at;
+    publish_images(vrf, route_set, direct_load, at);
+    model.publish(vrf, route_set, at, at);
+    lookup.generator.refresh(vrf, route_set);
+  endtask
+
+  task publish_images(int unsigned vrf, kl_tb_route_table route_set, bit direct_load,
+                      output longint at);
     while (cycle < compiler.last_flip(
         vrf
     ) + longint'(direct_load ? TB_GRACE_CYCLES : 4))
@@ -195,9 +204,7 @@ class kl_tb_env;
     compiler.compile(vrf, route_set, direct_load);
     at = cycle + 1;
     image.flip(vrf);
-    model.publish(vrf, route_set, at, at);
     compiler.flipped(vrf, at);
-    lookup.generator.refresh(vrf, route_set);
     self_check(vrf, route_set);
   endtask
 
@@ -214,7 +221,7 @@ class kl_tb_env;
     for (int unsigned i = 0; i < self_check_keys; i++) begin
       request = keys.next();
       if (i % 8 == 7) request.family = FAMILY_IPV6;
-      expected = model.evaluate(route_set, request, cycle + 1);
+      expected = model.evaluate(route_set, request, model.results.applied_by(cycle + 1));
       walked   = walker.lookup(vrf, request.family, request.address, request.hash);
       if (!walked.same(expected))
         kl_tb_report::fail($sformatf(
@@ -227,12 +234,21 @@ class kl_tb_env;
   endfunction
 
   function void write_next_hop(int unsigned index, action_e action);
-    image.write(TB_NEXT_HOP, 0, index, kl_tb_data_t'(action), 64'h1);
+    write_next_hop_image(index, action);
     void'(model.results.set_action(index, action, cycle + 1));
   endfunction
 
-  // one group line, both RAMs between the same two edges
+  function void write_next_hop_image(int unsigned index, action_e action);
+    image.write(TB_NEXT_HOP, 0, index, kl_tb_data_t'(action), 64'h1);
+  endfunction
+
   function void write_group(int unsigned index, kl_tb_ecmp_group group);
+    write_group_image(index, group);
+    void'(model.results.set_group(index, group, cycle + 1));
+  endfunction
+
+  // one group line, both RAMs between the same two edges
+  function void write_group_image(int unsigned index, kl_tb_ecmp_group group);
     kl_tb_data_t members;
     kl_tb_data_t boundaries;
     members = '0;
@@ -242,7 +258,6 @@ class kl_tb_env;
     boundaries[509:504] = group.last_member;
     image.write(TB_ECMP_MEMBER, 0, index, members, '1);
     image.write(TB_ECMP_BOUNDARY, 0, index, boundaries, '1);
-    void'(model.results.set_group(index, group, cycle + 1));
   endfunction
 
   task wait_lookups_done(longint limit = 200000);

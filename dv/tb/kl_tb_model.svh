@@ -74,9 +74,10 @@ class kl_tb_model;
                                           longint k_group, longint k_next_hop = -1);
     kl_tb_result_t result;
     int unsigned length;
-    if (!route_set.enabled) return kl_tb_lookup_response::miss(route_set.miss_action);
+    if (!route_set.enabled_for(request.family))
+      return kl_tb_lookup_response::miss(route_set.miss_for(request.family));
     if (!route_set.lookup(request.family, request.address, result, length))
-      return kl_tb_lookup_response::miss(route_set.miss_action);
+      return kl_tb_lookup_response::miss(route_set.miss_for(request.family));
     return resolve(result, length, request, k_group, k_next_hop);
   endfunction
 

@@ -116,6 +116,7 @@ package kl_tb_pkg;
   `include "kl_tb_lookup_agent.svh"
   `include "kl_tb_axil_agent.svh"
   `include "kl_tb_host_memory.svh"
+  `include "kl_tb_command_loopback.svh"
   `include "kl_tb_command_agent.svh"
   `include "kl_tb_env.svh"
   `include "kl_tb_test.svh"

@@ -7,6 +7,19 @@ class kl_tb_route_table;
   int unsigned direct_index;
   kl_tb_result_t routes[2][kl_tb_route_key_t];
 
+  // families configured apart, as commands do
+  bit split_families;
+  bit family_enabled[2];
+  action_e family_miss[2];
+
+  function bit enabled_for(bit family);
+    return split_families ? family_enabled[family] : enabled;
+  endfunction
+
+  function action_e miss_for(bit family);
+    return split_families ? family_miss[family] : miss_action;
+  endfunction
+
   function kl_tb_route_table copy();
     kl_tb_route_table other;
     other = new();
@@ -15,6 +28,9 @@ class kl_tb_route_table;
     other.direct = direct;
     other.direct_index = direct_index;
     other.routes = routes;
+    other.split_families = split_families;
+    other.family_enabled = family_enabled;
+    other.family_miss = family_miss;
     return other;
   endfunction
 
