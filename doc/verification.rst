@@ -296,6 +296,15 @@ time scale, the include path and the lint configuration ``dv/tb/kl_tb.vlt``. The
 listed known issue, the word ``known``. The update tests are listed in ``dv/tests/top_update.list``
 in the same format and run with ``make test-update`` until the update path is part of ``kl_lpm``.
 
+The plusarg ``+CMD_LOOPBACK`` checks the testbench's own command flow without the update path. The
+command agent then hands each command, instead of pushing it, to ``kl_tb_command_loopback``, which
+carries the commands out in command order through the backdoor table compiler: each is published
+by a bank flip 1 to 200 cycles after its push, and completed 0 to 40 cycles after that with the
+status the command model expects. A next-hop or ECMP write is written only once 48 cycles have
+passed since the last flip. Every response is still checked by the scoreboard, so an update test
+that fails in this mode points at the testbench. The mode says nothing about the block's update
+path.
+
 Tests
 -----
 

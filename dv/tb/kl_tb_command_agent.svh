@@ -219,6 +219,12 @@ class kl_tb_command_agent;
       kl_tb_report::fail($sformatf(
                          "completion of %s carries opcode %0h", command.show(), completion.opcode));
     command.detail = completion.detail;
+    if (completion.detail != 0)
+      kl_tb_report::fail($sformatf(
+                         "completion of %s carries detail %08h, which no command defines",
+                         command.show(),
+                         completion.detail
+                         ));
     complete(command, completion.status, word0.finished);
   endtask
 

@@ -375,7 +375,6 @@ class kl_tb_command_model;
     int unsigned chunk;
     int unsigned last_member;
     bit decreasing;
-    command.barrier = 1;
     case (command.opcode)
       OP_NEXT_HOP_WRITE: begin
         if (command.operand_lo[31:18] != 0 || command.operand_hi != 0
@@ -431,7 +430,8 @@ class kl_tb_command_model;
     endcase
   endfunction
 
-  // called in push order, before the push is written
+  // called in push order, before the push is written; a result write that will be carried out is
+  // a barrier for the completion order
   function void queued(kl_tb_command command, longint at);
     command.seq = next_seq++;
     command.queued = at;
@@ -455,6 +455,7 @@ class kl_tb_command_model;
     endcase
     if (host_memory_possible && command.is_route() && command.expected != STATUS_BAD_COMMAND)
       command.allowed[STATUS_HOST_MEMORY] = 1;
+    command.barrier = command.is_result() && command.expected == STATUS_OK;
   endfunction
 
   // "" when the completion is one the model allows
@@ -574,13 +575,11 @@ class kl_tb_command_model;
     return 0;
   endfunction
 
-  local function kl_tb_lookup_response expect_view(kl_tb_command_vrf vrf_state, kl_tb_change_unit list[$],
-                                                   bit chosen[], kl_tb_lookup_request request,
-                                                   longint k_group, longint k_next_hop);
-    bit enabled;
-    action_e miss_action;
-    kl_tb_result_t result;
-    int unsigned length;
+  // the route part of a version: enabled, and the longest match
+  local function void route_view(kl_tb_command_vrf vrf_state, kl_tb_change_unit list[$], bit chosen[],
+                                 kl_tb_lookup_request request, output bit enabled,
+                                 output action_e miss_action, output bit found,
+                                 output kl_tb_result_t result, output int unsigned length);
     enabled = vrf_state.enabled[request.family];
     miss_action = vrf_state.miss_action[request.family];
     foreach (list[j]) begin
@@ -589,10 +588,8 @@ class kl_tb_command_model;
         miss_action = list[j].miss_action;
       end
     end
-    if (!enabled) return kl_tb_lookup_response::miss(miss_action);
-    if (!view_lookup(vrf_state, list, chosen, request.family, request.address, result, length))
-      return kl_tb_lookup_response::miss(miss_action);
-    return model.resolve(result, length, request, k_group, k_next_hop);
+    found = enabled && view_lookup(vrf_state, list, chosen, request.family, request.address,
+                                   result, length);
   endfunction
 
   local function bit covers(kl_tb_change_unit unit, kl_tb_lookup_request request);
@@ -633,6 +630,13 @@ class kl_tb_command_model;
     string text;
     int g;
     bit carry;
+    bit viewed;
+    bit enabled;
+    bit found;
+    action_e miss_action;
+    kl_tb_result_t result;
+    int unsigned length;
+    int unsigned shown;
 
     vrf_state = state(request.vrf);
 
@@ -682,6 +686,7 @@ class kl_tb_command_model;
         seen_in_group[g]++;
       end
       // the chosen covering set must survive the closure, and so on for every result write
+      viewed = 0;
       for (longint k2 = k_floor; k2 <= k_high; k2++) begin
         write = k2 > k_floor ? model.results.entry(k2 - 1) : null;
         closed = chosen;
@@ -689,20 +694,25 @@ class kl_tb_command_model;
           foreach (list[j]) if (list[j].seq < write.seq) closed[j] = 1;
         closure(list, closed);
         consistent = 1;
-        foreach (covering[c]) begin
-          g = group_of[c];
-          if (closed[covering[c]] != chosen[covering[c]]) consistent = 0;
-        end
+        foreach (covering[c]) if (closed[covering[c]] != chosen[covering[c]]) consistent = 0;
         if (!consistent) continue;
         k_low = model.results.before_seq(max_seq(list, closed));
         if (k_low < k_floor) k_low = k_floor;
+        if (!viewed) begin
+          route_view(vrf_state, list, closed, request, enabled, miss_action, found, result, length);
+          viewed = 1;
+        end
         for (longint k1 = k_low; k1 <= k2; k1++) begin
+          // the group read matters only for an ecmp result
+          if (k1 > k_low && !(found && result[RESULT_W-1])) break;
           tried++;
-          expected = expect_view(vrf_state, list, closed, request, k1, k2);
+          if (!found) expected = kl_tb_lookup_response::miss(miss_action);
+          else expected = model.resolve(result, length, request, k1, k2);
           if (expected.same(got)) begin
             matched = 1;
             foreach (required[j]) required[j] &= closed[j];
-          end else if (wanted.size() < 4) begin
+          end else if (shown < 8) begin
+            shown++;
             text = expected.show();
             if (!(text inside {wanted})) wanted.push_back(text);
           end

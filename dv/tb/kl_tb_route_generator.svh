@@ -104,6 +104,12 @@ class kl_tb_lookup_generator;
     foreach (route_set.routes[FAMILY_IPV6][key]) keys6[vrf].push_back(key);
   endfunction
 
+  // one more key of an IPv4 table, replacing a random one beyond the limit
+  function void add_key(int unsigned vrf, kl_tb_route_key_t key, int unsigned limit = 3000);
+    if (keys[vrf].size() < limit) keys[vrf].push_back(key);
+    else keys[vrf][kl_tb_random::below(limit)] = key;
+  endfunction
+
   function kl_tb_lookup_request next();
     kl_tb_lookup_request request;
     kl_tb_route_key_t key;

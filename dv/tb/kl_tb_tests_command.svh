@@ -40,6 +40,7 @@ virtual class kl_tb_command_test extends kl_tb_test;
   // counters and FIFO levels once every command has completed
   task closing_checks();
     bit [31:0] value;
+    if (env.commands.loopback != null) return;
     env.read_ok(REG_CMD_ACCEPTED, value);
     if (value != env.commands.pushed)
       kl_tb_report::fail($sformatf(
@@ -132,17 +133,11 @@ virtual class kl_tb_command_test extends kl_tb_test;
   // push; an add also gives the lookup generator a new key
   task send(kl_tb_command command, bit wait_done = 0);
     kl_tb_route_key_t key;
-    int unsigned slot;
     env.commands.push(command);
     if (command.is_route() && command.family == FAMILY_IPV4 && command.allows(STATUS_OK)
         && command.opcode == OP_ROUTE_ADD) begin
       key = tb_route_key(command.length, command.address);
-      if (env.lookup.generator.keys[command.vrf].size() < 3000)
-        env.lookup.generator.keys[command.vrf].push_back(key);
-      else begin
-        slot = kl_tb_random::below(3000);
-        env.lookup.generator.keys[command.vrf][slot] = key;
-      end
+      env.lookup.generator.add_key(command.vrf, key);
       known[command.vrf].push_back(key);
     end
     if (wait_done) env.commands.wait_done(command);
@@ -369,7 +364,8 @@ class kl_tb_test_cmd_route_basic extends kl_tb_command_test;
     stop_traffic();
 
     env.read_ok(REG_FLIPS, value);
-    if (value == 0) kl_tb_report::fail("FLIPS reads 0 after route changes");
+    if (value == 0 && env.commands.loopback == null)
+      kl_tb_report::fail("FLIPS reads 0 after route changes");
     kl_tb_report::note($sformatf("FLIPS reads %0d", value));
   endtask
 
