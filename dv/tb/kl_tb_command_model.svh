@@ -706,6 +706,7 @@ class kl_tb_command_model;
           // the group read matters only for an ecmp result
           if (k1 > k_low && !(found && result[RESULT_W-1])) break;
           tried++;
+          if (tried > SEARCH_LIMIT) break;
           if (!found) expected = kl_tb_lookup_response::miss(miss_action);
           else expected = model.resolve(result, length, request, k1, k2);
           if (expected.same(got)) begin

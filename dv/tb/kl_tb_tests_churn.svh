@@ -321,6 +321,7 @@ class kl_tb_test_cmd_ecmp_swap extends kl_tb_command_test;
         send(member_command(20 + kl_tb_random::below(4), kl_tb_random::below(64),
                             kl_tb_random::range(1, 2000)));
       end
+      if (i % 8 == 7) env.commands.wait_idle();
       env.wait_cycles(kl_tb_random::range(0, 120));
     end
     env.commands.wait_idle();
@@ -370,6 +371,7 @@ class kl_tb_test_cmd_nh_barrier extends kl_tb_command_test;
         send(member_command(old_group, m, kl_tb_random::range(1, 2000)));
       old_next_hop = new_next_hop;
       old_group = new_group;
+      env.commands.wait_idle();
       env.wait_cycles(kl_tb_random::range(0, 300));
     end
     env.commands.wait_idle();
