@@ -189,7 +189,9 @@ choice of the uncertain changes that had opened by edge r, under these rules.
   route change that the lookup sees brings in every write queued before it.
 
 Only the changes whose prefix covers the address are chosen freely, and the others come in as the
-ordering rules require. The response must equal the longest match of one such choice, formed as the
+ordering rules require. The search stops a test when one lookup has more than 20,000 candidate
+versions, so a test keeps the commands in flight of one VRF and the result writes in flight to a
+few dozen. The response must equal the longest match of one such choice, formed as the
 response table of the interface specification gives it. The changes that every matching choice
 needed join the VRF's floor, so no later lookup sees less.
 
@@ -435,12 +437,12 @@ the command watchdog on its first command.
    * - ``cmd_ecmp_swap``
      - Four ECMP groups written through weight and member commands, routes and a default route on
        them, then 80 member replacements and weight rewrites at random intervals under full-rate
-       traffic with random hashes.
+       traffic with random hashes, in groups of eight that complete before the next group.
    * - ``cmd_nh_barrier``
      - Thirty rounds of a route modified away from next hop N and a route moved away from ECMP
        group G, each followed at once by a rewrite of N's action and of G's members, with every
        lookup aimed at the two routes. A lookup that saw a route before its modify must see the old
-       action and members.
+       action and members. Each round completes before the next.
    * - ``cmd_txn``
      - Twelve transactions of six changes in one /16 with a next-hop write and an ECMP member
        replacement between begin and commit, and in some a weight write. Lookups aimed at the
