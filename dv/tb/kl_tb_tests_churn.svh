@@ -190,7 +190,7 @@ class kl_tb_test_cmd_dense extends kl_tb_command_test;
   endfunction
 
   local task check_cluster(int unsigned vrf, bit [ADDR_W-1:0] path);
-    env.wait_lookups_done();
+    wait_directed();
     sweep(vrf, path, 1);
     for (int unsigned b = 0; b < 256; b++) begin
       env.lookup.push(vrf, FAMILY_IPV4, path | {16'd0, 8'(b), 8'(b), 96'd0},
@@ -198,7 +198,7 @@ class kl_tb_test_cmd_dense extends kl_tb_command_test;
       env.lookup.push(vrf, FAMILY_IPV4, path | {16'd0, 8'(b), 8'(b ^ 1), 96'd0},
                       HASH_W'(kl_tb_random::next()));
     end
-    env.wait_lookups_done();
+    wait_directed();
   endtask
 
   virtual task body();
@@ -231,7 +231,7 @@ class kl_tb_test_cmd_dense extends kl_tb_command_test;
     add(250, ipv4(30, 3, 3, 0), 24, 902, 1);
     for (int unsigned b = 0; b < 256; b++) add(250, ipv4(30, 3, 3, b), 32, RESULT_W'(903 + b % 2));
     env.commands.wait_idle();
-    env.wait_lookups_done();
+    wait_directed();
     sweep(250, ipv4(30, 3, 3, 0), 2);
     check_cluster(250, ipv4(30, 3, 0, 0));
 

@@ -220,6 +220,12 @@ virtual class kl_tb_command_test extends kl_tb_test;
     end
   endfunction
 
+  // directed lookups admitted and answered, while random traffic may go on
+  task wait_directed();
+    while (env.lookup.directed.size() > 0) env.wait_cycles(1);
+    env.wait_cycles(LOOKUP_LATENCY + 200);
+  endtask
+
   // an IPv4 prefix under one of the VRF's /16s
   function void random_prefix(int unsigned vrf, output bit [ADDR_W-1:0] address,
                               output int unsigned length);
