@@ -387,8 +387,8 @@ The update tests change the tables only through commands and check every respons
 command model while lookups run at full rate. Each sets ``RECORD_BASE`` to a random 4 KB-aligned
 address above 4 GB, writes the next-hop actions and ECMP groups it starts from through the backdoor,
 and ends by checking ``CMD_ACCEPTED`` and ``CMD_FAILED`` against the agent's counts, ``CPL_COUNT``
-zero, ``CMD_FREE`` 64, the ``STATUS`` error bits and FIFO levels zero, and ``HOST_ERRORS`` zero
-unless errors were injected. Until the update path is part of ``kl_lpm`` every one of them fails by
+zero, ``IRQ_STATUS`` bit 0 clear, ``CMD_FREE`` 64, the ``STATUS`` error bits and FIFO levels zero,
+and ``HOST_ERRORS`` zero unless errors were injected. Until the update path is part of ``kl_lpm`` every one of them fails by
 the command watchdog on its first command.
 
 .. list-table::

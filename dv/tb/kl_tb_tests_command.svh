@@ -59,6 +59,8 @@ virtual class kl_tb_command_test extends kl_tb_test;
     env.read_ok(REG_STATUS, value);
     if (value[3:1] != 0 || value[22:16] != 0 || value[30:24] != 0)
       kl_tb_report::fail($sformatf("STATUS reads %08h at the end", value));
+    env.read_ok(REG_IRQ_STATUS, value);
+    if (value[0]) kl_tb_report::fail("IRQ_STATUS bit 0 set with the completion FIFO empty");
     env.read_ok(REG_HOST_ERRORS, value);
     if (host_errors_expected == 0 && value != 0)
       kl_tb_report::fail($sformatf("HOST_ERRORS reads %0d with no error injected", value));
