@@ -49,6 +49,10 @@ initialization pass takes 65,536 cycles. The testbench consists of plain classes
    * - Command model
      - ``kl_tb_command_model``
      - Expected status of every command, and the changes that lookups may or may not see yet
+   * - Loopback
+     - ``kl_tb_command_loopback``
+     - With ``+CMD_LOOPBACK``, carries commands out through the backdoor instead of the block, to
+       check the testbench's own command flow
    * - Host memory
      - ``kl_tb_host_memory``, ``kl_tb_axi_if``
      - AXI4 slave with sparse memory, read and write latency drawn from 50 to 400 cycles, SLVERR and
