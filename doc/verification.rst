@@ -309,7 +309,8 @@ by a bank flip 1 to 200 cycles after its push, and completed 0 to 40 cycles afte
 status the command model expects. A next-hop or ECMP write is written only once 48 cycles have
 passed since the last flip. Every response is still checked by the scoreboard, so an update test
 that fails in this mode points at the testbench. The mode says nothing about the block's update
-path.
+path. It cannot run ``cmd_host_error``, which needs host-memory traffic, nor the clusters of
+``cmd_dense`` that need leaf lines, which the table compiler does not build yet.
 
 Tests
 -----
