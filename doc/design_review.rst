@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements by working concrete cases through it. Each row gives
 the failing case, its severity, the fix taken into the design, and the test or run that covers it.
 "Planned" means that the covering test needs the update side, which is not built yet (README, known
-issues).
+issues). "Written" names a top-level test that is in the update test list (``dv/tests/top_update.list``)
+and runs once the update side is part of the block.
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +23,8 @@ issues).
      - The epoch advances only into an epoch whose count is zero, and flips never wait, so live
        epochs stay one contiguous window.
      - ``front_smoke`` (advance rule and live window), ``make formal`` (no reuse while a lookup in
-       flight at the free can still read the unit), the protocol models (``make model``). Planned:
-       top-level flips in every write slot with recirculating lookups.
+       flight at the free can still read the unit), the protocol models (``make model``). Written:
+       ``cmd_flip_every_slot`` (IPv4 lookups). Planned: the same with recirculating lookups.
    * - 2
      - An overlay run could not express a delete under a shorter prefix (0/4 over 10/8 over
        10.16/12), nor remove an emptied stage-1 child.
@@ -31,8 +32,7 @@ issues).
      - Overriding runs carry a scope length, a replacement leaf with its own length and a child mode
        (pass, replace, clear). Root entries are 80 bits.
      - ``root_stage`` (scope below, at and above the stored length, all child modes),
-       ``direct_root``. Planned: nested short prefixes deleted inner then outer, before and after the
-       drain, and the last route under a /16.
+       ``direct_root``. Written: ``cmd_direct_nested``, ``cmd_last_route``.
    * - 3
      - Host records diverge from the published trie after a failed write-back or a reset: a dropped
        dirty record is reread stale, or old top records are read after reset.
@@ -40,7 +40,7 @@ issues).
      - Dirty records are never dropped, failed write-backs are retried and then stop changes with a
        fatal status, and nothing is read after reset before it is written (present bits for top
        records).
-     - Planned: SLVERR and DECERR on record reads and writes during churn, reset in mid-churn.
+     - Written: ``cmd_host_error``. Planned: reset in mid-churn.
    * - 4
      - A read-modify-write re-encodes an uncorrectable word, so flows that punted are forwarded to a
        garbage next hop.
@@ -56,23 +56,23 @@ issues).
      - The in-flight count drops after the next-hop read, and a next-hop or ECMP write waits for the
        epoch current at the last earlier flip to drain.
      - ``result_stage`` (release after the next-hop read), ``make model`` and
-       ``make model-variants`` (the barrier without the drain wait fails). Planned: route modify
-       followed at once by a rewrite of its old next hop and ECMP group under full-rate traffic.
+       ``make model-variants`` (the barrier without the drain wait fails). Written:
+       ``cmd_nh_barrier``.
    * - 6
      - Changes inside a transaction deadlock on their own /16 lock until commit.
      - High
      - A staged change releases its lock and context and completes once staged. The commit completes
        after its flip.
-     - ``make model`` (transaction configuration). Planned: a transaction with several changes in one
-       /16 and a next-hop and ECMP write between begin and commit.
+     - ``make model`` (transaction configuration). Written: ``cmd_txn``,
+       ``cmd_commit_held``.
    * - 7
      - A run with both a child and a match took two entries, so 128 sites of a /24 and a /32 each
        overflowed one node.
      - High
      - The exact full-length leaf over a child moves into a header of the child node. The limit of
        256 entries is the specification's.
-     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``. Planned: all 256
-       addresses of one /16 with a /24 and a /32 each.
+     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``. Written:
+       ``cmd_dense``.
    * - 8
      - Fixed 44-cycle latency conflicts with in-order responses behind a recirculated lookup.
      - Medium
@@ -95,7 +95,7 @@ issues).
      - High
      - Ancestors are fetched one child entry at a time, ancestor nodes are copied from node memory
        with one pointer replaced, and only dirty beats are written back.
-     - Planned: the 2,000-change burst with the host memory at 50 to 400 cycles.
+     - Written: ``cmd_burst`` (IPv4 changes). Planned: the same with IPv6 changes.
    * - 12
      - The ECMP member select and the root combine did not fit one cycle.
      - Medium
