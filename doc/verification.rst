@@ -169,8 +169,11 @@ The run count of a compact root is the number of maximal ranges of /16s that sha
 and length, from the prefixes of lengths 1 to 16) and hold no longer routes, plus one for every /16
 that holds longer routes. The first range starts at 0 whether or not it has a leaf. The model
 predicts ``CAPACITY`` only from this count, so a test near the limit waits for every earlier change
-of the VRF before the next one. Where a test injects host-memory errors, every route change may also
-complete with ``HOST_MEMORY``.
+of the VRF before the next one. The run count of an overlay depends on how far its drain has gone,
+so a route change of a direct-root VRF that the model expects to succeed may also complete with
+``CAPACITY``. Where a test injects host-memory errors, every route change may also complete with
+``HOST_MEMORY``. The model follows such an unforeseen failure only when no later change of the
+same prefix was queued before it completed.
 
 A command that the model expects to succeed becomes an uncertain change when it is queued, which is
 before its push is written, so the change opens no later than the push. It becomes certain at the

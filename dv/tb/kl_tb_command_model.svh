@@ -49,6 +49,7 @@ class kl_tb_command_vrf;
   int unsigned direct_index;
   kl_tb_change_unit txn;
   int unsigned deep[bit [15:0]];
+  int unsigned last_seq[2][kl_tb_route_key_t];
 
   function new();
     base = new();
@@ -79,7 +80,7 @@ class kl_tb_command_model;
 
   // failures the model cannot foresee
   bit host_memory_possible;
-  int unsigned host_memory_failures;
+  int unsigned unforeseen_failures;
 
   int unsigned units_folded;
   int unsigned searches;
@@ -233,6 +234,7 @@ class kl_tb_command_model;
     end
     command.ordered = 1;
     command.key = route_key(command.family, command.length, command.address);
+    vrf_state.last_seq[command.family][tb_route_key(command.length, command.address)] = command.seq;
     present = vrf_state.ordered.present(command.family, command.length, command.address);
     if (command.opcode == OP_ROUTE_ADD && present) begin
       set_allowed(command, STATUS_EXISTS);
@@ -270,6 +272,9 @@ class kl_tb_command_model;
     end
 
     set_allowed(command, STATUS_OK);
+
+    // the runs of an overlay depend on how far its drain has gone, which the model cannot see
+    if (vrf_state.direct && command.family == FAMILY_IPV4) command.allowed[STATUS_CAPACITY] = 1;
     unit.ops.push_back(op);
     command.unit = unit;
     if (vrf_state.txn != null) begin
@@ -478,7 +483,7 @@ class kl_tb_command_model;
     end
 
     // an unforeseen failure: the change never happened
-    host_memory_failures++;
+    unforeseen_failures++;
     vrf_state = state(command.vrf);
     unit.failed = 1;
     vrf_state.floor.delete(unit.seq);
@@ -490,6 +495,13 @@ class kl_tb_command_model;
         end
       end
     end
+    if (vrf_state.last_seq[command.family][tb_route_key(command.length, command.address)]
+        != command.seq)
+      return $sformatf(
+          "%s failed with %s after a later change of the same prefix was queued, which the model cannot follow",
+          command.show(),
+          kl_tb_command::status_name(command.status)
+      );
     restore(vrf_state, unit);
     if (unit.seen_by != "")
       return $sformatf(
@@ -778,7 +790,7 @@ class kl_tb_command_model;
         units_folded,
         open_units_seen,
         searches,
-        host_memory_failures
+        unforeseen_failures
     );
   endfunction
 
