@@ -98,4 +98,15 @@ module kl_root_publisher_tb;
     $finish(0);
   end
 
+  // cycle watchdog
+  // A refused edit leaves the model's table as it was, so a step that repeats until the table
+  // changes would otherwise run forever.
+  initial begin
+    int unsigned cycle_limit;
+    if (!$value$plusargs("cycle_limit=%d", cycle_limit)) cycle_limit = 3_000_000;
+    repeat (cycle_limit) @(posedge clk);
+    $display("FAIL: no end within %0d cycles", cycle_limit);
+    $finish(0);
+  end
+
 endmodule
