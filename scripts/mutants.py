@@ -37,6 +37,9 @@ OPERATORS = [
 # rows kept in the table for the record but not run
 RETIRED = ("does not build", "line gone")
 
+# survivors that need no test: waived with a reason, or proved equivalent by eqy
+CLOSED = ("waived", "equivalent")
+
 CONTROL = re.compile(
     r"valid|ready|state|count|head|tail|full|empty|pending|active|done|slot|init|"
     r"epoch|bank_select|alloc|release|flip|grant|busy|push|pop|enable|irq|admit|_read|"
@@ -178,16 +181,17 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         verdicts = list(pool.map(lambda row: run_row(row, args), selected))
     for row, verdict in zip(selected, verdicts):
-        waiver = " (waived)" if verdict == "survived" and row["status"] == "waived" else ""
-        print(f"{row['id']} {row['file']}:{row['line']} {verdict}{waiver}")
+        closed = verdict == "survived" and row["status"] in CLOSED
+        print(f"{row['id']} {row['file']}:{row['line']} {verdict}"
+              + (f" ({row['status']})" if closed else ""))
     results = [(row["id"], verdict) for row, verdict in zip(selected, verdicts)]
     killed = sum(1 for _, verdict in results if verdict == "killed")
     survived = [rid for rid, verdict in results if verdict == "survived"]
-    waived = {row["id"] for row in rows if row["status"] == "waived"}
+    explained = {row["id"] for row in rows if row["status"] in CLOSED}
     broken = [rid for rid, verdict in results
               if verdict in ("build error", "line gone", "timeout")]
     print(f"mutants: {killed} killed, {len(survived)} survived, {len(broken)} not run")
-    unexplained = [rid for rid in survived if rid not in waived]
+    unexplained = [rid for rid in survived if rid not in explained]
     if broken:
         print("not run: " + " ".join(broken))
     if unexplained:
