@@ -1,0 +1,1863 @@
+module kl_change_context
+  import kl_pkg::*;
+  import kl_record_pkg::*;
+  import kl_slot_pkg::*;
+  import kl_update_pkg::*;
+#(
+    parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{default: 8192},
+    parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{default: 1024},
+    parameter int unsigned INDEX = 0,
+    parameter int unsigned LIST_DEPTH = 40,
+    localparam int unsigned LEVEL_W = 4,
+    localparam int unsigned QUARTERS = 4,
+    localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // change
+    input  logic    i_start,
+    input  change_t i_change,
+    output logic    o_busy,
+    output logic    o_done_valid,
+    input  logic    i_done_ready,
+    output status_e o_done_status,
+
+    // publisher
+    output logic         o_edit_valid,
+    input  logic         i_edit_ready,
+    output root_edit_t   o_edit,
+    input  logic         i_edit_done,
+    input  status_e      i_edit_status,
+    output logic         o_chain_valid,
+    input  logic         i_chain_ready,
+    output chain_entry_t o_chain,
+
+    // record agent client
+    output logic                     o_record_valid,
+    input  logic                     i_record_ready,
+    output record_op_e               o_record_op,
+    output logic [     RECORD_W-1:0] o_record_number,
+    output logic                     o_record_new,
+    output logic [RECORD_SLOT_W-1:0] o_record_slot,
+    output logic [       BEAT_W-1:0] o_record_beat,
+    output logic [       BEAT_W-1:0] o_record_last,
+    output logic [  BEAT_DATA_W-1:0] o_record_data,
+    output logic [   BEAT_WORDS-1:0] o_record_strobe,
+    input  logic                     i_record_rsp_valid,
+    input  record_status_e           i_record_rsp_status,
+    input  logic [RECORD_SLOT_W-1:0] i_record_rsp_slot,
+    input  logic [       BEAT_W-1:0] i_record_rsp_beat,
+    input  logic [  BEAT_DATA_W-1:0] i_record_rsp_data,
+    input  logic                     i_record_rsp_last,
+
+    // shared resources
+    output logic o_mutex_request,
+    input  logic i_mutex_grant,
+    output logic o_builder_request,
+    input  logic i_builder_grant,
+
+    // cluster builder, driven while granted
+    output logic                                     o_clear,
+    output logic                                     o_position_valid,
+    output logic      [                       6:0]   o_position_beat,
+    output logic      [                       3:0]   o_position_mask,
+    output logic      [                       3:0]   o_position_present,
+    output result_t   [                       3:0]   o_position_result,
+    output logic                                     o_child_valid,
+    output logic      [                       5:0]   o_child_beat,
+    output logic      [                       3:0]   o_child_mask,
+    output logic      [                       3:0]   o_child_present,
+    output node_ptr_t [                       3:0]   o_child_node,
+    input  logic                                     i_load_ready,
+    output logic                                     o_start_valid,
+    input  logic                                     i_start_ready,
+    output logic                                     o_start_header_valid,
+    output result_t                                  o_start_header_result,
+    input  logic                                     i_result_valid,
+    input  node_format_e                             i_result_format,
+    input  logic      [             RUN_COUNT_W-1:0] i_result_run_lines,
+    input  logic                                     i_result_capacity,
+    input  logic                                     i_result_error,
+    input  logic                                     i_result_leaf,
+    output logic                                     o_emit_valid,
+    input  logic                                     i_emit_ready,
+    output logic                                     o_emit_discard,
+    output logic      [                  LINE_W-1:0] o_emit_line,
+    output logic      [                       1:0]   o_emit_quarter,
+    output logic      [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_emit_run_line,
+    output logic                                     o_copy_valid,
+    input  logic                                     i_copy_ready,
+    output logic                                     o_copy_last,
+    output logic                                     o_copy_fence,
+    output node_format_e                             o_copy_format,
+    output logic      [                       1:0]   o_copy_source_quarter,
+    output logic      [                       1:0]   o_copy_target_quarter,
+    output logic      [             STRIDE_BITS-1:0] o_copy_address,
+    output node_ptr_t                                o_copy_child,
+    output logic      [                  LINE_W-1:0] o_copy_line,
+    output logic      [              RUN_LINE_W-1:0] o_copy_data,
+    output logic      [                QUARTERS-1:0] o_copy_rerror,
+    input  logic                                     i_line_valid,
+    output logic                                     o_line_ready,
+    input  logic                                     i_line_fence,
+    input  logic                                     i_line_leaf,
+    input  logic      [                  LINE_W-1:0] i_line_number,
+    input  logic      [              RUN_LINE_W-1:0] i_line_data,
+    input  logic      [                QUARTERS-1:0] i_line_wmask,
+    input  logic                                     i_line_last,
+    input  logic                                     i_line_rebuild,
+
+    // node writes, driven while granted
+    output logic                       o_node_valid,
+    input  logic                       i_node_ready,
+    output slot_memory_e               o_node_memory,
+    output logic [    SLOT_ADDR_W-1:0] o_node_addr,
+    output logic [     RUN_LINE_W-1:0] o_node_data,
+    output logic [       QUARTERS-1:0] o_node_wmask,
+
+    // ancestor reads
+    output logic                   o_ancestor_valid,
+    input  logic                   i_ancestor_ready,
+    output slot_memory_e           o_ancestor_memory,
+    output logic [SLOT_ADDR_W-1:0] o_ancestor_addr,
+    input  logic                   i_ancestor_rsp_valid,
+    input  logic [ RUN_LINE_W-1:0] i_ancestor_rsp_data,
+    input  logic [   QUARTERS-1:0] i_ancestor_rsp_error,
+
+    // allocator
+    output logic                                  o_reserve_valid,
+    input  logic                                  i_reserve_ready,
+    output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    input  logic                                  i_reserve_granted,
+    input  logic                                  i_reserve_wait,
+    input  logic                                  i_reserve_capacity,
+    output logic                                  o_return_valid,
+    input  logic                                  i_return_ready,
+    output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_return_count,
+    input  logic [NUM_CLASSES-1:0]                i_unit_valid,
+    input  logic [NUM_CLASSES-1:0][UNIT_W-1:0]    i_unit,
+    output logic [NUM_CLASSES-1:0]                o_alloc,
+    output logic                                  o_free_valid,
+    input  logic                                  i_free_ready,
+    output logic [CLASS_W-1:0]                    o_free_class,
+    output logic [UNIT_W-1:0]                     o_free_unit,
+    output logic                                  o_free_deferred
+);
+
+  localparam int unsigned MAX_LEVELS = 14;
+  localparam int unsigned IPV4_LEVELS = 2;
+  localparam int unsigned PASS_LEVELS = NUM_WALK_STAGES;
+  localparam int unsigned LEVEL_SLOTS = MAX_LEVELS + 2;
+  localparam int unsigned RETRY_W = 4;
+  localparam int unsigned ITEM_W = $clog2(ENTRIES_PER_LINE + 1);
+  localparam logic [BEAT_W-1:0] STREAM_LAST_BEAT = BEAT_W'(191);
+  localparam logic [BEAT_W-1:0] POSITION_BEATS = BEAT_W'(128);
+  localparam logic [BEAT_W-1:0] CHILD_NODE_BEAT = BEAT_W'(128);
+  localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
+  localparam logic [BEAT_W-1:0] FULL_POSITION_BEAT = BEAT_W'(64);
+  localparam logic [RESERVE_W-1:0] RESERVE_MAX = '1;
+
+  // per-level worst case: a copy that fails and is rebuilt
+  localparam int unsigned LEVEL_QUARTERS = 2;
+  localparam int unsigned LEVEL_HALVES = 2;
+  localparam int unsigned LEVEL_LINES = 2 * ENTRIES_PER_LINE;
+  localparam int unsigned LEVEL_LEAF_LINES = 2 * ENTRIES_PER_LINE;
+  localparam int unsigned LEVEL_FENCES = 2;
+
+  typedef enum logic [5:0] {
+    ST_IDLE,
+    ST_RESERVE,
+    ST_RESERVE_ANSWER,
+    ST_RESERVE_PAUSE,
+    ST_TOP,
+    ST_TOP_WAIT,
+    ST_CREATE_LOCK,
+    ST_CREATE_CHECK,
+    ST_CREATE_CHECK_WAIT,
+    ST_CREATE_ALLOC,
+    ST_CREATE_INIT,
+    ST_CREATE_INIT_WAIT,
+    ST_CREATE_LINK,
+    ST_CREATE_LINK_WAIT,
+    ST_LEVEL,
+    ST_LEVEL_WAIT,
+    ST_SEARCH,
+    ST_SEARCH_WAIT,
+    ST_DECIDE,
+    ST_LV_START,
+    ST_LV_OLD,
+    ST_LV_OLD_WAIT,
+    ST_LV_UNLINK,
+    ST_RB_WARM,
+    ST_RB_WARM_WAIT,
+    ST_RB_GRANT,
+    ST_RB_STREAM,
+    ST_RB_STREAM_WAIT,
+    ST_RB_START,
+    ST_RB_RESULT,
+    ST_RB_ALLOC,
+    ST_RB_EMIT,
+    ST_CP_GRANT,
+    ST_CP_ALLOC,
+    ST_CP_FEED,
+    ST_CP_READ,
+    ST_CP_READ_WAIT,
+    ST_CP_LEAF,
+    ST_CP_LEAF_WAIT,
+    ST_CP_LEAF_WRITE,
+    ST_LINES,
+    ST_LV_UNDO,
+    ST_LV_COMMIT,
+    ST_EDIT,
+    ST_EDIT_WAIT,
+    ST_WRITE,
+    ST_WRITE_WAIT,
+    ST_FREE_UNLINKED,
+    ST_FREE_RECORDS,
+    ST_FAIL_FREE,
+    ST_RETURN,
+    ST_DONE
+  } state_e;
+
+  // stage geometry
+  function automatic logic [LINE_W-1:0] leaf_base(logic [LEVEL_W-1:0] stage);
+    logic [LINE_W-1:0] value;
+    value = '0;
+    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
+      if (32'(stage) == k + 1) value = LINE_W'(STAGE_LEAF_LINES[k]);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] half_base(logic [LEVEL_W-1:0] stage);
+    logic [LINE_W-1:0] value;
+    value = '0;
+    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
+      if (32'(stage) == k + 1) begin
+        value = LINE_W'(STAGE_LEAF_LINES[k] + quarter_lines(STAGE_RUN_LINES[k],
+                                                            STAGE_LEAF_LINES[k]));
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_base(logic [LEVEL_W-1:0] stage);
+    logic [LINE_W-1:0] value;
+    value = '0;
+    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
+      if (32'(stage) == k + 1) begin
+        value = LINE_W'(STAGE_LEAF_LINES[k] + quarter_lines(STAGE_RUN_LINES[k],
+            STAGE_LEAF_LINES[k]) + half_lines(STAGE_RUN_LINES[k], STAGE_LEAF_LINES[k]));
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] stage_of(logic [LEVEL_W-1:0] level);
+    return (level > LEVEL_W'(PASS_LEVELS)) ? level - LEVEL_W'(PASS_LEVELS) : level;
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] stage_class(logic [LEVEL_W-1:0] stage,
+                                                     int unsigned kind);
+    return CLASS_W'(STAGE_CLASSES * (32'(stage) - 1) + kind);
+  endfunction
+
+  function automatic int unsigned format_kind(node_format_e format);
+    unique case (format)
+      FORMAT_QUARTER: return CLASS_QUARTER;
+      FORMAT_HALF: return CLASS_HALF;
+      FORMAT_LINE: return CLASS_LINE;
+      default: return CLASS_FENCE;
+    endcase
+  endfunction
+
+  // node pointer of an allocated unit, and back
+  function automatic node_ptr_t unit_pointer(logic [LEVEL_W-1:0] stage, node_format_e format,
+                                             logic [UNIT_W-1:0] unit);
+    node_ptr_t node;
+    node = '0;
+    node.format = format;
+    unique case (format)
+      FORMAT_QUARTER: begin
+        node.line = leaf_base(stage) + LINE_W'(unit >> 2);
+        node.quarter = unit[1:0];
+      end
+      FORMAT_HALF: begin
+        node.line = half_base(stage) + LINE_W'(unit >> 1);
+        node.quarter = {unit[0], 1'b0};
+      end
+      FORMAT_LINE: node.line = line_base(stage) + LINE_W'(unit);
+      default: node.line = LINE_W'(unit);
+    endcase
+    return node;
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] pointer_unit(logic [LEVEL_W-1:0] stage, node_ptr_t node);
+    logic [LINE_W-1:0] offset;
+    unique case (node.format)
+      FORMAT_QUARTER: begin
+        offset = node.line - leaf_base(stage);
+        return UNIT_W'({offset, node.quarter});
+      end
+      FORMAT_HALF: begin
+        offset = node.line - half_base(stage);
+        return UNIT_W'({offset, node.quarter[1]});
+      end
+      FORMAT_LINE: return UNIT_W'(node.line - line_base(stage));
+      default: return UNIT_W'(node.line);
+    endcase
+  endfunction
+
+  function automatic logic run_leaf_backed(logic [LEVEL_W-1:0] stage, logic [LINE_W-1:0] line);
+    return line < leaf_base(stage);
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] run_unit(logic [LEVEL_W-1:0] stage, logic [LINE_W-1:0] line);
+    return run_leaf_backed(stage, line) ? UNIT_W'(line) : UNIT_W'(line - line_base(stage));
+  endfunction
+
+  function automatic logic [LINE_W-1:0] run_line(logic [LEVEL_W-1:0] stage, logic leaf,
+                                                 logic [UNIT_W-1:0] unit);
+    return leaf ? LINE_W'(unit) : line_base(stage) + LINE_W'(unit);
+  endfunction
+
+  function automatic logic [RESERVE_W-1:0] add_saturate(logic [RESERVE_W-1:0] count,
+                                                        int unsigned amount);
+    logic [RESERVE_W:0] sum;
+    sum = {1'b0, count} + (RESERVE_W + 1)'(amount);
+    return sum[RESERVE_W] ? RESERVE_MAX : sum[RESERVE_W-1:0];
+  endfunction
+
+  // change geometry
+  state_e state_r;
+  state_e state_nxt;
+  change_t change_r;
+  logic is_add;
+  logic is_delete;
+  logic root_level;
+  logic [LEVEL_W-1:0] max_level;
+  logic [LENGTH_W-1:0] deep_offset;
+  logic [LEVEL_W-1:0] target_level;
+  logic [3:0] relative_length;
+  logic [STRIDE_BITS-1:0] top_byte;
+  logic [RECORD_W-1:0] top_record;
+  position_word_t changed_word;
+
+  assign is_add = (change_r.opcode == OP_ROUTE_ADD);
+  assign is_delete = (change_r.opcode == OP_ROUTE_DELETE);
+  assign root_level = (change_r.length <= LENGTH_W'(ROOT_BITS));
+  assign max_level = change_r.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
+  assign deep_offset = change_r.length - LENGTH_W'(ROOT_BITS + 1);
+  assign target_level = LEVEL_W'(deep_offset >> 3) + 1'b1;
+  assign relative_length = root_level ? 4'(change_r.length - LENGTH_W'(STRIDE_BITS)) :
+      4'(deep_offset[2:0]) + 1'b1;
+  assign top_byte = change_r.address[ADDR_W-1-:STRIDE_BITS];
+  assign top_record = RECORD_W'({change_r.vrf, change_r.family}) + RECORD_W'(TOP_RECORD_BASE);
+
+  always_comb begin
+    changed_word = '0;
+    changed_word.present = !is_delete;
+    changed_word.result = change_r.result;
+  end
+
+  // key byte of a record level: the /8 sub-record is level 0
+  function automatic logic [STRIDE_BITS-1:0] level_byte(logic [ADDR_W-1:0] address,
+                                                        logic [LEVEL_W-1:0] level);
+    logic [ADDR_W-1:0] shifted;
+    shifted = address >> (7'd112 - 7'(8 * 32'(level)));
+    return shifted[STRIDE_BITS-1:0];
+  endfunction
+
+  function automatic logic [BEAT_WORDS-1:0] word_strobe(logic [1:0] lane);
+    return BEAT_WORDS'(1) << lane;
+  endfunction
+
+  function automatic logic [BEAT_DATA_W-1:0] word_data(logic [1:0] lane,
+                                                       logic [BEAT_WORD_W-1:0] word);
+    return BEAT_DATA_W'(word) << (BEAT_WORD_W * 32'(lane));
+  endfunction
+
+  function automatic logic [BEAT_WORD_W-1:0] beat_word(logic [BEAT_DATA_W-1:0] data,
+                                                       logic [1:0] lane);
+    return data[BEAT_WORD_W*lane+:BEAT_WORD_W];
+  endfunction
+
+  // worst-case reservation of a change
+  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reservation(change_t change);
+    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
+    logic [LENGTH_W-1:0] offset;
+    logic [LEVEL_W-1:0] target;
+    logic [LEVEL_W-1:0] deepest;
+    logic [LEVEL_W-1:0] stage;
+    logic [LEVEL_W-1:0] limit;
+    logic add;
+    counts = '0;
+    add = (change.opcode == OP_ROUTE_ADD);
+    limit = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
+    offset = change.length - LENGTH_W'(ROOT_BITS + 1);
+    target = LEVEL_W'(offset >> 3) + 1'b1;
+    deepest = ((offset[2:0] == 3'd7) && (target < limit)) ? target + 1'b1 : target;
+    if (change.length > LENGTH_W'(ROOT_BITS)) begin
+      for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
+        if (LEVEL_W'(level) <= deepest) begin
+          stage = stage_of(LEVEL_W'(level));
+          counts[stage_class(stage, CLASS_QUARTER)] =
+              add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
+          counts[stage_class(stage, CLASS_HALF)] =
+              add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
+          counts[stage_class(stage, CLASS_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
+          counts[stage_class(stage, CLASS_LEAF_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
+          counts[stage_class(stage, CLASS_FENCE)] =
+              add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
+        end
+      end
+      if (add) counts[CLASS_RECORD] = RESERVE_W'(target) + 1'b1;
+    end else if (add && (change.length > LENGTH_W'(STRIDE_BITS))) begin
+      counts[CLASS_RECORD] = RESERVE_W'(1);
+    end
+    return counts;
+  endfunction
+
+  // registers
+  logic [LEVEL_SLOTS-1:0][RECORD_W-1:0] record_r;
+  logic [LEVEL_SLOTS-1:0][RECORD_W-1:0] record_nxt;
+  logic [LEVEL_SLOTS-1:0] record_valid_r;
+  logic [LEVEL_SLOTS-1:0] record_valid_nxt;
+  logic [LEVEL_SLOTS-1:0] record_new_r;
+  logic [LEVEL_SLOTS-1:0] record_new_nxt;
+  node_word_t [LEVEL_SLOTS-1:0] old_r;
+  node_word_t [LEVEL_SLOTS-1:0] old_nxt;
+  position_word_t [LEVEL_SLOTS-1:0] header_r;
+  position_word_t [LEVEL_SLOTS-1:0] header_nxt;
+  node_ptr_t [LEVEL_SLOTS-1:0] new_node_r;
+  node_ptr_t [LEVEL_SLOTS-1:0] new_node_nxt;
+  logic [LEVEL_SLOTS-1:0] empty_r;
+  logic [LEVEL_SLOTS-1:0] empty_nxt;
+  position_word_t target_word_r;
+  position_word_t target_word_nxt;
+  logic [8:0] target_position_r;
+  logic [8:0] target_position_nxt;
+  logic [LEVEL_W-1:0] level_r;
+  logic [LEVEL_W-1:0] level_nxt;
+  logic [LEVEL_W-1:0] deepest_r;
+  logic [LEVEL_W-1:0] deepest_nxt;
+  logic [3:0] steps_r;
+  logic [3:0] steps_nxt;
+  logic level_open_r;
+  logic level_open_nxt;
+  logic [LENGTH_W-1:0] search_length_r;
+  logic [LENGTH_W-1:0] search_length_nxt;
+  logic leaf_valid_r;
+  logic leaf_valid_nxt;
+  result_t leaf_result_r;
+  result_t leaf_result_nxt;
+  logic [ROOT_LENGTH_W-1:0] leaf_length_r;
+  logic [ROOT_LENGTH_W-1:0] leaf_length_nxt;
+  status_e status_r;
+  status_e status_nxt;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] remaining_r;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] remaining_nxt;
+  logic reserved_r;
+  logic reserved_nxt;
+  logic [RETRY_W-1:0] retry_r;
+  logic [RETRY_W-1:0] retry_nxt;
+  logic builder_hold_r;
+  logic builder_hold_nxt;
+  logic rebuild_r;
+  logic rebuild_nxt;
+  logic copy_bad_r;
+  logic copy_bad_nxt;
+  logic line_done_r;
+  logic line_done_nxt;
+  logic line_rebuild_r;
+  logic line_rebuild_nxt;
+  logic any_present_r;
+  logic any_present_nxt;
+  logic [RUN_LINE_W-1:0] buffer_r;
+  logic [RUN_LINE_W-1:0] buffer_nxt;
+  logic [QUARTERS-1:0] buffer_error_r;
+  logic [QUARTERS-1:0] buffer_error_nxt;
+  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] old_run_r;
+  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] old_run_nxt;
+  logic [ENTRIES_PER_LINE-1:0] old_run_valid_r;
+  logic [ENTRIES_PER_LINE-1:0] old_run_valid_nxt;
+  logic old_fence_error_r;
+  logic old_fence_error_nxt;
+  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] new_run_r;
+  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] new_run_nxt;
+  logic [ENTRIES_PER_LINE-1:0] new_run_valid_r;
+  logic [ENTRIES_PER_LINE-1:0] new_run_valid_nxt;
+  logic [ENTRIES_PER_LINE-1:0] new_run_leaf_r;
+  logic [ENTRIES_PER_LINE-1:0] new_run_leaf_nxt;
+  logic new_held_r;
+  logic new_held_nxt;
+  node_format_e new_format_r;
+  node_format_e new_format_nxt;
+  logic [RUN_COUNT_W-1:0] new_runs_r;
+  logic [RUN_COUNT_W-1:0] new_runs_nxt;
+  logic new_leaf_r;
+  logic new_leaf_nxt;
+  logic [ITEM_W-1:0] item_r;
+  logic [ITEM_W-1:0] item_nxt;
+  logic [1:0] write_step_r;
+  logic [1:0] write_step_nxt;
+  logic [LEVEL_W-1:0] create_level_r;
+  logic [LEVEL_W-1:0] create_level_nxt;
+  logic [BEAT_DATA_W-1:0] beat_data_r;
+
+  // current level
+  logic [LEVEL_W-1:0] stage;
+  logic [STRIDE_BITS-1:0] byte_here;
+  logic [LEVEL_W-1:0] level_up;
+  node_word_t old_here;
+  logic old_fence;
+  logic header_case;
+  logic [ENTRIES_PER_LINE-1:0] later_runs;
+  logic item_run_valid;
+  logic [3:0] item_run;
+  logic run_more;
+
+  assign stage = stage_of(level_r);
+  assign byte_here = level_byte(change_r.address, level_r);
+  assign level_up = level_r + 1'b1;
+  assign old_here = old_r[level_r];
+  assign old_fence = (old_here.node.format == FORMAT_FENCE);
+  assign header_case = (deepest_r != target_level);
+  assign item_run = 4'(item_r - 1'b1);
+  assign item_run_valid = (item_r != '0) && old_run_valid_r[item_run];
+  assign later_runs = old_run_valid_r >> item_r;
+  assign run_more = (later_runs != '0);
+
+  // record jobs
+  logic job_valid;
+  logic job_idle;
+  record_op_e job_op;
+  logic [RECORD_W-1:0] job_record;
+  logic job_new;
+  logic [BEAT_W-1:0] job_beat;
+  logic [BEAT_W-1:0] job_last;
+  logic [BEAT_DATA_W-1:0] job_data;
+  logic [BEAT_WORDS-1:0] job_strobe;
+  logic job_use_open;
+  logic job_keep_open;
+  logic job_done;
+  record_status_e job_status;
+  logic job_failed;
+  logic beat_valid;
+  logic [BEAT_W-1:0] beat_number;
+  logic [BEAT_DATA_W-1:0] beat_data;
+
+  kl_change_record_job u_job (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_job_valid        (job_valid),
+      .o_job_idle         (job_idle),
+      .i_job_op           (job_op),
+      .i_job_record       (job_record),
+      .i_job_new          (job_new),
+      .i_job_beat         (job_beat),
+      .i_job_last         (job_last),
+      .i_job_data         (job_data),
+      .i_job_strobe       (job_strobe),
+      .i_job_use_open     (job_use_open),
+      .i_job_keep_open    (job_keep_open),
+      .o_job_done         (job_done),
+      .o_job_status       (job_status),
+      .o_beat_valid       (beat_valid),
+      .o_beat             (beat_number),
+      .o_beat_data        (beat_data),
+      .o_record_valid     (o_record_valid),
+      .i_record_ready     (i_record_ready),
+      .o_record_op        (o_record_op),
+      .o_record_number    (o_record_number),
+      .o_record_new       (o_record_new),
+      .o_record_slot      (o_record_slot),
+      .o_record_beat      (o_record_beat),
+      .o_record_last      (o_record_last),
+      .o_record_data      (o_record_data),
+      .o_record_strobe    (o_record_strobe),
+      .i_record_rsp_valid (i_record_rsp_valid),
+      .i_record_rsp_status(i_record_rsp_status),
+      .i_record_rsp_slot  (i_record_rsp_slot),
+      .i_record_rsp_beat  (i_record_rsp_beat),
+      .i_record_rsp_data  (i_record_rsp_data),
+      .i_record_rsp_last  (i_record_rsp_last)
+  );
+
+  assign job_failed = (job_status != RECORD_OK);
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid) beat_data_r <= beat_data;
+  end
+
+  // step of a level walk: child node word, child record word, full-length position, target
+  localparam int unsigned STEP_NODE = 0;
+  localparam int unsigned STEP_RECORD = 1;
+  localparam int unsigned STEP_HEADER = 2;
+  localparam int unsigned STEP_TARGET = 3;
+
+  logic [3:0] step_now;
+  logic [3:0] steps_left;
+
+  assign step_now = steps_r & (~steps_r + 1'b1);
+  assign steps_left = steps_r & ~step_now;
+
+  function automatic logic [3:0] level_steps(logic [LEVEL_W-1:0] level, logic root,
+                                             logic [LEVEL_W-1:0] target);
+    if (root) return 4'b1000;
+    if (level == target) return 4'b1011;
+    if (level == '0) return 4'b0011;
+    return 4'b0111;
+  endfunction
+
+  // post-publication record writes
+  logic write_item;
+  logic [RECORD_W-1:0] write_record;
+  logic [BEAT_W-1:0] write_beat;
+  logic [1:0] write_lane;
+  logic [BEAT_WORD_W-1:0] write_word;
+  logic write_last;
+
+  always_comb begin
+    node_word_t node_word;
+    record_word_t child_record;
+    write_item = 1'b0;
+    write_record = record_r[level_r];
+    write_beat = '0;
+    write_lane = '0;
+    write_word = '0;
+    node_word = '0;
+    child_record = '0;
+    if (root_level) begin
+      write_item = (write_step_r == 2'd1);
+      write_record = (change_r.length <= LENGTH_W'(STRIDE_BITS)) ? top_record : record_r[0];
+      write_beat = BEAT_W'(target_position_r >> 2);
+      write_lane = target_position_r[1:0];
+      write_word = changed_word;
+    end else begin
+      unique case (write_step_r)
+        2'd0: begin
+          node_word.present = 1'b1;
+          node_word.node = new_node_r[level_r];
+          write_item = (level_r != '0) && !empty_r[level_r];
+          write_word = node_word;
+        end
+        2'd1: begin
+          write_item = (level_r == target_level) && !empty_r[level_r];
+          write_beat = BEAT_W'(target_position_r >> 2);
+          write_lane = target_position_r[1:0];
+          write_word = changed_word;
+        end
+        2'd2: begin
+          node_word.present = !empty_r[level_up];
+          node_word.node = empty_r[level_up] ? '0 : new_node_r[level_up];
+          write_item = (level_r < deepest_r) && !empty_r[level_r];
+          write_beat = CHILD_NODE_BEAT + BEAT_W'(byte_here >> 2);
+          write_lane = byte_here[1:0];
+          write_word = node_word;
+        end
+        default: begin
+          child_record.present = !empty_r[level_up];
+          child_record.record = empty_r[level_up] ? '0 : record_r[level_up];
+          write_item = (level_r < deepest_r) && !empty_r[level_r] &&
+              (record_new_r[level_up] || empty_r[level_up]);
+          write_beat = CHILD_RECORD_BEAT + BEAT_W'(byte_here >> 2);
+          write_lane = byte_here[1:0];
+          write_word = child_record;
+        end
+      endcase
+    end
+  end
+
+  assign write_last = (write_step_r == 2'd3) && (root_level || (level_r == '0));
+
+  // builder load with the changed position and child substituted
+  logic stream_position;
+  logic stream_child;
+  logic [3:0] stream_mask;
+  logic [3:0] stream_present;
+  result_t [3:0] stream_result;
+  node_ptr_t [3:0] stream_node;
+  logic stream_any;
+
+  always_comb begin
+    position_word_t position;
+    node_word_t child;
+    stream_position = (state_r == ST_RB_STREAM_WAIT) && beat_valid && (beat_number < POSITION_BEATS);
+    stream_child = (state_r == ST_RB_STREAM_WAIT) && beat_valid && (beat_number >= POSITION_BEATS);
+    stream_mask = (beat_number == '0) ? 4'b1100 : 4'b1111;
+    for (int unsigned k = 0; k < 4; k++) begin
+      position = position_word_t'(beat_word(beat_data, 2'(k)));
+      child = node_word_t'(beat_word(beat_data, 2'(k)));
+      if ((level_r == target_level) && (beat_number == BEAT_W'(target_position_r >> 2)) &&
+          (target_position_r[1:0] == 2'(k))) begin
+        position = changed_word;
+      end
+      if ((level_r < deepest_r) && (beat_number == CHILD_NODE_BEAT + BEAT_W'(byte_here >> 2)) &&
+          (byte_here[1:0] == 2'(k))) begin
+        child.present = !empty_r[level_up];
+        child.node = new_node_r[level_up];
+      end
+      stream_present[k] = stream_position ? position.present : child.present;
+      stream_result[k] = position.result;
+      stream_node[k] = child.node;
+    end
+    stream_any = (stream_position && ((stream_present & stream_mask) != '0)) ||
+        (stream_child && (stream_present != '0));
+  end
+
+  assign o_clear = (state_r == ST_RB_STREAM);
+  assign o_position_valid = stream_position;
+  assign o_position_beat = 7'(beat_number);
+  assign o_position_mask = stream_mask;
+  assign o_position_present = stream_present;
+  assign o_position_result = stream_result;
+  assign o_child_valid = stream_child;
+  assign o_child_beat = 6'(beat_number - CHILD_NODE_BEAT);
+  assign o_child_mask = '1;
+  assign o_child_present = stream_present;
+  assign o_child_node = stream_node;
+
+  // header of the rebuilt node
+  always_comb begin
+    o_start_header_valid = 1'b0;
+    o_start_header_result = header_r[level_r].result;
+    if (header_case && (level_r == deepest_r)) begin
+      o_start_header_valid  = changed_word.present;
+      o_start_header_result = changed_word.result;
+    end else if (level_r > LEVEL_W'(1)) begin
+      o_start_header_valid = header_r[level_r].present;
+    end
+  end
+
+  assign o_start_valid = (state_r == ST_RB_START);
+
+  // result verdict
+  logic result_discard;
+  logic result_retry;
+
+  assign result_retry = i_result_error;
+  assign result_discard = i_result_error || i_result_capacity || !any_present_r;
+
+  always_comb begin
+    o_emit_valid = 1'b0;
+    o_emit_discard = 1'b0;
+    if ((state_r == ST_RB_RESULT) && i_result_valid && result_discard) begin
+      o_emit_valid   = 1'b1;
+      o_emit_discard = 1'b1;
+    end
+    if (state_r == ST_RB_EMIT) o_emit_valid = 1'b1;
+  end
+
+  assign o_emit_line = new_node_r[level_r].line;
+  assign o_emit_quarter = new_node_r[level_r].quarter;
+  assign o_emit_run_line = new_run_r;
+
+  // ancestor copy source
+  assign o_copy_valid = (state_r == ST_CP_FEED);
+  assign o_copy_fence = (item_r == '0) && old_fence;
+  assign o_copy_last = ((item_r == '0) && (!old_fence || (old_run_valid_r == '0))) ||
+      ((item_r != '0) && !run_more);
+  assign o_copy_format = old_here.node.format;
+  assign o_copy_source_quarter = old_here.node.quarter;
+  assign o_copy_target_quarter = new_node_r[level_r].quarter;
+  assign o_copy_address = byte_here;
+  assign o_copy_child = new_node_r[level_up];
+  assign o_copy_line = (item_r == '0) ? new_node_r[level_r].line : new_run_r[item_run];
+  assign o_copy_data = buffer_r;
+  assign o_copy_rerror = buffer_error_r;
+
+  // node port: builder lines first, then leaf-line copies
+  logic leaf_write;
+  logic line_take;
+
+  assign leaf_write = (state_r == ST_CP_LEAF_WRITE) && !i_line_valid;
+  assign line_take = builder_hold_r && i_builder_grant && i_line_valid && i_node_ready;
+  assign o_line_ready = builder_hold_r && i_builder_grant && i_node_ready;
+  assign o_node_valid = builder_hold_r && i_builder_grant && (i_line_valid || leaf_write);
+
+  always_comb begin
+    o_node_memory = slot_memory_walk_run(32'(stage));
+    o_node_addr = SLOT_ADDR_W'(i_line_number);
+    o_node_data = i_line_data;
+    o_node_wmask = i_line_wmask;
+    if (i_line_valid) begin
+      if (i_line_fence) o_node_memory = slot_memory_walk_fence(32'(stage));
+      else if (i_line_leaf) o_node_memory = slot_memory_walk_leaf(32'(stage));
+    end else begin
+      o_node_memory = slot_memory_walk_leaf(32'(stage));
+      o_node_addr = SLOT_ADDR_W'(new_run_r[item_run]);
+      o_node_data = RUN_LINE_W'(buffer_r[LEAF_LINE_W-1:0]);
+      o_node_wmask = '1;
+    end
+  end
+
+  // ancestor reads
+  always_comb begin
+    o_ancestor_valid = 1'b0;
+    o_ancestor_memory = slot_memory_walk_run(32'(stage));
+    o_ancestor_addr = SLOT_ADDR_W'(old_here.node.line);
+    unique case (state_r)
+      ST_LV_OLD: begin
+        o_ancestor_valid = 1'b1;
+        if (old_fence) o_ancestor_memory = slot_memory_walk_fence(32'(stage));
+      end
+      ST_CP_READ: begin
+        o_ancestor_valid = 1'b1;
+        o_ancestor_addr  = SLOT_ADDR_W'(old_run_r[item_run]);
+      end
+      ST_CP_LEAF: begin
+        o_ancestor_valid  = 1'b1;
+        o_ancestor_memory = slot_memory_walk_leaf(32'(stage));
+        o_ancestor_addr   = SLOT_ADDR_W'(old_run_r[item_run]);
+      end
+      default: ;
+    endcase
+  end
+
+  // unit lists
+  logic created_push;
+  logic [CLASS_W-1:0] created_push_class;
+  logic [UNIT_W-1:0] created_push_unit;
+  logic created_pop;
+  logic created_empty;
+  logic [CLASS_W-1:0] created_class;
+  logic [UNIT_W-1:0] created_unit;
+  logic unlinked_push;
+  logic [CLASS_W-1:0] unlinked_push_class;
+  logic [UNIT_W-1:0] unlinked_push_unit;
+  logic unlinked_pop;
+  logic unlinked_empty;
+  logic [CLASS_W-1:0] unlinked_class;
+  logic [UNIT_W-1:0] unlinked_unit;
+  logic lists_clear;
+
+  assign lists_clear = (state_r == ST_IDLE);
+
+  kl_change_unit_list #(
+      .DEPTH(LIST_DEPTH)
+  ) u_created (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (lists_clear),
+      .i_push      (created_push),
+      .i_push_class(created_push_class),
+      .i_push_unit (created_push_unit),
+      .i_pop       (created_pop),
+      .o_empty     (created_empty),
+      .o_full      (),
+      .o_head_class(created_class),
+      .o_head_unit (created_unit)
+  );
+
+  kl_change_unit_list #(
+      .DEPTH(LIST_DEPTH)
+  ) u_unlinked (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (lists_clear),
+      .i_push      (unlinked_push),
+      .i_push_class(unlinked_push_class),
+      .i_push_unit (unlinked_push_unit),
+      .i_pop       (unlinked_pop),
+      .o_empty     (unlinked_empty),
+      .o_full      (),
+      .o_head_class(unlinked_class),
+      .o_head_unit (unlinked_unit)
+  );
+
+  // units of the node built at this level, node first
+  logic [CLASS_W-1:0] item_class;
+  logic [UNIT_W-1:0] item_unit;
+  logic item_present;
+
+  always_comb begin
+    if (item_r == '0) begin
+      item_class = stage_class(stage, format_kind(new_format_r));
+      item_unit = pointer_unit(stage, new_node_r[level_r]);
+      item_present = new_held_r;
+    end else begin
+      item_class = stage_class(stage, new_run_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
+      item_unit = run_unit(stage, new_run_r[item_run]);
+      item_present = new_run_valid_r[item_run];
+    end
+  end
+
+  // state machine
+  logic alloc_now;
+  logic [CLASS_W-1:0] alloc_class;
+  logic free_now;
+
+  always_comb begin
+    state_nxt = state_r;
+    record_nxt = record_r;
+    record_valid_nxt = record_valid_r;
+    record_new_nxt = record_new_r;
+    old_nxt = old_r;
+    header_nxt = header_r;
+    new_node_nxt = new_node_r;
+    empty_nxt = empty_r;
+    target_word_nxt = target_word_r;
+    target_position_nxt = target_position_r;
+    level_nxt = level_r;
+    deepest_nxt = deepest_r;
+    steps_nxt = steps_r;
+    level_open_nxt = level_open_r;
+    search_length_nxt = search_length_r;
+    leaf_valid_nxt = leaf_valid_r;
+    leaf_result_nxt = leaf_result_r;
+    leaf_length_nxt = leaf_length_r;
+    status_nxt = status_r;
+    remaining_nxt = remaining_r;
+    reserved_nxt = reserved_r;
+    retry_nxt = retry_r;
+    builder_hold_nxt = builder_hold_r;
+    rebuild_nxt = rebuild_r;
+    copy_bad_nxt = copy_bad_r;
+    line_done_nxt = line_done_r;
+    line_rebuild_nxt = line_rebuild_r;
+    any_present_nxt = any_present_r;
+    buffer_nxt = buffer_r;
+    buffer_error_nxt = buffer_error_r;
+    old_run_nxt = old_run_r;
+    old_run_valid_nxt = old_run_valid_r;
+    old_fence_error_nxt = old_fence_error_r;
+    new_run_nxt = new_run_r;
+    new_run_valid_nxt = new_run_valid_r;
+    new_run_leaf_nxt = new_run_leaf_r;
+    new_held_nxt = new_held_r;
+    new_format_nxt = new_format_r;
+    new_runs_nxt = new_runs_r;
+    new_leaf_nxt = new_leaf_r;
+    item_nxt = item_r;
+    write_step_nxt = write_step_r;
+    create_level_nxt = create_level_r;
+
+    job_valid = 1'b0;
+    job_op = RECORD_READ;
+    job_record = record_r[level_r];
+    job_new = 1'b0;
+    job_beat = '0;
+    job_last = '0;
+    job_data = '0;
+    job_strobe = '0;
+    job_use_open = 1'b0;
+    job_keep_open = 1'b0;
+
+    alloc_now = 1'b0;
+    alloc_class = CLASS_W'(CLASS_RECORD);
+    created_push = 1'b0;
+    created_push_class = item_class;
+    created_push_unit = item_unit;
+    created_pop = 1'b0;
+    unlinked_push = 1'b0;
+    unlinked_push_class = stage_class(stage, format_kind(old_here.node.format));
+    unlinked_push_unit = pointer_unit(stage, old_here.node);
+    unlinked_pop = 1'b0;
+
+    o_reserve_valid = 1'b0;
+    o_return_valid = 1'b0;
+    o_edit_valid = 1'b0;
+    o_chain_valid = 1'b0;
+    o_free_valid = 1'b0;
+    o_free_class = item_class;
+    o_free_unit = item_unit;
+    o_free_deferred = 1'b0;
+    o_done_valid = 1'b0;
+    free_now = 1'b0;
+
+    // lines leaving the builder
+    if (line_take && i_line_last) begin
+      line_done_nxt = 1'b1;
+      line_rebuild_nxt = line_rebuild_r || i_line_rebuild;
+    end
+
+    unique case (state_r)
+      ST_IDLE: begin
+        if (i_start) begin
+          record_valid_nxt = '0;
+          record_new_nxt = '0;
+          old_nxt = '0;
+          header_nxt = '0;
+          new_node_nxt = '0;
+          empty_nxt = '0;
+          target_word_nxt = '0;
+          status_nxt = STATUS_OK;
+          remaining_nxt = reservation(i_change);
+          reserved_nxt = 1'b0;
+          leaf_valid_nxt = 1'b0;
+          leaf_result_nxt = '0;
+          leaf_length_nxt = '0;
+          state_nxt = (reservation(i_change) == '0) ? ST_TOP : ST_RESERVE;
+        end
+      end
+
+      // reservation, retried while only deferred units can cover it
+      ST_RESERVE: begin
+        o_reserve_valid = 1'b1;
+        if (i_reserve_ready) state_nxt = ST_RESERVE_ANSWER;
+      end
+      ST_RESERVE_ANSWER: begin
+        if (i_reserve_granted) begin
+          reserved_nxt = 1'b1;
+          state_nxt = ST_TOP;
+        end else if (i_reserve_wait) begin
+          retry_nxt = '1;
+          state_nxt = ST_RESERVE_PAUSE;
+        end else if (i_reserve_capacity) begin
+          status_nxt = STATUS_CAPACITY;
+          state_nxt = ST_DONE;
+        end
+      end
+      ST_RESERVE_PAUSE: begin
+        retry_nxt = retry_r - 1'b1;
+        if (retry_r == '0) state_nxt = ST_RESERVE;
+      end
+
+      // top record: default, short prefix or the /8 sub-record
+      ST_TOP: begin
+        job_valid = 1'b1;
+        job_record = top_record;
+        if (change_r.length == '0) begin
+          job_beat = '0;
+          target_position_nxt = 9'(RECORD_DEFAULT_WORD);
+        end else if (change_r.length <= LENGTH_W'(STRIDE_BITS)) begin
+          job_beat = BEAT_W'(record_position(4'(change_r.length), top_byte) >> 2);
+          target_position_nxt = record_position(4'(change_r.length), top_byte);
+        end else begin
+          job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
+          if (root_level) begin
+            target_position_nxt = record_position(relative_length,
+                                                  level_byte(change_r.address, '0));
+          end else begin
+            target_position_nxt = record_position(relative_length,
+                                                  level_byte(change_r.address, target_level));
+          end
+        end
+        job_last = job_beat;
+        state_nxt = ST_TOP_WAIT;
+      end
+      ST_TOP_WAIT: begin
+        if (job_done) begin
+          if (job_failed) begin
+            status_nxt = STATUS_HOST_MEMORY;
+            state_nxt  = ST_FAIL_FREE;
+          end else if (change_r.length <= LENGTH_W'(STRIDE_BITS)) begin
+            target_word_nxt = position_word_t'(beat_word(beat_data_r, target_position_r[1:0]));
+            state_nxt = ST_DECIDE;
+          end else begin
+            record_word_t sub;
+            sub = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
+            record_nxt[0] = sub.record;
+            level_nxt = '0;
+            if (sub.present) begin
+              steps_nxt = level_steps('0, root_level, target_level);
+              level_open_nxt = 1'b0;
+              state_nxt = ST_LEVEL;
+            end else if (is_add) begin
+              create_level_nxt = '0;
+              state_nxt = ST_CREATE_LOCK;
+            end else begin
+              status_nxt = STATUS_NOT_FOUND;
+              state_nxt  = ST_FAIL_FREE;
+            end
+          end
+        end
+      end
+
+      // new records, under the mutex shared by all contexts
+      ST_CREATE_LOCK: begin
+        if (i_mutex_grant) state_nxt = (create_level_r == '0) ? ST_CREATE_CHECK : ST_CREATE_ALLOC;
+      end
+      ST_CREATE_CHECK: begin
+        job_valid = 1'b1;
+        job_record = top_record;
+        job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
+        job_last = job_beat;
+        state_nxt = ST_CREATE_CHECK_WAIT;
+      end
+      ST_CREATE_CHECK_WAIT: begin
+        if (job_done) begin
+          record_word_t sub;
+          sub = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
+          if (job_failed) begin
+            status_nxt = STATUS_HOST_MEMORY;
+            state_nxt  = ST_FAIL_FREE;
+          end else if (sub.present) begin
+            record_nxt[0] = sub.record;
+            level_nxt = '0;
+            steps_nxt = level_steps('0, root_level, target_level);
+            level_open_nxt = 1'b0;
+            state_nxt = ST_LEVEL;
+          end else begin
+            state_nxt = ST_CREATE_ALLOC;
+          end
+        end
+      end
+      ST_CREATE_ALLOC: begin
+        alloc_class = CLASS_W'(CLASS_RECORD);
+        if (i_unit_valid[CLASS_RECORD]) begin
+          alloc_now = 1'b1;
+          record_nxt[create_level_r] = RECORD_W'(FIRST_ALLOC_RECORD) +
+              RECORD_W'(i_unit[CLASS_RECORD]);
+          record_new_nxt[create_level_r] = 1'b1;
+          record_valid_nxt[create_level_r] = 1'b1;
+          // a cluster record stays unlinked until the change is published
+          if (create_level_r != '0) begin
+            created_push = 1'b1;
+            created_push_class = CLASS_W'(CLASS_RECORD);
+            created_push_unit = i_unit[CLASS_RECORD];
+          end
+          state_nxt = ST_CREATE_INIT;
+        end
+      end
+      ST_CREATE_INIT: begin
+        record_word_t parent;
+        parent = '0;
+        parent.present = 1'b1;
+        parent.record = (create_level_r == '0) ? top_record : record_r[create_level_r-1'b1];
+        job_valid = 1'b1;
+        job_op = RECORD_WRITE;
+        job_record = record_r[create_level_r];
+        job_new = 1'b1;
+        job_beat = '0;
+        job_last = '0;
+        job_data = word_data(2'(RECORD_PARENT_WORD), parent);
+        job_strobe = word_strobe(2'(RECORD_PARENT_WORD));
+        state_nxt = ST_CREATE_INIT_WAIT;
+      end
+      ST_CREATE_INIT_WAIT: begin
+        if (job_done) begin
+          if (job_failed) begin
+            status_nxt = STATUS_FATAL;
+            state_nxt  = ST_FAIL_FREE;
+          end else if (create_level_r == '0) begin
+            state_nxt = ST_CREATE_LINK;
+          end else begin
+            level_nxt = create_level_r;
+            steps_nxt = level_steps(create_level_r, root_level, target_level);
+            level_open_nxt = 1'b0;
+            state_nxt = ST_LEVEL;
+          end
+        end
+      end
+      ST_CREATE_LINK: begin
+        record_word_t sub;
+        sub = '0;
+        sub.present = 1'b1;
+        sub.record = record_r[0];
+        job_valid = 1'b1;
+        job_op = RECORD_WRITE;
+        job_record = top_record;
+        job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
+        job_last = job_beat;
+        job_data = word_data(top_byte[1:0], sub);
+        job_strobe = word_strobe(top_byte[1:0]);
+        state_nxt = ST_CREATE_LINK_WAIT;
+      end
+      ST_CREATE_LINK_WAIT: begin
+        if (job_done) begin
+          if (job_failed) begin
+            status_nxt = STATUS_FATAL;
+            state_nxt  = ST_FAIL_FREE;
+          end else begin
+            level_nxt = '0;
+            steps_nxt = level_steps('0, root_level, target_level);
+            level_open_nxt = 1'b0;
+            state_nxt = ST_LEVEL;
+          end
+        end
+      end
+
+      // one child entry per level on the way down
+      ST_LEVEL: begin
+        if (record_new_r[level_r] || (steps_r == '0)) begin
+          state_nxt = ST_LEVEL_WAIT;
+        end else begin
+          job_valid = 1'b1;
+          job_use_open = level_open_r;
+          job_keep_open = (steps_left != '0);
+          if (step_now[STEP_NODE]) job_beat = CHILD_NODE_BEAT + BEAT_W'(byte_here >> 2);
+          else if (step_now[STEP_RECORD]) job_beat = CHILD_RECORD_BEAT + BEAT_W'(byte_here >> 2);
+          else if (step_now[STEP_HEADER]) job_beat = FULL_POSITION_BEAT + BEAT_W'(byte_here >> 2);
+          else job_beat = BEAT_W'(target_position_r >> 2);
+          job_last = job_beat;
+          level_open_nxt = (steps_left != '0);
+          state_nxt = ST_LEVEL_WAIT;
+        end
+      end
+      ST_LEVEL_WAIT: begin
+        logic level_end;
+        level_end = 1'b0;
+        if (record_new_r[level_r] || (steps_r == '0)) begin
+          level_end = 1'b1;
+        end else if (job_done) begin
+          if (job_failed) begin
+            status_nxt = STATUS_HOST_MEMORY;
+            state_nxt  = ST_FAIL_FREE;
+          end else begin
+            if (step_now[STEP_NODE]) begin
+              old_nxt[level_up] = node_word_t'(beat_word(beat_data_r, byte_here[1:0]));
+            end
+            if (step_now[STEP_RECORD]) begin
+              record_word_t child;
+              child = record_word_t'(beat_word(beat_data_r, byte_here[1:0]));
+              record_nxt[level_up] = child.record;
+              record_valid_nxt[level_up] = child.present;
+            end
+            if (step_now[STEP_HEADER]) begin
+              header_nxt[level_up] = position_word_t'(beat_word(beat_data_r, byte_here[1:0]));
+            end
+            if (step_now[STEP_TARGET]) begin
+              target_word_nxt = position_word_t'(beat_word(beat_data_r, target_position_r[1:0]));
+            end
+            steps_nxt = steps_left;
+            if (steps_left == '0) level_end = 1'b1;
+            else state_nxt = ST_LEVEL;
+          end
+        end
+        if (level_end) begin
+          if (root_level || (level_r == target_level)) begin
+            state_nxt = ST_DECIDE;
+          end else if (!record_valid_nxt[level_up]) begin
+            if (is_add) begin
+              create_level_nxt = level_up;
+              state_nxt = ST_CREATE_LOCK;
+            end else begin
+              status_nxt = STATUS_NOT_FOUND;
+              state_nxt  = ST_FAIL_FREE;
+            end
+          end else begin
+            level_nxt = level_up;
+            steps_nxt = level_steps(level_up, root_level, target_level);
+            level_open_nxt = 1'b0;
+            state_nxt = ST_LEVEL;
+          end
+        end
+      end
+
+      // the change against its position word
+      ST_DECIDE: begin
+        if (is_add && target_word_r.present) begin
+          status_nxt = STATUS_EXISTS;
+          state_nxt  = ST_FAIL_FREE;
+        end else if (!is_add && !target_word_r.present) begin
+          status_nxt = STATUS_NOT_FOUND;
+          state_nxt  = ST_FAIL_FREE;
+        end else if (root_level) begin
+          leaf_valid_nxt = !is_delete;
+          leaf_result_nxt = change_r.result;
+          leaf_length_nxt = ROOT_LENGTH_W'(change_r.length);
+          search_length_nxt = change_r.length - 1'b1;
+          if (is_delete && (change_r.length > LENGTH_W'(1))) state_nxt = ST_SEARCH;
+          else state_nxt = ST_EDIT;
+        end else begin
+          if ((relative_length == 4'(STRIDE_BITS)) && (target_level < max_level) &&
+              old_r[target_level+1'b1].present) begin
+            deepest_nxt = target_level + 1'b1;
+          end else begin
+            deepest_nxt = target_level;
+          end
+          level_nxt = deepest_nxt;
+          state_nxt = ST_LV_START;
+        end
+      end
+
+      // a deleted short prefix hands its range to the longest shorter one
+      ST_SEARCH: begin
+        job_valid = 1'b1;
+        if (search_length_r > LENGTH_W'(STRIDE_BITS)) begin
+          job_record = record_r[0];
+          job_beat = BEAT_W'(record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
+                                             level_byte(change_r.address, '0)) >> 2);
+        end else begin
+          job_record = top_record;
+          job_beat = BEAT_W'(record_position(4'(search_length_r), top_byte) >> 2);
+        end
+        job_last = job_beat;
+        state_nxt = ST_SEARCH_WAIT;
+      end
+      ST_SEARCH_WAIT: begin
+        if (job_done) begin
+          logic [8:0] position;
+          position_word_t word;
+          if (search_length_r > LENGTH_W'(STRIDE_BITS)) begin
+            position = record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
+                                       level_byte(change_r.address, '0));
+          end else begin
+            position = record_position(4'(search_length_r), top_byte);
+          end
+          word = position_word_t'(beat_word(beat_data_r, position[1:0]));
+          if (job_failed) begin
+            status_nxt = STATUS_HOST_MEMORY;
+            state_nxt  = ST_FAIL_FREE;
+          end else if (word.present) begin
+            leaf_valid_nxt = 1'b1;
+            leaf_result_nxt = word.result;
+            leaf_length_nxt = ROOT_LENGTH_W'(search_length_r);
+            state_nxt = ST_EDIT;
+          end else if (search_length_r == LENGTH_W'(1)) begin
+            state_nxt = ST_EDIT;
+          end else begin
+            search_length_nxt = search_length_r - 1'b1;
+            state_nxt = ST_SEARCH;
+          end
+        end
+      end
+
+      // levels from the deepest up: unlink the old node, then rebuild or copy it
+      ST_LV_START: begin
+        rebuild_nxt = (level_r == deepest_r) || !old_here.present ||
+            (old_r[level_up].present == empty_r[level_up]);
+        copy_bad_nxt = 1'b0;
+        new_held_nxt = 1'b0;
+        new_run_valid_nxt = '0;
+        new_run_leaf_nxt = '0;
+        old_run_valid_nxt = '0;
+        old_fence_error_nxt = 1'b0;
+        item_nxt = '0;
+        state_nxt = old_here.present ? ST_LV_OLD : ST_RB_WARM;
+      end
+      ST_LV_OLD: begin
+        if (i_ancestor_ready) state_nxt = ST_LV_OLD_WAIT;
+      end
+      ST_LV_OLD_WAIT: begin
+        if (i_ancestor_rsp_valid) begin
+          walk_fence_line_t fence_line;
+          fence_line = walk_fence_line_t'(i_ancestor_rsp_data);
+          buffer_nxt = i_ancestor_rsp_data;
+          buffer_error_nxt = i_ancestor_rsp_error;
+          if (old_fence) begin
+            // run lines of a damaged fence line are unknown, so they stay allocated
+            old_fence_error_nxt = (i_ancestor_rsp_error != '0);
+            if (i_ancestor_rsp_error != '0) rebuild_nxt = 1'b1;
+            for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+              old_run_nxt[j] = fence_line.entry[j].line;
+              old_run_valid_nxt[j] = fence_line.entry[j].valid && (i_ancestor_rsp_error == '0);
+            end
+          end
+          item_nxt  = '0;
+          state_nxt = ST_LV_UNLINK;
+        end
+      end
+      ST_LV_UNLINK: begin
+        if (item_r == '0) begin
+          unlinked_push = 1'b1;
+        end else if (item_run_valid) begin
+          unlinked_push = 1'b1;
+          unlinked_push_class = stage_class(stage, run_leaf_backed(stage, old_run_r[item_run]) ?
+                                            CLASS_LEAF_LINE : CLASS_LINE);
+          unlinked_push_unit = run_unit(stage, old_run_r[item_run]);
+        end
+        item_nxt = item_r + 1'b1;
+        if (!old_fence || (item_r == ITEM_W'(ENTRIES_PER_LINE))) begin
+          item_nxt  = '0;
+          state_nxt = rebuild_r ? ST_RB_WARM : ST_CP_GRANT;
+        end
+      end
+
+      // rebuild from the record
+      ST_RB_WARM: begin
+        job_valid = 1'b1;
+        job_beat = '0;
+        job_last = STREAM_LAST_BEAT;
+        job_keep_open = 1'b1;
+        state_nxt = ST_RB_WARM_WAIT;
+      end
+      ST_RB_WARM_WAIT: begin
+        if (job_done) begin
+          if (job_failed) begin
+            status_nxt = STATUS_HOST_MEMORY;
+            state_nxt  = ST_FAIL_FREE;
+          end else begin
+            builder_hold_nxt = 1'b1;
+            state_nxt = ST_RB_GRANT;
+          end
+        end
+      end
+      ST_RB_GRANT: begin
+        line_done_nxt = 1'b0;
+        line_rebuild_nxt = 1'b0;
+        any_present_nxt = 1'b0;
+        if (i_builder_grant) state_nxt = ST_RB_STREAM;
+      end
+      ST_RB_STREAM: begin
+        job_valid = 1'b1;
+        job_beat = '0;
+        job_last = STREAM_LAST_BEAT;
+        job_use_open = 1'b1;
+        state_nxt = ST_RB_STREAM_WAIT;
+      end
+      ST_RB_STREAM_WAIT: begin
+        if (stream_any) any_present_nxt = 1'b1;
+        if (job_done) begin
+          if (job_failed) begin
+            builder_hold_nxt = 1'b0;
+            status_nxt = STATUS_HOST_MEMORY;
+            state_nxt = ST_FAIL_FREE;
+          end else begin
+            state_nxt = ST_RB_START;
+          end
+        end
+      end
+      ST_RB_START: begin
+        if (i_start_ready) state_nxt = ST_RB_RESULT;
+      end
+      ST_RB_RESULT: begin
+        if (i_result_valid) begin
+          new_format_nxt = i_result_format;
+          new_runs_nxt = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
+          new_leaf_nxt = i_result_leaf;
+          if (!result_discard) begin
+            item_nxt  = '0;
+            state_nxt = ST_RB_ALLOC;
+          end else if (i_emit_ready) begin
+            builder_hold_nxt = 1'b0;
+            if (result_retry) begin
+              state_nxt = ST_RB_WARM;
+            end else if (i_result_capacity && any_present_r) begin
+              status_nxt = STATUS_CAPACITY;
+              state_nxt  = ST_FAIL_FREE;
+            end else begin
+              empty_nxt[level_r] = 1'b1;
+              new_node_nxt[level_r] = '0;
+              state_nxt = ST_LV_COMMIT;
+            end
+          end
+        end
+      end
+      ST_RB_ALLOC: begin
+        if (item_r == '0) begin
+          alloc_class = stage_class(stage, format_kind(new_format_r));
+          if (i_unit_valid[alloc_class]) begin
+            alloc_now = 1'b1;
+            new_held_nxt = 1'b1;
+            new_node_nxt[level_r] = unit_pointer(stage, new_format_r, i_unit[alloc_class]);
+            item_nxt = item_r + 1'b1;
+          end
+        end else begin
+          alloc_class = stage_class(stage, new_leaf_r ? CLASS_LEAF_LINE : CLASS_LINE);
+          if (i_unit_valid[alloc_class]) begin
+            alloc_now = 1'b1;
+            new_run_nxt[item_run] = run_line(stage, new_leaf_r, i_unit[alloc_class]);
+            new_run_valid_nxt[item_run] = 1'b1;
+            new_run_leaf_nxt[item_run] = new_leaf_r;
+            item_nxt = item_r + 1'b1;
+          end
+        end
+        if (RUN_COUNT_W'(item_r) > new_runs_r) begin
+          alloc_now = 1'b0;
+          new_held_nxt = new_held_r;
+          new_node_nxt[level_r] = new_node_r[level_r];
+          item_nxt = '0;
+          state_nxt = ST_RB_EMIT;
+        end
+      end
+      ST_RB_EMIT: begin
+        if (i_emit_ready) state_nxt = ST_LINES;
+      end
+
+      // copy from node memory with one pointer replaced
+      ST_CP_GRANT: begin
+        builder_hold_nxt = 1'b1;
+        line_done_nxt = 1'b0;
+        line_rebuild_nxt = 1'b0;
+        new_format_nxt = old_here.node.format;
+        if (builder_hold_r && i_builder_grant) begin
+          item_nxt  = '0;
+          state_nxt = ST_CP_ALLOC;
+        end
+      end
+      ST_CP_ALLOC: begin
+        if (item_r == '0) begin
+          alloc_class = stage_class(stage, format_kind(new_format_r));
+          if (i_unit_valid[alloc_class]) begin
+            alloc_now = 1'b1;
+            new_held_nxt = 1'b1;
+            new_node_nxt[level_r] = unit_pointer(stage, new_format_r, i_unit[alloc_class]);
+            item_nxt = item_r + 1'b1;
+          end
+        end else if (item_run_valid) begin
+          logic leaf;
+          leaf = run_leaf_backed(stage, old_run_r[item_run]);
+          alloc_class = stage_class(stage, leaf ? CLASS_LEAF_LINE : CLASS_LINE);
+          if (i_unit_valid[alloc_class]) begin
+            alloc_now = 1'b1;
+            new_run_nxt[item_run] = run_line(stage, leaf, i_unit[alloc_class]);
+            new_run_valid_nxt[item_run] = 1'b1;
+            new_run_leaf_nxt[item_run] = leaf;
+            item_nxt = item_r + 1'b1;
+          end
+        end else begin
+          item_nxt = item_r + 1'b1;
+        end
+        if ((item_r != '0) && (!old_fence || (item_r > ITEM_W'(ENTRIES_PER_LINE)))) begin
+          alloc_now = 1'b0;
+          new_run_nxt = new_run_r;
+          new_run_valid_nxt = new_run_valid_r;
+          new_run_leaf_nxt = new_run_leaf_r;
+          item_nxt = '0;
+          state_nxt = ST_CP_FEED;
+        end
+      end
+      ST_CP_FEED: begin
+        if (i_copy_ready) begin
+          if (o_copy_last) begin
+            state_nxt = ST_LINES;
+          end else if (item_r == '0) begin
+            item_nxt  = item_r + 1'b1;
+            state_nxt = ST_CP_READ;
+          end else if (run_leaf_backed(stage, old_run_r[item_run])) begin
+            state_nxt = ST_CP_LEAF;
+          end else begin
+            item_nxt  = item_r + 1'b1;
+            state_nxt = ST_CP_READ;
+          end
+        end
+      end
+      ST_CP_READ: begin
+        if (i_ancestor_ready) state_nxt = ST_CP_READ_WAIT;
+      end
+      ST_CP_READ_WAIT: begin
+        if (i_ancestor_rsp_valid) begin
+          buffer_nxt = i_ancestor_rsp_data;
+          buffer_error_nxt = i_ancestor_rsp_error;
+          state_nxt = ST_CP_FEED;
+        end
+      end
+      ST_CP_LEAF: begin
+        if (i_ancestor_ready) state_nxt = ST_CP_LEAF_WAIT;
+      end
+      ST_CP_LEAF_WAIT: begin
+        if (i_ancestor_rsp_valid) begin
+          buffer_nxt = i_ancestor_rsp_data;
+          if (i_ancestor_rsp_error != '0) copy_bad_nxt = 1'b1;
+          state_nxt = ST_CP_LEAF_WRITE;
+        end
+      end
+      ST_CP_LEAF_WRITE: begin
+        if (leaf_write && i_node_ready) begin
+          if (!run_more) begin
+            state_nxt = ST_LINES;
+          end else begin
+            item_nxt  = item_r + 1'b1;
+            state_nxt = ST_CP_READ;
+          end
+        end
+      end
+
+      // the node's last line has gone to the scheduler
+      ST_LINES: begin
+        if (line_done_r) begin
+          builder_hold_nxt = 1'b0;
+          item_nxt = '0;
+          if (line_rebuild_r || copy_bad_r) state_nxt = ST_LV_UNDO;
+          else state_nxt = ST_LV_COMMIT;
+        end
+      end
+
+      // a node that must be built again from its record gives its new units back at once
+      ST_LV_UNDO: begin
+        if (item_present) begin
+          o_free_valid = 1'b1;
+          free_now = i_free_ready;
+        end
+        if (!item_present || i_free_ready) begin
+          item_nxt = item_r + 1'b1;
+          if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
+            item_nxt = '0;
+            new_held_nxt = 1'b0;
+            new_run_valid_nxt = '0;
+            rebuild_nxt = 1'b1;
+            state_nxt = ST_RB_WARM;
+          end
+        end
+      end
+      ST_LV_COMMIT: begin
+        created_push = item_present;
+        item_nxt = item_r + 1'b1;
+        if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
+          item_nxt = '0;
+          level_nxt = level_r - 1'b1;
+          if (level_r == LEVEL_W'(1)) state_nxt = ST_EDIT;
+          else state_nxt = ST_LV_START;
+        end
+      end
+
+      // publication
+      ST_EDIT: begin
+        o_edit_valid = 1'b1;
+        if (i_edit_ready) state_nxt = ST_EDIT_WAIT;
+      end
+      ST_EDIT_WAIT: begin
+        if (i_edit_done) begin
+          if (i_edit_status == STATUS_OK) begin
+            level_nxt = root_level ? '0 : deepest_r;
+            write_step_nxt = '0;
+            state_nxt = ST_WRITE;
+          end else begin
+            status_nxt = i_edit_status;
+            state_nxt  = ST_FAIL_FREE;
+          end
+        end
+      end
+
+      // records follow the published version
+      ST_WRITE: begin
+        if (write_item) begin
+          job_valid = 1'b1;
+          job_op = RECORD_WRITE;
+          job_record = write_record;
+          job_beat = write_beat;
+          job_last = write_beat;
+          job_data = word_data(write_lane, write_word);
+          job_strobe = word_strobe(write_lane);
+          state_nxt = ST_WRITE_WAIT;
+        end else begin
+          write_step_nxt = write_step_r + 1'b1;
+          if (write_step_r == 2'd3) level_nxt = level_r - 1'b1;
+          if (write_last) begin
+            item_nxt  = '0;
+            level_nxt = LEVEL_W'(1);
+            state_nxt = ST_FREE_UNLINKED;
+          end
+        end
+      end
+      ST_WRITE_WAIT: begin
+        if (job_done) begin
+          write_step_nxt = write_step_r + 1'b1;
+          if (write_step_r == 2'd3) level_nxt = level_r - 1'b1;
+          if (write_last) begin
+            item_nxt  = '0;
+            level_nxt = LEVEL_W'(1);
+            state_nxt = ST_FREE_UNLINKED;
+          end else begin
+            state_nxt = ST_WRITE;
+          end
+        end
+      end
+
+      // unlinked units wait for the grace period, or for the commit when staged
+      ST_FREE_UNLINKED: begin
+        if (unlinked_empty) begin
+          state_nxt = root_level ? ST_RETURN : ST_FREE_RECORDS;
+        end else if (change_r.staged) begin
+          o_chain_valid = 1'b1;
+          unlinked_pop  = i_chain_ready;
+        end else begin
+          o_free_valid = 1'b1;
+          o_free_class = unlinked_class;
+          o_free_unit = unlinked_unit;
+          o_free_deferred = 1'b1;
+          unlinked_pop = i_free_ready;
+        end
+      end
+      ST_FREE_RECORDS: begin
+        o_free_class = CLASS_W'(CLASS_RECORD);
+        o_free_unit  = UNIT_W'(record_r[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
+        if (empty_r[level_r] && (level_r <= deepest_r)) begin
+          o_free_valid = 1'b1;
+          free_now = i_free_ready;
+        end
+        if (!(empty_r[level_r] && (level_r <= deepest_r)) || i_free_ready) begin
+          level_nxt = level_up;
+          if (level_r >= deepest_r) state_nxt = ST_RETURN;
+        end
+      end
+
+      // a failed change gives back what it built, which nothing can reach
+      ST_FAIL_FREE: begin
+        builder_hold_nxt = 1'b0;
+        if (created_empty) begin
+          state_nxt = ST_RETURN;
+        end else begin
+          o_free_valid = 1'b1;
+          o_free_class = created_class;
+          o_free_unit = created_unit;
+          created_pop = i_free_ready;
+        end
+      end
+
+      ST_RETURN: begin
+        if (!reserved_r || (remaining_r == '0)) begin
+          state_nxt = ST_DONE;
+        end else begin
+          o_return_valid = 1'b1;
+          if (i_return_ready) begin
+            reserved_nxt = 1'b0;
+            state_nxt = ST_DONE;
+          end
+        end
+      end
+
+      ST_DONE: begin
+        o_done_valid = 1'b1;
+        if (i_done_ready) state_nxt = ST_IDLE;
+      end
+
+      default: state_nxt = ST_IDLE;
+    endcase
+
+    if (alloc_now) remaining_nxt[alloc_class] = remaining_r[alloc_class] - 1'b1;
+  end
+
+  always_comb begin
+    o_alloc = '0;
+    if (alloc_now) o_alloc[alloc_class] = 1'b1;
+  end
+
+  assign o_reserve_count = remaining_r;
+  assign o_return_count = remaining_r;
+  assign o_mutex_request = (state_r == ST_CREATE_LOCK) || (state_r == ST_CREATE_CHECK) ||
+      (state_r == ST_CREATE_CHECK_WAIT) || (state_r == ST_CREATE_ALLOC) ||
+      (state_r == ST_CREATE_INIT) || (state_r == ST_CREATE_INIT_WAIT) ||
+      (state_r == ST_CREATE_LINK) || (state_r == ST_CREATE_LINK_WAIT);
+  assign o_builder_request = builder_hold_r;
+  assign o_busy = (state_r != ST_IDLE);
+  assign o_done_status = status_r;
+
+  always_comb begin
+    o_edit = '0;
+    o_edit.context_index = CONTEXT_W'(INDEX);
+    o_edit.vrf = change_r.vrf;
+    o_edit.family = change_r.family;
+    o_edit.staged = change_r.staged;
+    o_edit.prefix = change_r.address[ADDR_W-1-:ROOT_BITS];
+    if (root_level) begin
+      o_edit.kind = (change_r.length == '0) ? EDIT_DEFAULT : EDIT_RUNS;
+      o_edit.length = ROOT_LENGTH_W'(change_r.length);
+      o_edit.scope = ROOT_LENGTH_W'(change_r.length);
+      o_edit.leaf_valid = leaf_valid_r;
+      o_edit.leaf_result = leaf_result_r;
+      o_edit.leaf_length = leaf_length_r;
+      o_edit.child_mode = CHILD_PASS;
+    end else begin
+      o_edit.kind = EDIT_RUNS;
+      o_edit.length = ROOT_LENGTH_W'(ROOT_BITS);
+      o_edit.scope = '0;
+      o_edit.child_mode = empty_r[1] ? CHILD_CLEAR : CHILD_REPLACE;
+      o_edit.child = empty_r[1] ? '0 : new_node_r[1];
+    end
+  end
+
+  always_comb begin
+    o_chain = '0;
+    o_chain.vrf = change_r.vrf;
+    o_chain.unit_class = unlinked_class;
+    o_chain.unit = unlinked_unit;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      reserved_r <= 1'b0;
+      builder_hold_r <= 1'b0;
+      retry_r <= '0;
+      item_r <= '0;
+      level_r <= '0;
+      write_step_r <= '0;
+      line_done_r <= 1'b0;
+      line_rebuild_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      reserved_r <= reserved_nxt;
+      builder_hold_r <= builder_hold_nxt;
+      retry_r <= retry_nxt;
+      item_r <= item_nxt;
+      level_r <= level_nxt;
+      write_step_r <= write_step_nxt;
+      line_done_r <= line_done_nxt;
+      line_rebuild_r <= line_rebuild_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start && (state_r == ST_IDLE)) change_r <= i_change;
+    record_r <= record_nxt;
+    record_valid_r <= record_valid_nxt;
+    record_new_r <= record_new_nxt;
+    old_r <= old_nxt;
+    header_r <= header_nxt;
+    new_node_r <= new_node_nxt;
+    empty_r <= empty_nxt;
+    target_word_r <= target_word_nxt;
+    target_position_r <= target_position_nxt;
+    deepest_r <= deepest_nxt;
+    steps_r <= steps_nxt;
+    level_open_r <= level_open_nxt;
+    search_length_r <= search_length_nxt;
+    leaf_valid_r <= leaf_valid_nxt;
+    leaf_result_r <= leaf_result_nxt;
+    leaf_length_r <= leaf_length_nxt;
+    status_r <= status_nxt;
+    remaining_r <= remaining_nxt;
+    rebuild_r <= rebuild_nxt;
+    copy_bad_r <= copy_bad_nxt;
+    any_present_r <= any_present_nxt;
+    buffer_r <= buffer_nxt;
+    buffer_error_r <= buffer_error_nxt;
+    old_run_r <= old_run_nxt;
+    old_run_valid_r <= old_run_valid_nxt;
+    old_fence_error_r <= old_fence_error_nxt;
+    new_run_r <= new_run_nxt;
+    new_run_valid_r <= new_run_valid_nxt;
+    new_run_leaf_r <= new_run_leaf_nxt;
+    new_held_r <= new_held_nxt;
+    new_format_r <= new_format_nxt;
+    new_runs_r <= new_runs_nxt;
+    new_leaf_r <= new_leaf_nxt;
+    create_level_r <= create_level_nxt;
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+
+  a_load_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_position_valid || o_child_valid || o_clear) |-> i_builder_grant && i_load_ready);
+
+  a_builder_use_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_start_valid || o_emit_valid || o_copy_valid) |-> i_builder_grant);
+
+  a_alloc_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_now |-> reserved_r && (remaining_r[alloc_class] != '0));
+
+  a_alloc_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_now |-> i_unit_valid[alloc_class]);
+
+  a_record_alloc_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_now && (alloc_class == CLASS_W'(CLASS_RECORD)) |-> i_mutex_grant);
+
+  a_walk_alloc_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    alloc_now && (alloc_class != CLASS_W'(CLASS_RECORD)) |-> i_builder_grant);
+
+  a_lines_only_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_node_valid |-> builder_hold_r && i_builder_grant);
+
+  a_edit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_edit_valid && !i_edit_ready |=> o_edit_valid && $stable(o_edit));
+
+  a_free_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
+      {o_free_class, o_free_unit, o_free_deferred}
+  ));
+
+  a_levels_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != ST_IDLE) && !root_level |-> (target_level <= max_level));
+`endif
+
+endmodule

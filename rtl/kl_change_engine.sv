@@ -1,0 +1,659 @@
+module kl_change_engine
+  import kl_pkg::*;
+  import kl_record_pkg::*;
+  import kl_slot_pkg::*;
+  import kl_update_pkg::*;
+#(
+    parameter int unsigned STAGE_FENCE_LINES[NUM_WALK_STAGES] = '{
+        24576, 8192, 4096, 4096, 1024, 1024, 1024, 1024
+    },
+    parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{
+        98304, 32768, 32768, 32768, 8192, 8192, 8192, 8192
+    },
+    parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{
+        12288, 4096, 4096, 4096, 1024, 1024, 1024, 1024
+    }
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // changes from the dispatcher
+    output logic [CONTEXTS-1:0]  o_context_busy,
+    input  logic                 i_change_valid,
+    output logic                 o_change_ready,
+    input  logic [CONTEXT_W-1:0] i_change_context,
+    input  change_t              i_change,
+    output logic                 o_done_valid,
+    input  logic                 i_done_ready,
+    output logic [CONTEXT_W-1:0] o_done_context,
+    output status_e              o_done_status,
+
+    // edits to the publisher
+    output logic                 o_edit_valid,
+    input  logic                 i_edit_ready,
+    output root_edit_t           o_edit,
+    input  logic                 i_edit_done,
+    input  logic [CONTEXT_W-1:0] i_edit_context,
+    input  status_e              i_edit_status,
+    output logic                 o_chain_valid,
+    input  logic                 i_chain_ready,
+    output chain_entry_t         o_chain,
+
+    // record agent clients 0 to CONTEXTS - 1
+    output logic       [CONTEXTS-1:0]                    o_record_valid,
+    input  logic       [CONTEXTS-1:0]                    i_record_ready,
+    output record_op_e [CONTEXTS-1:0]                    o_record_op,
+    output logic       [CONTEXTS-1:0][     RECORD_W-1:0] o_record_number,
+    output logic       [CONTEXTS-1:0]                    o_record_new,
+    output logic       [CONTEXTS-1:0][RECORD_SLOT_W-1:0] o_record_slot,
+    output logic       [CONTEXTS-1:0][       BEAT_W-1:0] o_record_beat,
+    output logic       [CONTEXTS-1:0][       BEAT_W-1:0] o_record_last,
+    output logic       [CONTEXTS-1:0][  BEAT_DATA_W-1:0] o_record_data,
+    output logic       [CONTEXTS-1:0][   BEAT_WORDS-1:0] o_record_strobe,
+    input  logic       [CONTEXTS-1:0]                    i_record_rsp_valid,
+    input  record_status_e                               i_record_rsp_status,
+    input  logic       [RECORD_SLOT_W-1:0]               i_record_rsp_slot,
+    input  logic       [       BEAT_W-1:0]               i_record_rsp_beat,
+    input  logic       [  BEAT_DATA_W-1:0]               i_record_rsp_data,
+    input  logic                                         i_record_rsp_last,
+
+    // write-slot scheduler: node port (through a mux shared with the publisher), ancestor reads
+    output logic           o_node_valid,
+    input  logic           i_node_ready,
+    output slot_request_t  o_node_req,
+    output logic           o_ancestor_valid,
+    input  logic           i_ancestor_ready,
+    output slot_request_t  o_ancestor_req,
+    input  logic           i_ancestor_rsp_valid,
+    input  slot_response_t i_ancestor_rsp,
+
+    // allocator (walk classes and record numbers; shared with the publisher through a mux)
+    output logic                                  o_reserve_valid,
+    input  logic                                  i_reserve_ready,
+    output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    input  logic                                  i_reserve_granted,
+    input  logic                                  i_reserve_wait,
+    input  logic                                  i_reserve_capacity,
+    output logic                                  o_return_valid,
+    output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_return_count,
+    input  logic [NUM_CLASSES-1:0]                i_unit_valid,
+    input  logic [NUM_CLASSES-1:0][UNIT_W-1:0]    i_unit,
+    output logic [NUM_CLASSES-1:0]                o_alloc,
+    output logic                                  o_free_valid,
+    input  logic                                  i_free_ready,
+    output logic [CLASS_W-1:0]                    o_free_class,
+    output logic [UNIT_W-1:0]                     o_free_unit,
+    output logic                                  o_free_deferred,
+
+    // memory errors in the builder's memories
+    output ecc_event_t o_ecc
+);
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1);
+  localparam int unsigned LIST_DEPTH = 40;
+
+  // the cluster builder's own memories have no number of their own in the register map yet
+  localparam logic [7:0] MEM_CLUSTER_BUILDER = 8'd42;
+
+  logic running_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) running_r <= 1'b0;
+    else running_r <= 1'b1;
+  end
+
+  // context signals
+  logic [CONTEXTS-1:0] busy;
+  logic [CONTEXTS-1:0] start;
+  logic [CONTEXTS-1:0] done_valid;
+  status_e [CONTEXTS-1:0] done_status;
+  logic [CONTEXTS-1:0] edit_valid;
+  root_edit_t [CONTEXTS-1:0] edit;
+  logic [CONTEXTS-1:0] chain_valid;
+  chain_entry_t [CONTEXTS-1:0] chain;
+  logic [CONTEXTS-1:0] mutex_request;
+  logic [CONTEXTS-1:0] builder_request;
+  logic [CONTEXTS-1:0] ancestor_valid;
+  slot_memory_e [CONTEXTS-1:0] ancestor_memory;
+  logic [CONTEXTS-1:0][SLOT_ADDR_W-1:0] ancestor_addr;
+  logic [CONTEXTS-1:0] reserve_valid;
+  logic [CONTEXTS-1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
+  logic [CONTEXTS-1:0] return_valid;
+  logic [CONTEXTS-1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] return_count;
+  logic [CONTEXTS-1:0][NUM_CLASSES-1:0] alloc;
+  logic [CONTEXTS-1:0] free_valid;
+  logic [CONTEXTS-1:0][CLASS_W-1:0] free_class;
+  logic [CONTEXTS-1:0][UNIT_W-1:0] free_unit;
+  logic [CONTEXTS-1:0] free_deferred;
+  logic [CONTEXTS-1:0] node_valid;
+  slot_memory_e [CONTEXTS-1:0] node_memory;
+  logic [CONTEXTS-1:0][SLOT_ADDR_W-1:0] node_addr;
+  logic [CONTEXTS-1:0][RUN_LINE_W-1:0] node_data;
+  logic [CONTEXTS-1:0][QUARTERS-1:0] node_wmask;
+
+  // builder inputs from each context
+  logic [CONTEXTS-1:0] clear;
+  logic [CONTEXTS-1:0] position_valid;
+  logic [CONTEXTS-1:0][6:0] position_beat;
+  logic [CONTEXTS-1:0][3:0] position_mask;
+  logic [CONTEXTS-1:0][3:0] position_present;
+  result_t [CONTEXTS-1:0][3:0] position_result;
+  logic [CONTEXTS-1:0] child_valid;
+  logic [CONTEXTS-1:0][5:0] child_beat;
+  logic [CONTEXTS-1:0][3:0] child_mask;
+  logic [CONTEXTS-1:0][3:0] child_present;
+  node_ptr_t [CONTEXTS-1:0][3:0] child_node;
+  logic [CONTEXTS-1:0] start_valid;
+  logic [CONTEXTS-1:0] start_header_valid;
+  result_t [CONTEXTS-1:0] start_header_result;
+  logic [CONTEXTS-1:0] emit_valid;
+  logic [CONTEXTS-1:0] emit_discard;
+  logic [CONTEXTS-1:0][LINE_W-1:0] emit_line;
+  logic [CONTEXTS-1:0][1:0] emit_quarter;
+  logic [CONTEXTS-1:0][ENTRIES_PER_LINE-1:0][LINE_W-1:0] emit_run_line;
+  logic [CONTEXTS-1:0] copy_valid;
+  logic [CONTEXTS-1:0] copy_last;
+  logic [CONTEXTS-1:0] copy_fence;
+  node_format_e [CONTEXTS-1:0] copy_format;
+  logic [CONTEXTS-1:0][1:0] copy_source_quarter;
+  logic [CONTEXTS-1:0][1:0] copy_target_quarter;
+  logic [CONTEXTS-1:0][STRIDE_BITS-1:0] copy_address;
+  node_ptr_t [CONTEXTS-1:0] copy_child;
+  logic [CONTEXTS-1:0][LINE_W-1:0] copy_line;
+  logic [CONTEXTS-1:0][RUN_LINE_W-1:0] copy_data;
+  logic [CONTEXTS-1:0][QUARTERS-1:0] copy_rerror;
+  logic [CONTEXTS-1:0] line_ready;
+
+  // builder outputs
+  logic load_ready;
+  logic start_ready;
+  logic result_valid;
+  logic [$clog2(2 * 256 + 1)-1:0] result_entries;
+  node_format_e result_format;
+  logic [RUN_COUNT_W-1:0] result_run_lines;
+  logic result_capacity;
+  logic result_error;
+  logic result_leaf;
+  logic emit_ready;
+  logic copy_ready;
+  logic line_valid;
+  logic line_fence;
+  logic line_leaf;
+  logic [LINE_W-1:0] line_number;
+  logic [RUN_LINE_W-1:0] line_data;
+  logic [QUARTERS-1:0] line_wmask;
+  logic line_last;
+  logic line_rebuild;
+  logic builder_corrected;
+  logic builder_uncorrectable;
+
+  // the leaf-line outputs of the builder are not connected yet
+  assign result_leaf = 1'b0;
+  assign line_leaf = 1'b0;
+
+  // arbitration of the shared resources
+  logic builder_owned;
+  logic [CONTEXT_W-1:0] builder_owner;
+  logic [CONTEXTS-1:0] builder_grant;
+  logic mutex_owned;
+  logic [CONTEXT_W-1:0] mutex_owner;
+  logic [CONTEXTS-1:0] mutex_grant;
+  logic done_any;
+  logic [CONTEXT_W-1:0] done_index;
+  logic [CONTEXTS-1:0] done_grant;
+  logic edit_any;
+  logic [CONTEXT_W-1:0] edit_index;
+  logic [CONTEXTS-1:0] edit_grant;
+  logic chain_any;
+  logic [CONTEXT_W-1:0] chain_index;
+  logic [CONTEXTS-1:0] chain_grant;
+  logic ancestor_any;
+  logic [CONTEXT_W-1:0] ancestor_index;
+  logic [CONTEXTS-1:0] ancestor_grant;
+  logic reserve_any;
+  logic [CONTEXT_W-1:0] reserve_index;
+  logic [CONTEXTS-1:0] reserve_grant;
+  logic return_any;
+  logic [CONTEXT_W-1:0] return_index;
+  logic [CONTEXTS-1:0] return_grant;
+  logic free_any;
+  logic [CONTEXT_W-1:0] free_index;
+  logic [CONTEXTS-1:0] free_grant;
+  logic reserve_pending_r;
+  logic [CONTEXT_W-1:0] reserve_context_r;
+  logic reserve_answer;
+  logic reserve_open;
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_builder_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (builder_request),
+      .i_transfer(1'b0),
+      .o_valid   (builder_owned),
+      .o_index   (builder_owner),
+      .o_grant   (builder_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_mutex_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (mutex_request),
+      .i_transfer(1'b0),
+      .o_valid   (mutex_owned),
+      .o_index   (mutex_owner),
+      .o_grant   (mutex_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_done_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (done_valid),
+      .i_transfer(done_any && i_done_ready),
+      .o_valid   (done_any),
+      .o_index   (done_index),
+      .o_grant   (done_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_edit_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (edit_valid),
+      .i_transfer(edit_any && i_edit_ready),
+      .o_valid   (edit_any),
+      .o_index   (edit_index),
+      .o_grant   (edit_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_chain_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (chain_valid),
+      .i_transfer(chain_any && i_chain_ready),
+      .o_valid   (chain_any),
+      .o_index   (chain_index),
+      .o_grant   (chain_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_ancestor_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (ancestor_valid),
+      .i_transfer(ancestor_any && i_ancestor_ready),
+      .o_valid   (ancestor_any),
+      .o_index   (ancestor_index),
+      .o_grant   (ancestor_grant)
+  );
+
+  // one reservation in flight, its answer goes back to the context that asked
+  assign reserve_open = !reserve_pending_r;
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_reserve_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (reserve_open ? reserve_valid : '0),
+      .i_transfer(reserve_any && i_reserve_ready),
+      .o_valid   (reserve_any),
+      .o_index   (reserve_index),
+      .o_grant   (reserve_grant)
+  );
+
+  assign reserve_answer = reserve_pending_r &&
+      (i_reserve_granted || i_reserve_wait || i_reserve_capacity);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserve_pending_r <= 1'b0;
+      reserve_context_r <= '0;
+    end else if (reserve_any && i_reserve_ready) begin
+      reserve_pending_r <= 1'b1;
+      reserve_context_r <= reserve_index;
+    end else if (reserve_answer) begin
+      reserve_pending_r <= 1'b0;
+    end
+  end
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_return_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (return_valid),
+      .i_transfer(return_any),
+      .o_valid   (return_any),
+      .o_index   (return_index),
+      .o_grant   (return_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_free_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (free_valid),
+      .i_transfer(free_any && i_free_ready),
+      .o_valid   (free_any),
+      .o_index   (free_index),
+      .o_grant   (free_grant)
+  );
+
+  // contexts
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
+    kl_change_context #(
+        .STAGE_RUN_LINES (STAGE_RUN_LINES),
+        .STAGE_LEAF_LINES(STAGE_LEAF_LINES),
+        .INDEX           (c),
+        .LIST_DEPTH      (LIST_DEPTH)
+    ) u_context (
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_start              (start[c]),
+        .i_change             (i_change),
+        .o_busy               (busy[c]),
+        .o_done_valid         (done_valid[c]),
+        .i_done_ready         (done_grant[c] && i_done_ready),
+        .o_done_status        (done_status[c]),
+        .o_edit_valid         (edit_valid[c]),
+        .i_edit_ready         (edit_grant[c] && i_edit_ready),
+        .o_edit               (edit[c]),
+        .i_edit_done          (i_edit_done && (i_edit_context == CONTEXT_W'(c))),
+        .i_edit_status        (i_edit_status),
+        .o_chain_valid        (chain_valid[c]),
+        .i_chain_ready        (chain_grant[c] && i_chain_ready),
+        .o_chain              (chain[c]),
+        .o_record_valid       (o_record_valid[c]),
+        .i_record_ready       (i_record_ready[c]),
+        .o_record_op          (o_record_op[c]),
+        .o_record_number      (o_record_number[c]),
+        .o_record_new         (o_record_new[c]),
+        .o_record_slot        (o_record_slot[c]),
+        .o_record_beat        (o_record_beat[c]),
+        .o_record_last        (o_record_last[c]),
+        .o_record_data        (o_record_data[c]),
+        .o_record_strobe      (o_record_strobe[c]),
+        .i_record_rsp_valid   (i_record_rsp_valid[c]),
+        .i_record_rsp_status  (i_record_rsp_status),
+        .i_record_rsp_slot    (i_record_rsp_slot),
+        .i_record_rsp_beat    (i_record_rsp_beat),
+        .i_record_rsp_data    (i_record_rsp_data),
+        .i_record_rsp_last    (i_record_rsp_last),
+        .o_mutex_request      (mutex_request[c]),
+        .i_mutex_grant        (mutex_grant[c]),
+        .o_builder_request    (builder_request[c]),
+        .i_builder_grant      (builder_grant[c]),
+        .o_clear              (clear[c]),
+        .o_position_valid     (position_valid[c]),
+        .o_position_beat      (position_beat[c]),
+        .o_position_mask      (position_mask[c]),
+        .o_position_present   (position_present[c]),
+        .o_position_result    (position_result[c]),
+        .o_child_valid        (child_valid[c]),
+        .o_child_beat         (child_beat[c]),
+        .o_child_mask         (child_mask[c]),
+        .o_child_present      (child_present[c]),
+        .o_child_node         (child_node[c]),
+        .i_load_ready         (load_ready),
+        .o_start_valid        (start_valid[c]),
+        .i_start_ready        (start_ready && builder_grant[c]),
+        .o_start_header_valid (start_header_valid[c]),
+        .o_start_header_result(start_header_result[c]),
+        .i_result_valid       (result_valid && builder_grant[c]),
+        .i_result_format      (result_format),
+        .i_result_run_lines   (result_run_lines),
+        .i_result_capacity    (result_capacity),
+        .i_result_error       (result_error),
+        .i_result_leaf        (result_leaf),
+        .o_emit_valid         (emit_valid[c]),
+        .i_emit_ready         (emit_ready && builder_grant[c]),
+        .o_emit_discard       (emit_discard[c]),
+        .o_emit_line          (emit_line[c]),
+        .o_emit_quarter       (emit_quarter[c]),
+        .o_emit_run_line      (emit_run_line[c]),
+        .o_copy_valid         (copy_valid[c]),
+        .i_copy_ready         (copy_ready && builder_grant[c]),
+        .o_copy_last          (copy_last[c]),
+        .o_copy_fence         (copy_fence[c]),
+        .o_copy_format        (copy_format[c]),
+        .o_copy_source_quarter(copy_source_quarter[c]),
+        .o_copy_target_quarter(copy_target_quarter[c]),
+        .o_copy_address       (copy_address[c]),
+        .o_copy_child         (copy_child[c]),
+        .o_copy_line          (copy_line[c]),
+        .o_copy_data          (copy_data[c]),
+        .o_copy_rerror        (copy_rerror[c]),
+        .i_line_valid         (line_valid && builder_grant[c]),
+        .o_line_ready         (line_ready[c]),
+        .i_line_fence         (line_fence),
+        .i_line_leaf          (line_leaf),
+        .i_line_number        (line_number),
+        .i_line_data          (line_data),
+        .i_line_wmask         (line_wmask),
+        .i_line_last          (line_last),
+        .i_line_rebuild       (line_rebuild),
+        .o_node_valid         (node_valid[c]),
+        .i_node_ready         (i_node_ready && builder_grant[c]),
+        .o_node_memory        (node_memory[c]),
+        .o_node_addr          (node_addr[c]),
+        .o_node_data          (node_data[c]),
+        .o_node_wmask         (node_wmask[c]),
+        .o_ancestor_valid     (ancestor_valid[c]),
+        .i_ancestor_ready     (ancestor_grant[c] && i_ancestor_ready),
+        .o_ancestor_memory    (ancestor_memory[c]),
+        .o_ancestor_addr      (ancestor_addr[c]),
+        .i_ancestor_rsp_valid (i_ancestor_rsp_valid &&
+                               (i_ancestor_rsp.tag[CONTEXT_W-1:0] == CONTEXT_W'(c))),
+        .i_ancestor_rsp_data  (i_ancestor_rsp.rdata[RUN_LINE_W-1:0]),
+        .i_ancestor_rsp_error (i_ancestor_rsp.rerror[QUARTERS-1:0]),
+        .o_reserve_valid      (reserve_valid[c]),
+        .i_reserve_ready      (reserve_grant[c] && reserve_open && i_reserve_ready),
+        .o_reserve_count      (reserve_count[c]),
+        .i_reserve_granted    (reserve_answer && (reserve_context_r == CONTEXT_W'(c)) &&
+                               i_reserve_granted),
+        .i_reserve_wait       (reserve_answer && (reserve_context_r == CONTEXT_W'(c)) &&
+                               i_reserve_wait),
+        .i_reserve_capacity   (reserve_answer && (reserve_context_r == CONTEXT_W'(c)) &&
+                               i_reserve_capacity),
+        .o_return_valid       (return_valid[c]),
+        .i_return_ready       (return_grant[c]),
+        .o_return_count       (return_count[c]),
+        .i_unit_valid         (i_unit_valid),
+        .i_unit               (i_unit),
+        .o_alloc              (alloc[c]),
+        .o_free_valid         (free_valid[c]),
+        .i_free_ready         (free_grant[c] && i_free_ready),
+        .o_free_class         (free_class[c]),
+        .o_free_unit          (free_unit[c]),
+        .o_free_deferred      (free_deferred[c])
+    );
+
+    assign start[c] = i_change_valid && o_change_ready && (i_change_context == CONTEXT_W'(c));
+  end
+
+  // changes in and out
+  assign o_context_busy = busy;
+  assign o_change_ready = running_r && !busy[i_change_context];
+  assign o_done_valid = done_any;
+  assign o_done_context = done_index;
+  assign o_done_status = done_status[done_index];
+
+  // publisher
+  assign o_edit_valid = edit_any;
+  assign o_edit = edit[edit_index];
+  assign o_chain_valid = chain_any;
+  assign o_chain = chain[chain_index];
+
+  // allocator
+  assign o_reserve_valid = reserve_any;
+  assign o_reserve_count = reserve_count[reserve_index];
+  assign o_return_valid = return_any;
+  assign o_return_count = return_count[return_index];
+  assign o_free_valid = free_any;
+  assign o_free_class = free_class[free_index];
+  assign o_free_unit = free_unit[free_index];
+  assign o_free_deferred = free_deferred[free_index];
+
+  always_comb begin
+    o_alloc = '0;
+    for (int unsigned c = 0; c < CONTEXTS; c++) o_alloc = o_alloc | alloc[c];
+  end
+
+  // write-slot scheduler
+  always_comb begin
+    o_node_req = '0;
+    o_node_req.memory = node_memory[builder_owner];
+    o_node_req.write = 1'b1;
+    o_node_req.addr = node_addr[builder_owner];
+    o_node_req.wmask = SLOT_WORDS'(node_wmask[builder_owner]);
+    o_node_req.wdata = SLOT_DATA_W'(node_data[builder_owner]);
+  end
+
+  assign o_node_valid = builder_owned && node_valid[builder_owner];
+
+  always_comb begin
+    o_ancestor_req = '0;
+    o_ancestor_req.memory = ancestor_memory[ancestor_index];
+    o_ancestor_req.write = 1'b0;
+    o_ancestor_req.addr = ancestor_addr[ancestor_index];
+    o_ancestor_req.tag = SLOT_TAG_W'(ancestor_index);
+  end
+
+  assign o_ancestor_valid = ancestor_any;
+
+  // cluster builder, driven by its owner
+  logic owner_clear;
+  logic owner_position_valid;
+  logic owner_child_valid;
+  logic owner_start_valid;
+  logic owner_emit_valid;
+  logic owner_copy_valid;
+  logic owner_line_ready;
+
+  assign owner_clear = builder_owned && clear[builder_owner];
+  assign owner_position_valid = builder_owned && position_valid[builder_owner];
+  assign owner_child_valid = builder_owned && child_valid[builder_owner];
+  assign owner_start_valid = builder_owned && start_valid[builder_owner];
+  assign owner_emit_valid = builder_owned && emit_valid[builder_owner];
+  assign owner_copy_valid = builder_owned && copy_valid[builder_owner];
+  assign owner_line_ready = builder_owned && line_ready[builder_owner];
+
+  kl_cluster_builder u_builder (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_clear              (owner_clear),
+      .o_load_ready         (load_ready),
+      .i_position_valid     (owner_position_valid),
+      .i_position_beat      (position_beat[builder_owner]),
+      .i_position_mask      (position_mask[builder_owner]),
+      .i_position_present   (position_present[builder_owner]),
+      .i_position_result    (position_result[builder_owner]),
+      .i_child_valid        (owner_child_valid),
+      .i_child_beat         (child_beat[builder_owner]),
+      .i_child_mask         (child_mask[builder_owner]),
+      .i_child_present      (child_present[builder_owner]),
+      .i_child_node         (child_node[builder_owner]),
+      .i_start_valid        (owner_start_valid),
+      .o_start_ready        (start_ready),
+      .i_start_header_valid (start_header_valid[builder_owner]),
+      .i_start_header_result(start_header_result[builder_owner]),
+      .o_result_valid       (result_valid),
+      .o_result_entries     (result_entries),
+      .o_result_format      (result_format),
+      .o_result_run_lines   (result_run_lines),
+      .o_result_capacity    (result_capacity),
+      .o_result_error       (result_error),
+      .i_emit_valid         (owner_emit_valid),
+      .o_emit_ready         (emit_ready),
+      .i_emit_discard       (emit_discard[builder_owner]),
+      .i_emit_line          (emit_line[builder_owner]),
+      .i_emit_quarter       (emit_quarter[builder_owner]),
+      .i_emit_run_line      (emit_run_line[builder_owner]),
+      .i_copy_valid         (owner_copy_valid),
+      .o_copy_ready         (copy_ready),
+      .i_copy_last          (copy_last[builder_owner]),
+      .i_copy_fence         (copy_fence[builder_owner]),
+      .i_copy_format        (copy_format[builder_owner]),
+      .i_copy_source_quarter(copy_source_quarter[builder_owner]),
+      .i_copy_target_quarter(copy_target_quarter[builder_owner]),
+      .i_copy_address       (copy_address[builder_owner]),
+      .i_copy_remove        (1'b0),
+      .i_copy_child         (copy_child[builder_owner]),
+      .i_copy_line          (copy_line[builder_owner]),
+      .i_copy_run_line      (emit_run_line[builder_owner]),
+      .i_copy_data          (copy_data[builder_owner]),
+      .i_copy_rerror        (copy_rerror[builder_owner]),
+      .o_line_valid         (line_valid),
+      .i_line_ready         (owner_line_ready),
+      .o_line_fence         (line_fence),
+      .o_line_number        (line_number),
+      .o_line_data          (line_data),
+      .o_line_wmask         (line_wmask),
+      .o_line_last          (line_last),
+      .o_line_rebuild       (line_rebuild),
+      .o_ecc_corrected      (builder_corrected),
+      .o_ecc_uncorrectable  (builder_uncorrectable)
+  );
+
+  always_comb begin
+    o_ecc = '0;
+    o_ecc.corrected = builder_corrected;
+    o_ecc.uncorrectable = builder_uncorrectable;
+    o_ecc.memory = MEM_CLUSTER_BUILDER;
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_start_idle_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_change_valid && o_change_ready |-> !busy[i_change_context]);
+
+  a_alloc_single_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        alloc[7] != '0,
+        alloc[6] != '0,
+        alloc[5] != '0,
+        alloc[4] != '0,
+        alloc[3] != '0,
+        alloc[2] != '0,
+        alloc[1] != '0,
+        alloc[0] != '0
+      }
+  ));
+
+  a_lines_have_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> builder_owned);
+
+  a_node_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_node_valid && !i_node_ready |=> o_node_valid && $stable(o_node_req));
+
+  a_ancestor_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ancestor_valid && !i_ancestor_ready |=> o_ancestor_valid && $stable(o_ancestor_req));
+
+  a_reserve_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_reserve_granted || i_reserve_wait || i_reserve_capacity) |-> reserve_pending_r);
+
+  a_edit_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_edit_done |-> busy[i_edit_context]);
+
+  a_ancestor_response_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ancestor_rsp_valid |-> busy[i_ancestor_rsp.tag[CONTEXT_W-1:0]]);
+`endif
+
+endmodule
