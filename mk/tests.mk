@@ -21,6 +21,7 @@ $(eval $(call unit_tb,root,kl_root_stage_tb,dv/unit/root/kl_root_stage_tb.f,))
 $(eval $(call unit_tb,walk1,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=1))
 $(eval $(call unit_tb,result,kl_result_stage_tb,dv/unit/result/kl_result_stage_tb.f,))
 $(eval $(call unit_tb,walk2,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=2))
+$(eval $(call unit_tb,change_engine,kl_change_engine_tb,dv/unit/change_engine/kl_change_engine_tb.f,--timescale 1ns/1ps))
 
 # top-level testbench: one build, one run per line of dv/tests/top.list (name seed [known])
 TOP_BIN := $(BUILD)/top/Vkl_tb_top

@@ -886,6 +886,36 @@ module kl_change_context
     end
   end
 
+  // words decoded from the last record beat and the last ancestor line
+  record_word_t top_child;
+  record_word_t level_child;
+  record_word_t parent_word;
+  record_word_t sub_word;
+  logic [8:0] search_position;
+  position_word_t search_word;
+  walk_fence_line_t response_fence;
+  logic old_run_leaf;
+  logic level_end;
+
+  assign top_child = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
+  assign level_child = record_word_t'(beat_word(beat_data_r, byte_here[1:0]));
+  assign search_position = (search_length_r > LENGTH_W'(STRIDE_BITS)) ?
+      record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
+                      level_byte(change_r.address, '0)) :
+      record_position(4'(search_length_r), top_byte);
+  assign search_word = position_word_t'(beat_word(beat_data_r, search_position[1:0]));
+  assign response_fence = walk_fence_line_t'(i_ancestor_rsp_data);
+  assign old_run_leaf = run_leaf_backed(stage, old_run_r[item_run]);
+
+  always_comb begin
+    parent_word = '0;
+    parent_word.present = 1'b1;
+    parent_word.record = (create_level_r == '0) ? top_record : record_r[create_level_r-1'b1];
+    sub_word = '0;
+    sub_word.present = 1'b1;
+    sub_word.record = record_r[0];
+  end
+
   // state machine
   logic alloc_now;
   logic [CLASS_W-1:0] alloc_class;
@@ -968,6 +998,7 @@ module kl_change_context
     o_free_deferred = 1'b0;
     o_done_valid = 1'b0;
     free_now = 1'b0;
+    level_end = 1'b0;
 
     // lines leaving the builder
     if (line_take && i_line_last) begin
@@ -1049,11 +1080,9 @@ module kl_change_context
             target_word_nxt = position_word_t'(beat_word(beat_data_r, target_position_r[1:0]));
             state_nxt = ST_DECIDE;
           end else begin
-            record_word_t sub;
-            sub = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
-            record_nxt[0] = sub.record;
+            record_nxt[0] = top_child.record;
             level_nxt = '0;
-            if (sub.present) begin
+            if (top_child.present) begin
               steps_nxt = level_steps('0, root_level, target_level);
               level_open_nxt = 1'b0;
               state_nxt = ST_LEVEL;
@@ -1081,13 +1110,11 @@ module kl_change_context
       end
       ST_CREATE_CHECK_WAIT: begin
         if (job_done) begin
-          record_word_t sub;
-          sub = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
           if (job_failed) begin
             status_nxt = STATUS_HOST_MEMORY;
             state_nxt  = ST_FAIL_FREE;
-          end else if (sub.present) begin
-            record_nxt[0] = sub.record;
+          end else if (top_child.present) begin
+            record_nxt[0] = top_child.record;
             level_nxt = '0;
             steps_nxt = level_steps('0, root_level, target_level);
             level_open_nxt = 1'b0;
@@ -1115,17 +1142,13 @@ module kl_change_context
         end
       end
       ST_CREATE_INIT: begin
-        record_word_t parent;
-        parent = '0;
-        parent.present = 1'b1;
-        parent.record = (create_level_r == '0) ? top_record : record_r[create_level_r-1'b1];
         job_valid = 1'b1;
         job_op = RECORD_WRITE;
         job_record = record_r[create_level_r];
         job_new = 1'b1;
         job_beat = '0;
         job_last = '0;
-        job_data = word_data(2'(RECORD_PARENT_WORD), parent);
+        job_data = word_data(2'(RECORD_PARENT_WORD), parent_word);
         job_strobe = word_strobe(2'(RECORD_PARENT_WORD));
         state_nxt = ST_CREATE_INIT_WAIT;
       end
@@ -1145,16 +1168,12 @@ module kl_change_context
         end
       end
       ST_CREATE_LINK: begin
-        record_word_t sub;
-        sub = '0;
-        sub.present = 1'b1;
-        sub.record = record_r[0];
         job_valid = 1'b1;
         job_op = RECORD_WRITE;
         job_record = top_record;
         job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
         job_last = job_beat;
-        job_data = word_data(top_byte[1:0], sub);
+        job_data = word_data(top_byte[1:0], sub_word);
         job_strobe = word_strobe(top_byte[1:0]);
         state_nxt = ST_CREATE_LINK_WAIT;
       end
@@ -1190,8 +1209,6 @@ module kl_change_context
         end
       end
       ST_LEVEL_WAIT: begin
-        logic level_end;
-        level_end = 1'b0;
         if (record_new_r[level_r] || (steps_r == '0)) begin
           level_end = 1'b1;
         end else if (job_done) begin
@@ -1203,10 +1220,8 @@ module kl_change_context
               old_nxt[level_up] = node_word_t'(beat_word(beat_data_r, byte_here[1:0]));
             end
             if (step_now[STEP_RECORD]) begin
-              record_word_t child;
-              child = record_word_t'(beat_word(beat_data_r, byte_here[1:0]));
-              record_nxt[level_up] = child.record;
-              record_valid_nxt[level_up] = child.present;
+              record_nxt[level_up] = level_child.record;
+              record_valid_nxt[level_up] = level_child.present;
             end
             if (step_now[STEP_HEADER]) begin
               header_nxt[level_up] = position_word_t'(beat_word(beat_data_r, byte_here[1:0]));
@@ -1282,21 +1297,12 @@ module kl_change_context
       end
       ST_SEARCH_WAIT: begin
         if (job_done) begin
-          logic [8:0] position;
-          position_word_t word;
-          if (search_length_r > LENGTH_W'(STRIDE_BITS)) begin
-            position = record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
-                                       level_byte(change_r.address, '0));
-          end else begin
-            position = record_position(4'(search_length_r), top_byte);
-          end
-          word = position_word_t'(beat_word(beat_data_r, position[1:0]));
           if (job_failed) begin
             status_nxt = STATUS_HOST_MEMORY;
             state_nxt  = ST_FAIL_FREE;
-          end else if (word.present) begin
+          end else if (search_word.present) begin
             leaf_valid_nxt = 1'b1;
-            leaf_result_nxt = word.result;
+            leaf_result_nxt = search_word.result;
             leaf_length_nxt = ROOT_LENGTH_W'(search_length_r);
             state_nxt = ST_EDIT;
           end else if (search_length_r == LENGTH_W'(1)) begin
@@ -1326,8 +1332,6 @@ module kl_change_context
       end
       ST_LV_OLD_WAIT: begin
         if (i_ancestor_rsp_valid) begin
-          walk_fence_line_t fence_line;
-          fence_line = walk_fence_line_t'(i_ancestor_rsp_data);
           buffer_nxt = i_ancestor_rsp_data;
           buffer_error_nxt = i_ancestor_rsp_error;
           if (old_fence) begin
@@ -1335,8 +1339,8 @@ module kl_change_context
             old_fence_error_nxt = (i_ancestor_rsp_error != '0);
             if (i_ancestor_rsp_error != '0) rebuild_nxt = 1'b1;
             for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
-              old_run_nxt[j] = fence_line.entry[j].line;
-              old_run_valid_nxt[j] = fence_line.entry[j].valid && (i_ancestor_rsp_error == '0);
+              old_run_nxt[j] = response_fence.entry[j].line;
+              old_run_valid_nxt[j] = response_fence.entry[j].valid && (i_ancestor_rsp_error == '0);
             end
           end
           item_nxt  = '0;
@@ -1481,14 +1485,12 @@ module kl_change_context
             item_nxt = item_r + 1'b1;
           end
         end else if (item_run_valid) begin
-          logic leaf;
-          leaf = run_leaf_backed(stage, old_run_r[item_run]);
-          alloc_class = stage_class(stage, leaf ? CLASS_LEAF_LINE : CLASS_LINE);
+          alloc_class = stage_class(stage, old_run_leaf ? CLASS_LEAF_LINE : CLASS_LINE);
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(stage, leaf, i_unit[alloc_class]);
+            new_run_nxt[item_run] = run_line(stage, old_run_leaf, i_unit[alloc_class]);
             new_run_valid_nxt[item_run] = 1'b1;
-            new_run_leaf_nxt[item_run] = leaf;
+            new_run_leaf_nxt[item_run] = old_run_leaf;
             item_nxt = item_r + 1'b1;
           end
         end else begin
