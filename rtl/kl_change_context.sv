@@ -1316,8 +1316,11 @@ module kl_change_context
 
       // levels from the deepest up: unlink the old node, then rebuild or copy it
       ST_LV_START: begin
+        // a full-length prefix that appears or disappears over a child also moves the attached
+        // leaf of its own address, so only a modify leaves the target node to a copy
         rebuild_nxt = (level_r == deepest_r) || !old_here.present ||
-            (old_r[level_up].present == empty_r[level_up]);
+            (old_r[level_up].present == empty_r[level_up]) ||
+            ((level_r == target_level) && (change_r.opcode != OP_ROUTE_MODIFY));
         copy_bad_nxt = 1'b0;
         new_held_nxt = 1'b0;
         new_run_valid_nxt = '0;

@@ -187,6 +187,33 @@ package kl_change_engine_tb_pkg;
       endcase
     endfunction
 
+    function void dump(int unsigned k, node_ptr_t node);
+      line_t lines[$];
+      $display("  stage %0d node format %0d line %0d quarter %0d", k, node.format, node.line,
+               node.quarter);
+      if (node.format == FORMAT_FENCE) begin
+        walk_fence_line_t fence;
+        fence = walk_fence_line_t'(image.read(SLOT_MEM_WALK_FENCE_1 + 2 * (k - 1), node.line));
+        $display("  header %0d %h", fence.header.valid, fence.header.leaf);
+        for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+          if (!fence.entry[j].valid) continue;
+          $display("  fence %0d boundary %h line %0d", j, fence.entry[j].boundary,
+                   fence.entry[j].line);
+          lines.push_back(image.read(SLOT_MEM_WALK_RUN_1 + 2 * (k - 1), fence.entry[j].line));
+        end
+      end else begin
+        lines.push_back(image.read(SLOT_MEM_WALK_RUN_1 + 2 * (k - 1), node.line));
+      end
+      foreach (lines[l]) begin
+        for (int unsigned i = 0; i < 16; i++) begin
+          walk_entry_t entry;
+          entry = entry_of(lines[l], i);
+          $display("  line %0d entry %0d: boundary %h kind %0d payload %h", l, i, entry.boundary,
+                   entry.kind, entry.payload);
+        end
+      end
+    endfunction
+
     // units of a node, to account for every allocated unit
     function void units(int unsigned k, node_ptr_t node, ref int unsigned list[$]);
       int unsigned kind;
@@ -534,6 +561,10 @@ package kl_change_engine_tb_pkg;
                             {slash16, 8'(b1), 8'(b2)}, best.valid, best.result, best.length,
                             want[256*b1+b2].valid, want[256*b1+b2].result,
                             want[256*b1+b2].length));
+            if (errors.size() < 3) begin
+              walker.dump(1, node);
+              if (more) walker.dump(2, child);
+            end
             return;
           end
         end
