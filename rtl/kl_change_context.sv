@@ -3,12 +3,12 @@ module kl_change_context
   import kl_record_pkg::*;
   import kl_slot_pkg::*;
   import kl_update_pkg::*;
+  import kl_change_pkg::*;
 #(
     parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{default: 8192},
     parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{default: 1024},
     parameter int unsigned INDEX = 0,
     parameter int unsigned LIST_DEPTH = 40,
-    localparam int unsigned LEVEL_W = 4,
     localparam int unsigned QUARTERS = 4,
     localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
 ) (
@@ -145,10 +145,6 @@ module kl_change_context
     output logic                                  o_free_deferred
 );
 
-  localparam int unsigned MAX_LEVELS = 14;
-  localparam int unsigned IPV4_LEVELS = 2;
-  localparam int unsigned PASS_LEVELS = NUM_WALK_STAGES;
-  localparam int unsigned LEVEL_SLOTS = MAX_LEVELS + 2;
   localparam int unsigned RETRY_W = 4;
   localparam int unsigned ITEM_W = $clog2(ENTRIES_PER_LINE + 1);
   localparam logic [BEAT_W-1:0] STREAM_LAST_BEAT = BEAT_W'(191);
@@ -156,14 +152,7 @@ module kl_change_context
   localparam logic [BEAT_W-1:0] CHILD_NODE_BEAT = BEAT_W'(128);
   localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
   localparam logic [BEAT_W-1:0] FULL_POSITION_BEAT = BEAT_W'(64);
-  localparam logic [RESERVE_W-1:0] RESERVE_MAX = '1;
 
-  // per-level worst case: a copy that fails and is rebuilt
-  localparam int unsigned LEVEL_QUARTERS = 2;
-  localparam int unsigned LEVEL_HALVES = 2;
-  localparam int unsigned LEVEL_LINES = 2 * ENTRIES_PER_LINE;
-  localparam int unsigned LEVEL_LEAF_LINES = 2 * ENTRIES_PER_LINE;
-  localparam int unsigned LEVEL_FENCES = 2;
 
   typedef enum logic [5:0] {
     ST_IDLE,
@@ -220,115 +209,6 @@ module kl_change_context
     ST_DONE
   } state_e;
 
-  // stage geometry
-  function automatic logic [LINE_W-1:0] leaf_base(logic [LEVEL_W-1:0] stage);
-    logic [LINE_W-1:0] value;
-    value = '0;
-    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
-      if (32'(stage) == k + 1) value = LINE_W'(STAGE_LEAF_LINES[k]);
-    end
-    return value;
-  endfunction
-
-  function automatic logic [LINE_W-1:0] half_base(logic [LEVEL_W-1:0] stage);
-    logic [LINE_W-1:0] value;
-    value = '0;
-    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
-      if (32'(stage) == k + 1) begin
-        value = LINE_W'(STAGE_LEAF_LINES[k] + quarter_lines(STAGE_RUN_LINES[k],
-                                                            STAGE_LEAF_LINES[k]));
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic logic [LINE_W-1:0] line_base(logic [LEVEL_W-1:0] stage);
-    logic [LINE_W-1:0] value;
-    value = '0;
-    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
-      if (32'(stage) == k + 1) begin
-        value = LINE_W'(STAGE_LEAF_LINES[k] + quarter_lines(STAGE_RUN_LINES[k],
-            STAGE_LEAF_LINES[k]) + half_lines(STAGE_RUN_LINES[k], STAGE_LEAF_LINES[k]));
-      end
-    end
-    return value;
-  endfunction
-
-  function automatic logic [LEVEL_W-1:0] stage_of(logic [LEVEL_W-1:0] level);
-    return (level > LEVEL_W'(PASS_LEVELS)) ? level - LEVEL_W'(PASS_LEVELS) : level;
-  endfunction
-
-  function automatic logic [CLASS_W-1:0] stage_class(logic [LEVEL_W-1:0] stage,
-                                                     int unsigned kind);
-    return CLASS_W'(STAGE_CLASSES * (32'(stage) - 1) + kind);
-  endfunction
-
-  function automatic int unsigned format_kind(node_format_e format);
-    unique case (format)
-      FORMAT_QUARTER: return CLASS_QUARTER;
-      FORMAT_HALF: return CLASS_HALF;
-      FORMAT_LINE: return CLASS_LINE;
-      default: return CLASS_FENCE;
-    endcase
-  endfunction
-
-  // node pointer of an allocated unit, and back
-  function automatic node_ptr_t unit_pointer(logic [LEVEL_W-1:0] stage, node_format_e format,
-                                             logic [UNIT_W-1:0] unit);
-    node_ptr_t node;
-    node = '0;
-    node.format = format;
-    unique case (format)
-      FORMAT_QUARTER: begin
-        node.line = leaf_base(stage) + LINE_W'(unit >> 2);
-        node.quarter = unit[1:0];
-      end
-      FORMAT_HALF: begin
-        node.line = half_base(stage) + LINE_W'(unit >> 1);
-        node.quarter = {unit[0], 1'b0};
-      end
-      FORMAT_LINE: node.line = line_base(stage) + LINE_W'(unit);
-      default: node.line = LINE_W'(unit);
-    endcase
-    return node;
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] pointer_unit(logic [LEVEL_W-1:0] stage, node_ptr_t node);
-    logic [LINE_W-1:0] offset;
-    unique case (node.format)
-      FORMAT_QUARTER: begin
-        offset = node.line - leaf_base(stage);
-        return UNIT_W'({offset, node.quarter});
-      end
-      FORMAT_HALF: begin
-        offset = node.line - half_base(stage);
-        return UNIT_W'({offset, node.quarter[1]});
-      end
-      FORMAT_LINE: return UNIT_W'(node.line - line_base(stage));
-      default: return UNIT_W'(node.line);
-    endcase
-  endfunction
-
-  function automatic logic run_leaf_backed(logic [LEVEL_W-1:0] stage, logic [LINE_W-1:0] line);
-    return line < leaf_base(stage);
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] run_unit(logic [LEVEL_W-1:0] stage, logic [LINE_W-1:0] line);
-    return run_leaf_backed(stage, line) ? UNIT_W'(line) : UNIT_W'(line - line_base(stage));
-  endfunction
-
-  function automatic logic [LINE_W-1:0] run_line(logic [LEVEL_W-1:0] stage, logic leaf,
-                                                 logic [UNIT_W-1:0] unit);
-    return leaf ? LINE_W'(unit) : line_base(stage) + LINE_W'(unit);
-  endfunction
-
-  function automatic logic [RESERVE_W-1:0] add_saturate(logic [RESERVE_W-1:0] count,
-                                                        int unsigned amount);
-    logic [RESERVE_W:0] sum;
-    sum = {1'b0, count} + (RESERVE_W + 1)'(amount);
-    return sum[RESERVE_W] ? RESERVE_MAX : sum[RESERVE_W-1:0];
-  endfunction
-
   // change geometry
   state_e state_r;
   state_e state_nxt;
@@ -360,66 +240,6 @@ module kl_change_context
     changed_word.present = !is_delete;
     changed_word.result = change_r.result;
   end
-
-  // key byte of a record level: the /8 sub-record is level 0
-  function automatic logic [STRIDE_BITS-1:0] level_byte(logic [ADDR_W-1:0] address,
-                                                        logic [LEVEL_W-1:0] level);
-    logic [ADDR_W-1:0] shifted;
-    shifted = address >> (7'd112 - 7'(8 * 32'(level)));
-    return shifted[STRIDE_BITS-1:0];
-  endfunction
-
-  function automatic logic [BEAT_WORDS-1:0] word_strobe(logic [1:0] lane);
-    return BEAT_WORDS'(1) << lane;
-  endfunction
-
-  function automatic logic [BEAT_DATA_W-1:0] word_data(logic [1:0] lane,
-                                                       logic [BEAT_WORD_W-1:0] word);
-    return BEAT_DATA_W'(word) << (BEAT_WORD_W * 32'(lane));
-  endfunction
-
-  function automatic logic [BEAT_WORD_W-1:0] beat_word(logic [BEAT_DATA_W-1:0] data,
-                                                       logic [1:0] lane);
-    return data[BEAT_WORD_W*lane+:BEAT_WORD_W];
-  endfunction
-
-  // worst-case reservation of a change
-  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reservation(change_t change);
-    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
-    logic [LENGTH_W-1:0] offset;
-    logic [LEVEL_W-1:0] target;
-    logic [LEVEL_W-1:0] deepest;
-    logic [LEVEL_W-1:0] stage;
-    logic [LEVEL_W-1:0] limit;
-    logic add;
-    counts = '0;
-    add = (change.opcode == OP_ROUTE_ADD);
-    limit = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
-    offset = change.length - LENGTH_W'(ROOT_BITS + 1);
-    target = LEVEL_W'(offset >> 3) + 1'b1;
-    deepest = ((offset[2:0] == 3'd7) && (target < limit)) ? target + 1'b1 : target;
-    if (change.length > LENGTH_W'(ROOT_BITS)) begin
-      for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
-        if (LEVEL_W'(level) <= deepest) begin
-          stage = stage_of(LEVEL_W'(level));
-          counts[stage_class(stage, CLASS_QUARTER)] =
-              add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
-          counts[stage_class(stage, CLASS_HALF)] =
-              add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
-          counts[stage_class(stage, CLASS_LINE)] =
-              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
-          counts[stage_class(stage, CLASS_LEAF_LINE)] =
-              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
-          counts[stage_class(stage, CLASS_FENCE)] =
-              add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
-        end
-      end
-      if (add) counts[CLASS_RECORD] = RESERVE_W'(target) + 1'b1;
-    end else if (add && (change.length > LENGTH_W'(STRIDE_BITS))) begin
-      counts[CLASS_RECORD] = RESERVE_W'(1);
-    end
-    return counts;
-  endfunction
 
   // registers
   logic [LEVEL_SLOTS-1:0][RECORD_W-1:0] record_r;
@@ -510,6 +330,7 @@ module kl_change_context
 
   // current level
   logic [LEVEL_W-1:0] stage;
+  stage_bases_t bases;
   logic [STRIDE_BITS-1:0] byte_here;
   logic [LEVEL_W-1:0] level_up;
   node_word_t old_here;
@@ -521,6 +342,13 @@ module kl_change_context
   logic run_more;
 
   assign stage = stage_of(level_r);
+
+  always_comb begin
+    bases = '{leaf: '0, half: '0, line: '0};
+    for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
+      if (32'(stage) == k + 1) bases = stage_bases(STAGE_RUN_LINES[k], STAGE_LEAF_LINES[k]);
+    end
+  end
   assign byte_here = level_byte(change_r.address, level_r);
   assign level_up = level_r + 1'b1;
   assign old_here = old_r[level_r];
@@ -605,13 +433,6 @@ module kl_change_context
   assign step_now = steps_r & (~steps_r + 1'b1);
   assign steps_left = steps_r & ~step_now;
 
-  function automatic logic [3:0] level_steps(logic [LEVEL_W-1:0] level, logic root,
-                                             logic [LEVEL_W-1:0] target);
-    if (root) return 4'b1000;
-    if (level == target) return 4'b1011;
-    if (level == '0) return 4'b0011;
-    return 4'b0111;
-  endfunction
 
   // post-publication record writes
   logic write_item;
@@ -638,7 +459,7 @@ module kl_change_context
       write_lane = target_position_r[1:0];
       write_word = changed_word;
     end else begin
-      unique case (write_step_r)
+      case (write_step_r)
         2'd0: begin
           node_word.present = 1'b1;
           node_word.node = new_node_r[level_r];
@@ -683,6 +504,8 @@ module kl_change_context
   node_ptr_t [3:0] stream_node;
   logic stream_any;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // the reserved bits of the streamed words are dropped
   always_comb begin
     position_word_t position;
     node_word_t child;
@@ -708,6 +531,7 @@ module kl_change_context
     stream_any = (stream_position && ((stream_present & stream_mask) != '0)) ||
         (stream_child && (stream_present != '0));
   end
+  // verilator lint_on UNUSEDSIGNAL
 
   assign o_clear = (state_r == ST_RB_STREAM);
   assign o_position_valid = stream_position;
@@ -800,7 +624,7 @@ module kl_change_context
     o_ancestor_valid = 1'b0;
     o_ancestor_memory = slot_memory_walk_run(32'(stage));
     o_ancestor_addr = SLOT_ADDR_W'(old_here.node.line);
-    unique case (state_r)
+    case (state_r)
       ST_LV_OLD: begin
         o_ancestor_valid = 1'b1;
         if (old_fence) o_ancestor_memory = slot_memory_walk_fence(32'(stage));
@@ -824,6 +648,7 @@ module kl_change_context
   logic [UNIT_W-1:0] created_push_unit;
   logic created_pop;
   logic created_empty;
+  logic created_full;
   logic [CLASS_W-1:0] created_class;
   logic [UNIT_W-1:0] created_unit;
   logic unlinked_push;
@@ -831,6 +656,7 @@ module kl_change_context
   logic [UNIT_W-1:0] unlinked_push_unit;
   logic unlinked_pop;
   logic unlinked_empty;
+  logic unlinked_full;
   logic [CLASS_W-1:0] unlinked_class;
   logic [UNIT_W-1:0] unlinked_unit;
   logic lists_clear;
@@ -848,7 +674,7 @@ module kl_change_context
       .i_push_unit (created_push_unit),
       .i_pop       (created_pop),
       .o_empty     (created_empty),
-      .o_full      (),
+      .o_full      (created_full),
       .o_head_class(created_class),
       .o_head_unit (created_unit)
   );
@@ -864,7 +690,7 @@ module kl_change_context
       .i_push_unit (unlinked_push_unit),
       .i_pop       (unlinked_pop),
       .o_empty     (unlinked_empty),
-      .o_full      (),
+      .o_full      (unlinked_full),
       .o_head_class(unlinked_class),
       .o_head_unit (unlinked_unit)
   );
@@ -877,11 +703,11 @@ module kl_change_context
   always_comb begin
     if (item_r == '0) begin
       item_class = stage_class(stage, format_kind(new_format_r));
-      item_unit = pointer_unit(stage, new_node_r[level_r]);
+      item_unit = pointer_unit(bases, new_node_r[level_r]);
       item_present = new_held_r;
     end else begin
       item_class = stage_class(stage, new_run_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
-      item_unit = run_unit(stage, new_run_r[item_run]);
+      item_unit = run_unit(bases, new_run_r[item_run]);
       item_present = new_run_valid_r[item_run];
     end
   end
@@ -905,7 +731,21 @@ module kl_change_context
       record_position(4'(search_length_r), top_byte);
   assign search_word = position_word_t'(beat_word(beat_data_r, search_position[1:0]));
   assign response_fence = walk_fence_line_t'(i_ancestor_rsp_data);
-  assign old_run_leaf = run_leaf_backed(stage, old_run_r[item_run]);
+  assign old_run_leaf = run_leaf_backed(bases, old_run_r[item_run]);
+
+  // reserved bits of record words and the spare bits of a fence line
+  logic unused_words;
+
+  assign unused_words = ^{
+    change_r.tag,
+    old_here.reserved,
+    top_child.reserved,
+    level_child.reserved,
+    search_position,
+    search_word.reserved,
+    response_fence.reserved,
+    response_fence.header
+  };
 
   always_comb begin
     parent_word = '0;
@@ -919,7 +759,7 @@ module kl_change_context
   // state machine
   logic alloc_now;
   logic [CLASS_W-1:0] alloc_class;
-  logic free_now;
+  logic record_free;
 
   always_comb begin
     state_nxt = state_r;
@@ -985,19 +825,9 @@ module kl_change_context
     created_pop = 1'b0;
     unlinked_push = 1'b0;
     unlinked_push_class = stage_class(stage, format_kind(old_here.node.format));
-    unlinked_push_unit = pointer_unit(stage, old_here.node);
+    unlinked_push_unit = pointer_unit(bases, old_here.node);
     unlinked_pop = 1'b0;
 
-    o_reserve_valid = 1'b0;
-    o_return_valid = 1'b0;
-    o_edit_valid = 1'b0;
-    o_chain_valid = 1'b0;
-    o_free_valid = 1'b0;
-    o_free_class = item_class;
-    o_free_unit = item_unit;
-    o_free_deferred = 1'b0;
-    o_done_valid = 1'b0;
-    free_now = 1'b0;
     level_end = 1'b0;
 
     // lines leaving the builder
@@ -1006,7 +836,7 @@ module kl_change_context
       line_rebuild_nxt = line_rebuild_r || i_line_rebuild;
     end
 
-    unique case (state_r)
+    case (state_r)
       ST_IDLE: begin
         if (i_start) begin
           record_valid_nxt = '0;
@@ -1028,7 +858,6 @@ module kl_change_context
 
       // reservation, retried while only deferred units can cover it
       ST_RESERVE: begin
-        o_reserve_valid = 1'b1;
         if (i_reserve_ready) state_nxt = ST_RESERVE_ANSWER;
       end
       ST_RESERVE_ANSWER: begin
@@ -1355,9 +1184,9 @@ module kl_change_context
           unlinked_push = 1'b1;
         end else if (item_run_valid) begin
           unlinked_push = 1'b1;
-          unlinked_push_class = stage_class(stage, run_leaf_backed(stage, old_run_r[item_run]) ?
+          unlinked_push_class = stage_class(stage, run_leaf_backed(bases, old_run_r[item_run]) ?
                                             CLASS_LEAF_LINE : CLASS_LINE);
-          unlinked_push_unit = run_unit(stage, old_run_r[item_run]);
+          unlinked_push_unit = run_unit(bases, old_run_r[item_run]);
         end
         item_nxt = item_r + 1'b1;
         if (!old_fence || (item_r == ITEM_W'(ENTRIES_PER_LINE))) begin
@@ -1437,30 +1266,26 @@ module kl_change_context
         end
       end
       ST_RB_ALLOC: begin
-        if (item_r == '0) begin
+        if (RUN_COUNT_W'(item_r) > new_runs_r) begin
+          item_nxt  = '0;
+          state_nxt = ST_RB_EMIT;
+        end else if (item_r == '0) begin
           alloc_class = stage_class(stage, format_kind(new_format_r));
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
             new_held_nxt = 1'b1;
-            new_node_nxt[level_r] = unit_pointer(stage, new_format_r, i_unit[alloc_class]);
+            new_node_nxt[level_r] = unit_pointer(bases, new_format_r, i_unit[alloc_class]);
             item_nxt = item_r + 1'b1;
           end
         end else begin
           alloc_class = stage_class(stage, new_leaf_r ? CLASS_LEAF_LINE : CLASS_LINE);
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(stage, new_leaf_r, i_unit[alloc_class]);
+            new_run_nxt[item_run] = run_line(bases, new_leaf_r, i_unit[alloc_class]);
             new_run_valid_nxt[item_run] = 1'b1;
             new_run_leaf_nxt[item_run] = new_leaf_r;
             item_nxt = item_r + 1'b1;
           end
-        end
-        if (RUN_COUNT_W'(item_r) > new_runs_r) begin
-          alloc_now = 1'b0;
-          new_held_nxt = new_held_r;
-          new_node_nxt[level_r] = new_node_r[level_r];
-          item_nxt = '0;
-          state_nxt = ST_RB_EMIT;
         end
       end
       ST_RB_EMIT: begin
@@ -1479,33 +1304,28 @@ module kl_change_context
         end
       end
       ST_CP_ALLOC: begin
-        if (item_r == '0) begin
+        if ((item_r != '0) && (!old_fence || (item_r > ITEM_W'(ENTRIES_PER_LINE)))) begin
+          item_nxt  = '0;
+          state_nxt = ST_CP_FEED;
+        end else if (item_r == '0) begin
           alloc_class = stage_class(stage, format_kind(new_format_r));
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
             new_held_nxt = 1'b1;
-            new_node_nxt[level_r] = unit_pointer(stage, new_format_r, i_unit[alloc_class]);
+            new_node_nxt[level_r] = unit_pointer(bases, new_format_r, i_unit[alloc_class]);
             item_nxt = item_r + 1'b1;
           end
         end else if (item_run_valid) begin
           alloc_class = stage_class(stage, old_run_leaf ? CLASS_LEAF_LINE : CLASS_LINE);
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(stage, old_run_leaf, i_unit[alloc_class]);
+            new_run_nxt[item_run] = run_line(bases, old_run_leaf, i_unit[alloc_class]);
             new_run_valid_nxt[item_run] = 1'b1;
             new_run_leaf_nxt[item_run] = old_run_leaf;
             item_nxt = item_r + 1'b1;
           end
         end else begin
           item_nxt = item_r + 1'b1;
-        end
-        if ((item_r != '0) && (!old_fence || (item_r > ITEM_W'(ENTRIES_PER_LINE)))) begin
-          alloc_now = 1'b0;
-          new_run_nxt = new_run_r;
-          new_run_valid_nxt = new_run_valid_r;
-          new_run_leaf_nxt = new_run_leaf_r;
-          item_nxt = '0;
-          state_nxt = ST_CP_FEED;
         end
       end
       ST_CP_FEED: begin
@@ -1515,7 +1335,7 @@ module kl_change_context
           end else if (item_r == '0) begin
             item_nxt  = item_r + 1'b1;
             state_nxt = ST_CP_READ;
-          end else if (run_leaf_backed(stage, old_run_r[item_run])) begin
+          end else if (run_leaf_backed(bases, old_run_r[item_run])) begin
             state_nxt = ST_CP_LEAF;
           end else begin
             item_nxt  = item_r + 1'b1;
@@ -1566,10 +1386,6 @@ module kl_change_context
 
       // a node that must be built again from its record gives its new units back at once
       ST_LV_UNDO: begin
-        if (item_present) begin
-          o_free_valid = 1'b1;
-          free_now = i_free_ready;
-        end
         if (!item_present || i_free_ready) begin
           item_nxt = item_r + 1'b1;
           if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
@@ -1594,7 +1410,6 @@ module kl_change_context
 
       // publication
       ST_EDIT: begin
-        o_edit_valid = 1'b1;
         if (i_edit_ready) state_nxt = ST_EDIT_WAIT;
       end
       ST_EDIT_WAIT: begin
@@ -1650,24 +1465,13 @@ module kl_change_context
         if (unlinked_empty) begin
           state_nxt = root_level ? ST_RETURN : ST_FREE_RECORDS;
         end else if (change_r.staged) begin
-          o_chain_valid = 1'b1;
-          unlinked_pop  = i_chain_ready;
+          unlinked_pop = i_chain_ready;
         end else begin
-          o_free_valid = 1'b1;
-          o_free_class = unlinked_class;
-          o_free_unit = unlinked_unit;
-          o_free_deferred = 1'b1;
           unlinked_pop = i_free_ready;
         end
       end
       ST_FREE_RECORDS: begin
-        o_free_class = CLASS_W'(CLASS_RECORD);
-        o_free_unit  = UNIT_W'(record_r[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
-        if (empty_r[level_r] && (level_r <= deepest_r)) begin
-          o_free_valid = 1'b1;
-          free_now = i_free_ready;
-        end
-        if (!(empty_r[level_r] && (level_r <= deepest_r)) || i_free_ready) begin
+        if (!record_free || i_free_ready) begin
           level_nxt = level_up;
           if (level_r >= deepest_r) state_nxt = ST_RETURN;
         end
@@ -1679,9 +1483,6 @@ module kl_change_context
         if (created_empty) begin
           state_nxt = ST_RETURN;
         end else begin
-          o_free_valid = 1'b1;
-          o_free_class = created_class;
-          o_free_unit = created_unit;
           created_pop = i_free_ready;
         end
       end
@@ -1690,7 +1491,6 @@ module kl_change_context
         if (!reserved_r || (remaining_r == '0)) begin
           state_nxt = ST_DONE;
         end else begin
-          o_return_valid = 1'b1;
           if (i_return_ready) begin
             reserved_nxt = 1'b0;
             state_nxt = ST_DONE;
@@ -1699,7 +1499,6 @@ module kl_change_context
       end
 
       ST_DONE: begin
-        o_done_valid = 1'b1;
         if (i_done_ready) state_nxt = ST_IDLE;
       end
 
@@ -1707,6 +1506,41 @@ module kl_change_context
     endcase
 
     if (alloc_now) remaining_nxt[alloc_class] = remaining_r[alloc_class] - 1'b1;
+  end
+
+  // handshakes to the shared ports depend on the state only
+  assign record_free = empty_r[level_r] && (level_r <= deepest_r);
+  assign o_reserve_valid = (state_r == ST_RESERVE);
+  assign o_edit_valid = (state_r == ST_EDIT);
+  assign o_done_valid = (state_r == ST_DONE);
+  assign o_return_valid = (state_r == ST_RETURN) && reserved_r && (remaining_r != '0);
+  assign o_chain_valid = (state_r == ST_FREE_UNLINKED) && !unlinked_empty && change_r.staged;
+
+  always_comb begin
+    o_free_valid = 1'b0;
+    o_free_class = item_class;
+    o_free_unit = item_unit;
+    o_free_deferred = 1'b0;
+    case (state_r)
+      ST_LV_UNDO: o_free_valid = item_present;
+      ST_FREE_UNLINKED: begin
+        o_free_valid = !unlinked_empty && !change_r.staged;
+        o_free_class = unlinked_class;
+        o_free_unit = unlinked_unit;
+        o_free_deferred = 1'b1;
+      end
+      ST_FREE_RECORDS: begin
+        o_free_valid = record_free;
+        o_free_class = CLASS_W'(CLASS_RECORD);
+        o_free_unit = UNIT_W'(record_r[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
+      end
+      ST_FAIL_FREE: begin
+        o_free_valid = !created_empty;
+        o_free_class = created_class;
+        o_free_unit = created_unit;
+      end
+      default: ;
+    endcase
   end
 
   always_comb begin
@@ -1859,6 +1693,15 @@ module kl_change_context
     o_free_valid && !i_free_ready |=> o_free_valid && $stable(
       {o_free_class, o_free_unit, o_free_deferred}
   ));
+
+  a_job_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_valid |-> job_idle);
+
+  a_created_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) created_push |-> !created_full);
+
+  a_unlinked_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unlinked_push |-> !unlinked_full);
 
   a_levels_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

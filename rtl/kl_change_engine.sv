@@ -95,6 +95,13 @@ module kl_change_engine
   // the cluster builder's own memories have no number of their own in the register map yet
   localparam logic [7:0] MEM_CLUSTER_BUILDER = 8'd42;
 
+  for (genvar k = 0; k < NUM_WALK_STAGES; k++) begin : g_geometry_check
+    if ((STAGE_FENCE_LINES[k] > (1 << LINE_W)) || (STAGE_RUN_LINES[k] > (1 << LINE_W)) ||
+        (STAGE_LEAF_LINES[k] > STAGE_RUN_LINES[k])) begin : g_bad_geometry
+      $error("stage memories must fit the node pointer, with the leaf lines among the run lines");
+    end
+  end
+
   logic running_r;
 
   always_ff @(posedge i_clk) begin
@@ -647,6 +654,13 @@ module kl_change_engine
   a_reserve_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_reserve_granted || i_reserve_wait || i_reserve_capacity) |-> reserve_pending_r);
+
+  a_mutex_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mutex_owned |-> mutex_grant[mutex_owner]);
+
+  a_small_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    result_valid && (result_format != FORMAT_FENCE) |-> 32'(result_entries) <= ENTRIES_PER_LINE);
 
   a_edit_done_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_edit_done |-> busy[i_edit_context]);

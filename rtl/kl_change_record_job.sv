@@ -82,7 +82,7 @@ module kl_change_record_job
     slot_nxt   = slot_r;
     status_nxt = status_r;
     done_nxt   = 1'b0;
-    unique case (state_r)
+    case (state_r)
       JOB_IDLE: begin
         if (i_job_valid) begin
           status_nxt = RECORD_OK;
@@ -157,7 +157,7 @@ module kl_change_record_job
   always_comb begin
     o_record_valid = 1'b0;
     o_record_op = RECORD_OPEN;
-    unique case (state_r)
+    case (state_r)
       JOB_OPEN: begin
         o_record_valid = 1'b1;
         o_record_op = RECORD_OPEN;

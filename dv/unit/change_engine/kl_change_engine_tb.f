@@ -2,6 +2,7 @@ rtl/kl_pkg.sv
 rtl/kl_record_pkg.sv
 rtl/kl_slot_pkg.sv
 rtl/kl_update_pkg.sv
+rtl/kl_change_pkg.sv
 rtl/kl_secded_enc.sv
 rtl/kl_secded_dec.sv
 rtl/kl_ram.sv

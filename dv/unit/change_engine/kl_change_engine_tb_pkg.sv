@@ -753,11 +753,24 @@ package kl_change_engine_tb_pkg;
       vif.free_ready = chance(knobs.ready_percent);
     endtask
 
+    string history[bit [31:0]];
+
+    function void note(int unsigned class_index, int unsigned unit, string text);
+      bit [31:0] key;
+      key = {6'(class_index), 26'(unit)};
+      if (!history.exists(key)) history[key] = "";
+      history[key] = {history[key], $sformatf(" %0d:%s", now, text)};
+    endfunction
+
     function void free_unit(int unsigned class_index, int unsigned unit, bit later);
       if (!allocated[class_index].exists(unit)) begin
-        error($sformatf("free of class %0d unit %0d, which is not allocated", class_index, unit));
+        bit [31:0] key;
+        key = {6'(class_index), 26'(unit)};
+        error($sformatf("free of class %0d unit %0d, which is not allocated (%s)", class_index,
+                        unit, history.exists(key) ? history[key] : "never allocated"));
         return;
       end
+      note(class_index, unit, later ? "deferred" : "freed");
       allocated[class_index].delete(unit);
       if (later) deferred.push_back('{due: now + 80, class_index: class_index, unit: unit});
       else free_units[class_index].push_back(unit);
@@ -955,6 +968,7 @@ package kl_change_engine_tb_pkg;
         if (reserved[c] == 0) error($sformatf("allocation of class %0d beyond the reservation", c));
         else reserved[c]--;
         allocated[c][free_units[c][0]] = 1'b1;
+        note(c, free_units[c][0], "allocated");
         void'(free_units[c].pop_front());
       end
       if (vif.free_valid && vif.free_ready) begin

@@ -1,0 +1,184 @@
+package kl_change_pkg;
+  import kl_pkg::*;
+  import kl_record_pkg::*;
+  import kl_update_pkg::*;
+
+  // walk levels: pass 1 uses stages 1 to 8, pass 2 of IPv6 stages 1 to 6 again
+  localparam int unsigned MAX_LEVELS = 14;
+  localparam int unsigned IPV4_LEVELS = 2;
+  localparam int unsigned PASS_LEVELS = NUM_WALK_STAGES;
+  localparam int unsigned LEVEL_W = 4;
+  localparam int unsigned LEVEL_SLOTS = MAX_LEVELS + 2;
+
+  // per-level worst case: a copy that fails and is rebuilt from its record
+  localparam int unsigned LEVEL_QUARTERS = 2;
+  localparam int unsigned LEVEL_HALVES = 2;
+  localparam int unsigned LEVEL_LINES = 2 * ENTRIES_PER_LINE;
+  localparam int unsigned LEVEL_LEAF_LINES = 2 * ENTRIES_PER_LINE;
+  localparam int unsigned LEVEL_FENCES = 2;
+  localparam logic [RESERVE_W-1:0] RESERVE_MAX = '1;
+
+  // the helpers take whole words and structs and use some of their fields
+  // verilator lint_off UNUSEDSIGNAL
+
+  // first run line of the quarter, half and line regions of one stage
+  typedef struct packed {
+    logic [LINE_W-1:0] leaf;
+    logic [LINE_W-1:0] half;
+    logic [LINE_W-1:0] line;
+  } stage_bases_t;
+
+  function automatic stage_bases_t stage_bases(int unsigned run_lines, int unsigned leaf_lines);
+    stage_bases_t bases;
+    bases.leaf = LINE_W'(leaf_lines);
+    bases.half = LINE_W'(leaf_lines + quarter_lines(run_lines, leaf_lines));
+    bases.line = LINE_W'(leaf_lines + quarter_lines(run_lines, leaf_lines) +
+                         half_lines(run_lines, leaf_lines));
+    return bases;
+  endfunction
+
+  function automatic logic [LEVEL_W-1:0] stage_of(logic [LEVEL_W-1:0] level);
+    return (level > LEVEL_W'(PASS_LEVELS)) ? level - LEVEL_W'(PASS_LEVELS) : level;
+  endfunction
+
+  function automatic logic [CLASS_W-1:0] stage_class(logic [LEVEL_W-1:0] stage,
+                                                     int unsigned kind);
+    return CLASS_W'(STAGE_CLASSES * (32'(stage) - 1) + kind);
+  endfunction
+
+  function automatic int unsigned format_kind(node_format_e format);
+    case (format)
+      FORMAT_QUARTER: return CLASS_QUARTER;
+      FORMAT_HALF: return CLASS_HALF;
+      FORMAT_LINE: return CLASS_LINE;
+      default: return CLASS_FENCE;
+    endcase
+  endfunction
+
+  // node pointer of an allocated unit, and back
+  function automatic node_ptr_t unit_pointer(stage_bases_t bases, node_format_e format,
+                                             logic [UNIT_W-1:0] unit);
+    node_ptr_t node;
+    node = '0;
+    node.format = format;
+    case (format)
+      FORMAT_QUARTER: begin
+        node.line = bases.leaf + LINE_W'(unit >> 2);
+        node.quarter = unit[1:0];
+      end
+      FORMAT_HALF: begin
+        node.line = bases.half + LINE_W'(unit >> 1);
+        node.quarter = {unit[0], 1'b0};
+      end
+      FORMAT_LINE: node.line = bases.line + LINE_W'(unit);
+      default: node.line = LINE_W'(unit);
+    endcase
+    return node;
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] pointer_unit(stage_bases_t bases, node_ptr_t node);
+    logic [LINE_W-1:0] offset;
+    case (node.format)
+      FORMAT_QUARTER: begin
+        offset = node.line - bases.leaf;
+        return UNIT_W'({offset, node.quarter});
+      end
+      FORMAT_HALF: begin
+        offset = node.line - bases.half;
+        return UNIT_W'({offset, node.quarter[1]});
+      end
+      FORMAT_LINE: return UNIT_W'(node.line - bases.line);
+      default: return UNIT_W'(node.line);
+    endcase
+  endfunction
+
+  // run lines of fence nodes come from the leaf-backed or the whole-line class
+  function automatic logic run_leaf_backed(stage_bases_t bases, logic [LINE_W-1:0] line);
+    return line < bases.leaf;
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] run_unit(stage_bases_t bases, logic [LINE_W-1:0] line);
+    return run_leaf_backed(bases, line) ? UNIT_W'(line) : UNIT_W'(line - bases.line);
+  endfunction
+
+  function automatic logic [LINE_W-1:0] run_line(stage_bases_t bases, logic leaf,
+                                                 logic [UNIT_W-1:0] unit);
+    return leaf ? LINE_W'(unit) : bases.line + LINE_W'(unit);
+  endfunction
+
+  function automatic logic [RESERVE_W-1:0] add_saturate(logic [RESERVE_W-1:0] count,
+                                                        int unsigned amount);
+    logic [RESERVE_W:0] sum;
+    sum = {1'b0, count} + (RESERVE_W + 1)'(amount);
+    return sum[RESERVE_W] ? RESERVE_MAX : sum[RESERVE_W-1:0];
+  endfunction
+
+  // key byte of a record level: the /8 sub-record is level 0
+  function automatic logic [STRIDE_BITS-1:0] level_byte(logic [ADDR_W-1:0] address,
+                                                        logic [LEVEL_W-1:0] level);
+    return address[7'd119-7'(8*32'(level))-:STRIDE_BITS];
+  endfunction
+
+  function automatic logic [BEAT_WORDS-1:0] word_strobe(logic [1:0] lane);
+    return BEAT_WORDS'(1) << lane;
+  endfunction
+
+  function automatic logic [BEAT_DATA_W-1:0] word_data(logic [1:0] lane,
+                                                       logic [BEAT_WORD_W-1:0] word);
+    return BEAT_DATA_W'(word) << (BEAT_WORD_W * 32'(lane));
+  endfunction
+
+  function automatic logic [BEAT_WORD_W-1:0] beat_word(logic [BEAT_DATA_W-1:0] data,
+                                                       logic [1:0] lane);
+    return data[BEAT_WORD_W*lane+:BEAT_WORD_W];
+  endfunction
+
+  // reads of a level on the way down: child node word, child record word, full-length position
+  // over the child, and the changed prefix's own position
+  function automatic logic [3:0] level_steps(logic [LEVEL_W-1:0] level, logic root,
+                                             logic [LEVEL_W-1:0] target);
+    if (root) return 4'b1000;
+    if (level == target) return 4'b1011;
+    if (level == '0) return 4'b0011;
+    return 4'b0111;
+  endfunction
+
+  // worst-case reservation of a change
+  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reservation(change_t change);
+    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
+    logic [LENGTH_W-1:0] offset;
+    logic [LEVEL_W-1:0] target;
+    logic [LEVEL_W-1:0] deepest;
+    logic [LEVEL_W-1:0] stage;
+    logic [LEVEL_W-1:0] limit;
+    counts = '0;
+    limit = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
+    offset = change.length - LENGTH_W'(ROOT_BITS + 1);
+    target = LEVEL_W'(offset >> 3) + 1'b1;
+    deepest = ((offset[2:0] == 3'd7) && (target < limit)) ? target + 1'b1 : target;
+    if (change.length > LENGTH_W'(ROOT_BITS)) begin
+      for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
+        if (LEVEL_W'(level) <= deepest) begin
+          stage = stage_of(LEVEL_W'(level));
+          counts[stage_class(stage, CLASS_QUARTER)] =
+              add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
+          counts[stage_class(stage, CLASS_HALF)] =
+              add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
+          counts[stage_class(stage, CLASS_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
+          counts[stage_class(stage, CLASS_LEAF_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
+          counts[stage_class(stage, CLASS_FENCE)] =
+              add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
+        end
+      end
+      if (change.opcode == OP_ROUTE_ADD) counts[CLASS_RECORD] = RESERVE_W'(target) + 1'b1;
+    end else if ((change.opcode == OP_ROUTE_ADD) && (change.length > LENGTH_W'(STRIDE_BITS))) begin
+      counts[CLASS_RECORD] = RESERVE_W'(1);
+    end
+    return counts;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+endpackage
