@@ -66,6 +66,9 @@ asap7 platform for synthesis.
   shadow record agent with its AXI4 master and record cache (`kl_record_agent`), the write-slot
   scheduler (`kl_slot_scheduler`) and the node allocator (`kl_node_alloc`), whose conservation,
   single allocation and reuse after the grace period are proved at a small size.
+- The change engine (`kl_change_engine`) with its eight change contexts, tested for IPv4 against
+  behavioural models of the record agent, publisher, write-slot ports and allocator, with every
+  address of each touched /16 walked through the written node image after every change.
 
 ## Measured results
 
@@ -96,6 +99,9 @@ asap7 platform for synthesis.
 - A cluster that needs more than 256 entries is refused, which includes some ordinary dense clusters
   (255 distinct /24 runs beside one address with both a child and a /17 match). A fence node can also
   lose a slot at the end of each run line, so only clusters of up to 241 entries are sure to fit.
+  The change engine's dense unit test (`change_engine_dense_3`) fails on such clusters with
+  `CAPACITY` until the builder emits leaf lines, and the change engine's leaf-line inputs from the
+  builder are tied low until then.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
