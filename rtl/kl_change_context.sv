@@ -146,9 +146,6 @@ module kl_change_context
 );
 
   localparam int unsigned RETRY_W = 4;
-  localparam int unsigned ITEM_W = $clog2(ENTRIES_PER_LINE + 1);
-  localparam logic [BEAT_W-1:0] STREAM_LAST_BEAT = BEAT_W'(191);
-  localparam logic [BEAT_W-1:0] POSITION_BEATS = BEAT_W'(128);
   localparam logic [BEAT_W-1:0] CHILD_NODE_BEAT = BEAT_W'(128);
   localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
   localparam logic [BEAT_W-1:0] FULL_POSITION_BEAT = BEAT_W'(64);
@@ -175,29 +172,7 @@ module kl_change_context
     ST_SEARCH_WAIT,
     ST_DECIDE,
     ST_LV_START,
-    ST_LV_OLD,
-    ST_LV_OLD_WAIT,
-    ST_LV_UNLINK,
-    ST_RB_WARM,
-    ST_RB_WARM_WAIT,
-    ST_RB_GRANT,
-    ST_RB_STREAM,
-    ST_RB_STREAM_WAIT,
-    ST_RB_START,
-    ST_RB_RESULT,
-    ST_RB_ALLOC,
-    ST_RB_EMIT,
-    ST_CP_GRANT,
-    ST_CP_ALLOC,
-    ST_CP_FEED,
-    ST_CP_READ,
-    ST_CP_READ_WAIT,
-    ST_CP_LEAF,
-    ST_CP_LEAF_WAIT,
-    ST_CP_LEAF_WRITE,
-    ST_LINES,
-    ST_LV_UNDO,
-    ST_LV_COMMIT,
+    ST_LV_WAIT,
     ST_EDIT,
     ST_EDIT_WAIT,
     ST_WRITE,
@@ -284,44 +259,6 @@ module kl_change_context
   logic reserved_nxt;
   logic [RETRY_W-1:0] retry_r;
   logic [RETRY_W-1:0] retry_nxt;
-  logic builder_hold_r;
-  logic builder_hold_nxt;
-  logic rebuild_r;
-  logic rebuild_nxt;
-  logic copy_bad_r;
-  logic copy_bad_nxt;
-  logic line_done_r;
-  logic line_done_nxt;
-  logic line_rebuild_r;
-  logic line_rebuild_nxt;
-  logic any_present_r;
-  logic any_present_nxt;
-  logic [RUN_LINE_W-1:0] buffer_r;
-  logic [RUN_LINE_W-1:0] buffer_nxt;
-  logic [QUARTERS-1:0] buffer_error_r;
-  logic [QUARTERS-1:0] buffer_error_nxt;
-  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] old_run_r;
-  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] old_run_nxt;
-  logic [ENTRIES_PER_LINE-1:0] old_run_valid_r;
-  logic [ENTRIES_PER_LINE-1:0] old_run_valid_nxt;
-  logic old_fence_error_r;
-  logic old_fence_error_nxt;
-  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] new_run_r;
-  logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] new_run_nxt;
-  logic [ENTRIES_PER_LINE-1:0] new_run_valid_r;
-  logic [ENTRIES_PER_LINE-1:0] new_run_valid_nxt;
-  logic [ENTRIES_PER_LINE-1:0] new_run_leaf_r;
-  logic [ENTRIES_PER_LINE-1:0] new_run_leaf_nxt;
-  logic new_held_r;
-  logic new_held_nxt;
-  node_format_e new_format_r;
-  node_format_e new_format_nxt;
-  logic [RUN_COUNT_W-1:0] new_runs_r;
-  logic [RUN_COUNT_W-1:0] new_runs_nxt;
-  logic new_leaf_r;
-  logic new_leaf_nxt;
-  logic [ITEM_W-1:0] item_r;
-  logic [ITEM_W-1:0] item_nxt;
   logic [1:0] write_step_r;
   logic [1:0] write_step_nxt;
   logic [LEVEL_W-1:0] create_level_r;
@@ -334,12 +271,7 @@ module kl_change_context
   logic [STRIDE_BITS-1:0] byte_here;
   logic [LEVEL_W-1:0] level_up;
   node_word_t old_here;
-  logic old_fence;
   logic header_case;
-  logic [ENTRIES_PER_LINE-1:0] later_runs;
-  logic item_run_valid;
-  logic [3:0] item_run;
-  logic run_more;
 
   assign stage = stage_of(level_r);
 
@@ -352,12 +284,7 @@ module kl_change_context
   assign byte_here = level_byte(change_r.address, level_r);
   assign level_up = level_r + 1'b1;
   assign old_here = old_r[level_r];
-  assign old_fence = (old_here.node.format == FORMAT_FENCE);
   assign header_case = (deepest_r != target_level);
-  assign item_run = 4'(item_r - 1'b1);
-  assign item_run_valid = (item_r != '0) && old_run_valid_r[item_run];
-  assign later_runs = old_run_valid_r >> item_r;
-  assign run_more = (later_runs != '0);
 
   // record jobs
   logic job_valid;
@@ -495,153 +422,6 @@ module kl_change_context
 
   assign write_last = (write_step_r == 2'd3) && (root_level || (level_r == '0));
 
-  // builder load with the changed position and child substituted
-  logic stream_position;
-  logic stream_child;
-  logic [3:0] stream_mask;
-  logic [3:0] stream_present;
-  result_t [3:0] stream_result;
-  node_ptr_t [3:0] stream_node;
-  logic stream_any;
-
-  // verilator lint_off UNUSEDSIGNAL
-  // the reserved bits of the streamed words are dropped
-  always_comb begin
-    position_word_t position;
-    node_word_t child;
-    stream_position = (state_r == ST_RB_STREAM_WAIT) && beat_valid && (beat_number < POSITION_BEATS);
-    stream_child = (state_r == ST_RB_STREAM_WAIT) && beat_valid && (beat_number >= POSITION_BEATS);
-    stream_mask = (beat_number == '0) ? 4'b1100 : 4'b1111;
-    for (int unsigned k = 0; k < 4; k++) begin
-      position = position_word_t'(beat_word(beat_data, 2'(k)));
-      child = node_word_t'(beat_word(beat_data, 2'(k)));
-      if ((level_r == target_level) && (beat_number == BEAT_W'(target_position_r >> 2)) &&
-          (target_position_r[1:0] == 2'(k))) begin
-        position = changed_word;
-      end
-      if ((level_r < deepest_r) && (beat_number == CHILD_NODE_BEAT + BEAT_W'(byte_here >> 2)) &&
-          (byte_here[1:0] == 2'(k))) begin
-        child.present = !empty_r[level_up];
-        child.node = new_node_r[level_up];
-      end
-      stream_present[k] = stream_position ? position.present : child.present;
-      stream_result[k] = position.result;
-      stream_node[k] = child.node;
-    end
-    stream_any = (stream_position && ((stream_present & stream_mask) != '0)) ||
-        (stream_child && (stream_present != '0));
-  end
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign o_clear = (state_r == ST_RB_STREAM);
-  assign o_position_valid = stream_position;
-  assign o_position_beat = 7'(beat_number);
-  assign o_position_mask = stream_mask;
-  assign o_position_present = stream_present;
-  assign o_position_result = stream_result;
-  assign o_child_valid = stream_child;
-  assign o_child_beat = 6'(beat_number - CHILD_NODE_BEAT);
-  assign o_child_mask = '1;
-  assign o_child_present = stream_present;
-  assign o_child_node = stream_node;
-
-  // header of the rebuilt node
-  always_comb begin
-    o_start_header_valid = 1'b0;
-    o_start_header_result = header_r[level_r].result;
-    if (header_case && (level_r == deepest_r)) begin
-      o_start_header_valid  = changed_word.present;
-      o_start_header_result = changed_word.result;
-    end else if (level_r > LEVEL_W'(1)) begin
-      o_start_header_valid = header_r[level_r].present;
-    end
-  end
-
-  assign o_start_valid = (state_r == ST_RB_START);
-
-  // result verdict
-  logic result_discard;
-  logic result_retry;
-
-  assign result_retry = i_result_error;
-  assign result_discard = i_result_error || i_result_capacity || !any_present_r;
-
-  always_comb begin
-    o_emit_valid = 1'b0;
-    o_emit_discard = 1'b0;
-    if ((state_r == ST_RB_RESULT) && i_result_valid && result_discard) begin
-      o_emit_valid   = 1'b1;
-      o_emit_discard = 1'b1;
-    end
-    if (state_r == ST_RB_EMIT) o_emit_valid = 1'b1;
-  end
-
-  assign o_emit_line = new_node_r[level_r].line;
-  assign o_emit_quarter = new_node_r[level_r].quarter;
-  assign o_emit_run_line = new_run_r;
-
-  // ancestor copy source
-  assign o_copy_valid = (state_r == ST_CP_FEED);
-  assign o_copy_fence = (item_r == '0) && old_fence;
-  assign o_copy_last = ((item_r == '0) && (!old_fence || (old_run_valid_r == '0))) ||
-      ((item_r != '0) && !run_more);
-  assign o_copy_format = old_here.node.format;
-  assign o_copy_source_quarter = old_here.node.quarter;
-  assign o_copy_target_quarter = new_node_r[level_r].quarter;
-  assign o_copy_address = byte_here;
-  assign o_copy_child = new_node_r[level_up];
-  assign o_copy_line = (item_r == '0) ? new_node_r[level_r].line : new_run_r[item_run];
-  assign o_copy_data = buffer_r;
-  assign o_copy_rerror = buffer_error_r;
-
-  // node port: builder lines first, then leaf-line copies
-  logic leaf_write;
-  logic line_take;
-
-  assign leaf_write = (state_r == ST_CP_LEAF_WRITE) && !i_line_valid;
-  assign line_take = builder_hold_r && i_builder_grant && i_line_valid && i_node_ready;
-  assign o_line_ready = builder_hold_r && i_builder_grant && i_node_ready;
-  assign o_node_valid = builder_hold_r && i_builder_grant && (i_line_valid || leaf_write);
-
-  always_comb begin
-    o_node_memory = slot_memory_walk_run(32'(stage));
-    o_node_addr = SLOT_ADDR_W'(i_line_number);
-    o_node_data = i_line_data;
-    o_node_wmask = i_line_wmask;
-    if (i_line_valid) begin
-      if (i_line_fence) o_node_memory = slot_memory_walk_fence(32'(stage));
-      else if (i_line_leaf) o_node_memory = slot_memory_walk_leaf(32'(stage));
-    end else begin
-      o_node_memory = slot_memory_walk_leaf(32'(stage));
-      o_node_addr = SLOT_ADDR_W'(new_run_r[item_run]);
-      o_node_data = RUN_LINE_W'(buffer_r[LEAF_LINE_W-1:0]);
-      o_node_wmask = '1;
-    end
-  end
-
-  // ancestor reads
-  always_comb begin
-    o_ancestor_valid = 1'b0;
-    o_ancestor_memory = slot_memory_walk_run(32'(stage));
-    o_ancestor_addr = SLOT_ADDR_W'(old_here.node.line);
-    case (state_r)
-      ST_LV_OLD: begin
-        o_ancestor_valid = 1'b1;
-        if (old_fence) o_ancestor_memory = slot_memory_walk_fence(32'(stage));
-      end
-      ST_CP_READ: begin
-        o_ancestor_valid = 1'b1;
-        o_ancestor_addr  = SLOT_ADDR_W'(old_run_r[item_run]);
-      end
-      ST_CP_LEAF: begin
-        o_ancestor_valid  = 1'b1;
-        o_ancestor_memory = slot_memory_walk_leaf(32'(stage));
-        o_ancestor_addr   = SLOT_ADDR_W'(old_run_r[item_run]);
-      end
-      default: ;
-    endcase
-  end
-
   // unit lists
   logic created_push;
   logic [CLASS_W-1:0] created_push_class;
@@ -695,23 +475,6 @@ module kl_change_context
       .o_head_unit (unlinked_unit)
   );
 
-  // units of the node built at this level, node first
-  logic [CLASS_W-1:0] item_class;
-  logic [UNIT_W-1:0] item_unit;
-  logic item_present;
-
-  always_comb begin
-    if (item_r == '0) begin
-      item_class = stage_class(stage, format_kind(new_format_r));
-      item_unit = pointer_unit(bases, new_node_r[level_r]);
-      item_present = new_held_r;
-    end else begin
-      item_class = stage_class(stage, new_run_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
-      item_unit = run_unit(bases, new_run_r[item_run]);
-      item_present = new_run_valid_r[item_run];
-    end
-  end
-
   // words decoded from the last record beat and the last ancestor line
   record_word_t top_child;
   record_word_t level_child;
@@ -719,8 +482,6 @@ module kl_change_context
   record_word_t sub_word;
   logic [8:0] search_position;
   position_word_t search_word;
-  walk_fence_line_t response_fence;
-  logic old_run_leaf;
   logic level_end;
 
   assign top_child = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
@@ -730,8 +491,6 @@ module kl_change_context
                       level_byte(change_r.address, '0)) :
       record_position(4'(search_length_r), top_byte);
   assign search_word = position_word_t'(beat_word(beat_data_r, search_position[1:0]));
-  assign response_fence = walk_fence_line_t'(i_ancestor_rsp_data);
-  assign old_run_leaf = run_leaf_backed(bases, old_run_r[item_run]);
 
   // reserved bits of record words and the spare bits of a fence line
   logic unused_words;
@@ -742,9 +501,7 @@ module kl_change_context
     top_child.reserved,
     level_child.reserved,
     search_position,
-    search_word.reserved,
-    response_fence.reserved,
-    response_fence.header
+    search_word.reserved
   };
 
   always_comb begin
@@ -755,6 +512,160 @@ module kl_change_context
     sub_word.present = 1'b1;
     sub_word.record = record_r[0];
   end
+
+  // one node at a time, from the deepest level up
+  logic level_force;
+  logic level_child_replace;
+  logic level_header_valid;
+  result_t level_header_result;
+  logic level_done;
+  status_e level_status;
+  logic level_empty;
+  node_ptr_t level_node;
+  logic level_job_valid;
+  logic [BEAT_W-1:0] level_job_beat;
+  logic [BEAT_W-1:0] level_job_last;
+  logic level_job_use_open;
+  logic level_job_keep_open;
+  logic level_alloc_valid;
+  logic [CLASS_W-1:0] level_alloc_class;
+  logic level_created_push;
+  logic [CLASS_W-1:0] level_created_class;
+  logic [UNIT_W-1:0] level_created_unit;
+  logic level_unlinked_push;
+  logic [CLASS_W-1:0] level_unlinked_class;
+  logic [UNIT_W-1:0] level_unlinked_unit;
+  logic level_free_valid;
+  logic [CLASS_W-1:0] level_free_class;
+  logic [UNIT_W-1:0] level_free_unit;
+
+  // A full-length prefix that appears or disappears over a child moves the attached leaf of its
+  // own address, so only a modify leaves the target node to a copy then.
+  assign level_force = (level_r == deepest_r) || (old_r[level_up].present == empty_r[level_up]) ||
+      ((level_r == target_level) && (change_r.opcode != OP_ROUTE_MODIFY));
+  assign level_child_replace = (level_r < deepest_r);
+
+  always_comb begin
+    level_header_valid  = 1'b0;
+    level_header_result = header_r[level_r].result;
+    if (header_case && (level_r == deepest_r)) begin
+      level_header_valid  = changed_word.present;
+      level_header_result = changed_word.result;
+    end else if (level_r > LEVEL_W'(1)) begin
+      level_header_valid = header_r[level_r].present;
+    end
+  end
+
+  kl_change_level u_level (
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_start              (state_r == ST_LV_START),
+      .i_stage              (stage),
+      .i_bases              (bases),
+      .i_address            (byte_here),
+      .i_old                (old_here),
+      .i_force_rebuild      (level_force),
+      .i_child_replace      (level_child_replace),
+      .i_child_present      (!empty_r[level_up]),
+      .i_child              (new_node_r[level_up]),
+      .i_position_replace   (level_r == target_level),
+      .i_position           (target_position_r),
+      .i_position_word      (changed_word),
+      .i_header_valid       (level_header_valid),
+      .i_header_result      (level_header_result),
+      .o_done               (level_done),
+      .o_status             (level_status),
+      .o_empty              (level_empty),
+      .o_node               (level_node),
+      .o_job_valid          (level_job_valid),
+      .o_job_beat           (level_job_beat),
+      .o_job_last           (level_job_last),
+      .o_job_use_open       (level_job_use_open),
+      .o_job_keep_open      (level_job_keep_open),
+      .i_job_done           (job_done),
+      .i_job_failed         (job_failed),
+      .i_beat_valid         (beat_valid),
+      .i_beat               (beat_number),
+      .i_beat_data          (beat_data),
+      .i_unit_valid         (i_unit_valid),
+      .i_unit               (i_unit),
+      .o_alloc_valid        (level_alloc_valid),
+      .o_alloc_class        (level_alloc_class),
+      .o_created_push       (level_created_push),
+      .o_created_class      (level_created_class),
+      .o_created_unit       (level_created_unit),
+      .o_unlinked_push      (level_unlinked_push),
+      .o_unlinked_class     (level_unlinked_class),
+      .o_unlinked_unit      (level_unlinked_unit),
+      .o_free_valid         (level_free_valid),
+      .i_free_ready         (i_free_ready),
+      .o_free_class         (level_free_class),
+      .o_free_unit          (level_free_unit),
+      .o_builder_request    (o_builder_request),
+      .i_builder_grant      (i_builder_grant),
+      .o_clear              (o_clear),
+      .o_position_valid     (o_position_valid),
+      .o_position_beat      (o_position_beat),
+      .o_position_mask      (o_position_mask),
+      .o_position_present   (o_position_present),
+      .o_position_result    (o_position_result),
+      .o_child_valid        (o_child_valid),
+      .o_child_beat         (o_child_beat),
+      .o_child_mask         (o_child_mask),
+      .o_child_present      (o_child_present),
+      .o_child_node         (o_child_node),
+      .i_load_ready         (i_load_ready),
+      .o_start_valid        (o_start_valid),
+      .i_start_ready        (i_start_ready),
+      .o_start_header_valid (o_start_header_valid),
+      .o_start_header_result(o_start_header_result),
+      .i_result_valid       (i_result_valid),
+      .i_result_format      (i_result_format),
+      .i_result_run_lines   (i_result_run_lines),
+      .i_result_capacity    (i_result_capacity),
+      .i_result_error       (i_result_error),
+      .i_result_leaf        (i_result_leaf),
+      .o_emit_valid         (o_emit_valid),
+      .i_emit_ready         (i_emit_ready),
+      .o_emit_discard       (o_emit_discard),
+      .o_emit_line          (o_emit_line),
+      .o_emit_quarter       (o_emit_quarter),
+      .o_emit_run_line      (o_emit_run_line),
+      .o_copy_valid         (o_copy_valid),
+      .i_copy_ready         (i_copy_ready),
+      .o_copy_last          (o_copy_last),
+      .o_copy_fence         (o_copy_fence),
+      .o_copy_format        (o_copy_format),
+      .o_copy_source_quarter(o_copy_source_quarter),
+      .o_copy_target_quarter(o_copy_target_quarter),
+      .o_copy_address       (o_copy_address),
+      .o_copy_child         (o_copy_child),
+      .o_copy_line          (o_copy_line),
+      .o_copy_data          (o_copy_data),
+      .o_copy_rerror        (o_copy_rerror),
+      .i_line_valid         (i_line_valid),
+      .o_line_ready         (o_line_ready),
+      .i_line_fence         (i_line_fence),
+      .i_line_leaf          (i_line_leaf),
+      .i_line_number        (i_line_number),
+      .i_line_data          (i_line_data),
+      .i_line_wmask         (i_line_wmask),
+      .i_line_last          (i_line_last),
+      .i_line_rebuild       (i_line_rebuild),
+      .o_node_valid         (o_node_valid),
+      .i_node_ready         (i_node_ready),
+      .o_node_memory        (o_node_memory),
+      .o_node_addr          (o_node_addr),
+      .o_node_data          (o_node_data),
+      .o_node_wmask         (o_node_wmask),
+      .o_ancestor_valid     (o_ancestor_valid),
+      .i_ancestor_ready     (i_ancestor_ready),
+      .o_ancestor_memory    (o_ancestor_memory),
+      .o_ancestor_addr      (o_ancestor_addr),
+      .i_ancestor_rsp_valid (i_ancestor_rsp_valid),
+      .i_ancestor_rsp_data  (i_ancestor_rsp_data),
+      .i_ancestor_rsp_error (i_ancestor_rsp_error)
+  );
 
   // state machine
   logic alloc_now;
@@ -784,25 +695,6 @@ module kl_change_context
     remaining_nxt = remaining_r;
     reserved_nxt = reserved_r;
     retry_nxt = retry_r;
-    builder_hold_nxt = builder_hold_r;
-    rebuild_nxt = rebuild_r;
-    copy_bad_nxt = copy_bad_r;
-    line_done_nxt = line_done_r;
-    line_rebuild_nxt = line_rebuild_r;
-    any_present_nxt = any_present_r;
-    buffer_nxt = buffer_r;
-    buffer_error_nxt = buffer_error_r;
-    old_run_nxt = old_run_r;
-    old_run_valid_nxt = old_run_valid_r;
-    old_fence_error_nxt = old_fence_error_r;
-    new_run_nxt = new_run_r;
-    new_run_valid_nxt = new_run_valid_r;
-    new_run_leaf_nxt = new_run_leaf_r;
-    new_held_nxt = new_held_r;
-    new_format_nxt = new_format_r;
-    new_runs_nxt = new_runs_r;
-    new_leaf_nxt = new_leaf_r;
-    item_nxt = item_r;
     write_step_nxt = write_step_r;
     create_level_nxt = create_level_r;
 
@@ -820,21 +712,15 @@ module kl_change_context
     alloc_now = 1'b0;
     alloc_class = CLASS_W'(CLASS_RECORD);
     created_push = 1'b0;
-    created_push_class = item_class;
-    created_push_unit = item_unit;
+    created_push_class = level_created_class;
+    created_push_unit = level_created_unit;
     created_pop = 1'b0;
     unlinked_push = 1'b0;
-    unlinked_push_class = stage_class(stage, format_kind(old_here.node.format));
-    unlinked_push_unit = pointer_unit(bases, old_here.node);
+    unlinked_push_class = level_unlinked_class;
+    unlinked_push_unit = level_unlinked_unit;
     unlinked_pop = 1'b0;
 
     level_end = 1'b0;
-
-    // lines leaving the builder
-    if (line_take && i_line_last) begin
-      line_done_nxt = 1'b1;
-      line_rebuild_nxt = line_rebuild_r || i_line_rebuild;
-    end
 
     case (state_r)
       ST_IDLE: begin
@@ -1143,268 +1029,23 @@ module kl_change_context
         end
       end
 
-      // levels from the deepest up: unlink the old node, then rebuild or copy it
+      // nodes from the deepest level up
       ST_LV_START: begin
-        // a full-length prefix that appears or disappears over a child also moves the attached
-        // leaf of its own address, so only a modify leaves the target node to a copy
-        rebuild_nxt = (level_r == deepest_r) || !old_here.present ||
-            (old_r[level_up].present == empty_r[level_up]) ||
-            ((level_r == target_level) && (change_r.opcode != OP_ROUTE_MODIFY));
-        copy_bad_nxt = 1'b0;
-        new_held_nxt = 1'b0;
-        new_run_valid_nxt = '0;
-        new_run_leaf_nxt = '0;
-        old_run_valid_nxt = '0;
-        old_fence_error_nxt = 1'b0;
-        item_nxt = '0;
-        state_nxt = old_here.present ? ST_LV_OLD : ST_RB_WARM;
+        state_nxt = ST_LV_WAIT;
       end
-      ST_LV_OLD: begin
-        if (i_ancestor_ready) state_nxt = ST_LV_OLD_WAIT;
-      end
-      ST_LV_OLD_WAIT: begin
-        if (i_ancestor_rsp_valid) begin
-          buffer_nxt = i_ancestor_rsp_data;
-          buffer_error_nxt = i_ancestor_rsp_error;
-          if (old_fence) begin
-            // run lines of a damaged fence line are unknown, so they stay allocated
-            old_fence_error_nxt = (i_ancestor_rsp_error != '0);
-            if (i_ancestor_rsp_error != '0) rebuild_nxt = 1'b1;
-            for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
-              old_run_nxt[j] = response_fence.entry[j].line;
-              old_run_valid_nxt[j] = response_fence.entry[j].valid && (i_ancestor_rsp_error == '0);
-            end
-          end
-          item_nxt  = '0;
-          state_nxt = ST_LV_UNLINK;
-        end
-      end
-      ST_LV_UNLINK: begin
-        if (item_r == '0) begin
-          unlinked_push = 1'b1;
-        end else if (item_run_valid) begin
-          unlinked_push = 1'b1;
-          unlinked_push_class = stage_class(stage, run_leaf_backed(bases, old_run_r[item_run]) ?
-                                            CLASS_LEAF_LINE : CLASS_LINE);
-          unlinked_push_unit = run_unit(bases, old_run_r[item_run]);
-        end
-        item_nxt = item_r + 1'b1;
-        if (!old_fence || (item_r == ITEM_W'(ENTRIES_PER_LINE))) begin
-          item_nxt  = '0;
-          state_nxt = rebuild_r ? ST_RB_WARM : ST_CP_GRANT;
-        end
-      end
-
-      // rebuild from the record
-      ST_RB_WARM: begin
-        job_valid = 1'b1;
-        job_beat = '0;
-        job_last = STREAM_LAST_BEAT;
-        job_keep_open = 1'b1;
-        state_nxt = ST_RB_WARM_WAIT;
-      end
-      ST_RB_WARM_WAIT: begin
-        if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_HOST_MEMORY;
-            state_nxt  = ST_FAIL_FREE;
-          end else begin
-            builder_hold_nxt = 1'b1;
-            state_nxt = ST_RB_GRANT;
-          end
-        end
-      end
-      ST_RB_GRANT: begin
-        line_done_nxt = 1'b0;
-        line_rebuild_nxt = 1'b0;
-        any_present_nxt = 1'b0;
-        if (i_builder_grant) state_nxt = ST_RB_STREAM;
-      end
-      ST_RB_STREAM: begin
-        job_valid = 1'b1;
-        job_beat = '0;
-        job_last = STREAM_LAST_BEAT;
-        job_use_open = 1'b1;
-        state_nxt = ST_RB_STREAM_WAIT;
-      end
-      ST_RB_STREAM_WAIT: begin
-        if (stream_any) any_present_nxt = 1'b1;
-        if (job_done) begin
-          if (job_failed) begin
-            builder_hold_nxt = 1'b0;
-            status_nxt = STATUS_HOST_MEMORY;
-            state_nxt = ST_FAIL_FREE;
-          end else begin
-            state_nxt = ST_RB_START;
-          end
-        end
-      end
-      ST_RB_START: begin
-        if (i_start_ready) state_nxt = ST_RB_RESULT;
-      end
-      ST_RB_RESULT: begin
-        if (i_result_valid) begin
-          new_format_nxt = i_result_format;
-          new_runs_nxt = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
-          new_leaf_nxt = i_result_leaf;
-          if (!result_discard) begin
-            item_nxt  = '0;
-            state_nxt = ST_RB_ALLOC;
-          end else if (i_emit_ready) begin
-            builder_hold_nxt = 1'b0;
-            if (result_retry) begin
-              state_nxt = ST_RB_WARM;
-            end else if (i_result_capacity && any_present_r) begin
-              status_nxt = STATUS_CAPACITY;
-              state_nxt  = ST_FAIL_FREE;
-            end else begin
-              empty_nxt[level_r] = 1'b1;
-              new_node_nxt[level_r] = '0;
-              state_nxt = ST_LV_COMMIT;
-            end
-          end
-        end
-      end
-      ST_RB_ALLOC: begin
-        if (RUN_COUNT_W'(item_r) > new_runs_r) begin
-          item_nxt  = '0;
-          state_nxt = ST_RB_EMIT;
-        end else if (item_r == '0) begin
-          alloc_class = stage_class(stage, format_kind(new_format_r));
-          if (i_unit_valid[alloc_class]) begin
-            alloc_now = 1'b1;
-            new_held_nxt = 1'b1;
-            new_node_nxt[level_r] = unit_pointer(bases, new_format_r, i_unit[alloc_class]);
-            item_nxt = item_r + 1'b1;
-          end
-        end else begin
-          alloc_class = stage_class(stage, new_leaf_r ? CLASS_LEAF_LINE : CLASS_LINE);
-          if (i_unit_valid[alloc_class]) begin
-            alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(bases, new_leaf_r, i_unit[alloc_class]);
-            new_run_valid_nxt[item_run] = 1'b1;
-            new_run_leaf_nxt[item_run] = new_leaf_r;
-            item_nxt = item_r + 1'b1;
-          end
-        end
-      end
-      ST_RB_EMIT: begin
-        if (i_emit_ready) state_nxt = ST_LINES;
-      end
-
-      // copy from node memory with one pointer replaced
-      ST_CP_GRANT: begin
-        builder_hold_nxt = 1'b1;
-        line_done_nxt = 1'b0;
-        line_rebuild_nxt = 1'b0;
-        new_format_nxt = old_here.node.format;
-        if (builder_hold_r && i_builder_grant) begin
-          item_nxt  = '0;
-          state_nxt = ST_CP_ALLOC;
-        end
-      end
-      ST_CP_ALLOC: begin
-        if ((item_r != '0) && (!old_fence || (item_r > ITEM_W'(ENTRIES_PER_LINE)))) begin
-          item_nxt  = '0;
-          state_nxt = ST_CP_FEED;
-        end else if (item_r == '0) begin
-          alloc_class = stage_class(stage, format_kind(new_format_r));
-          if (i_unit_valid[alloc_class]) begin
-            alloc_now = 1'b1;
-            new_held_nxt = 1'b1;
-            new_node_nxt[level_r] = unit_pointer(bases, new_format_r, i_unit[alloc_class]);
-            item_nxt = item_r + 1'b1;
-          end
-        end else if (item_run_valid) begin
-          alloc_class = stage_class(stage, old_run_leaf ? CLASS_LEAF_LINE : CLASS_LINE);
-          if (i_unit_valid[alloc_class]) begin
-            alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(bases, old_run_leaf, i_unit[alloc_class]);
-            new_run_valid_nxt[item_run] = 1'b1;
-            new_run_leaf_nxt[item_run] = old_run_leaf;
-            item_nxt = item_r + 1'b1;
-          end
-        end else begin
-          item_nxt = item_r + 1'b1;
-        end
-      end
-      ST_CP_FEED: begin
-        if (i_copy_ready) begin
-          if (o_copy_last) begin
-            state_nxt = ST_LINES;
-          end else if (item_r == '0) begin
-            item_nxt  = item_r + 1'b1;
-            state_nxt = ST_CP_READ;
-          end else if (run_leaf_backed(bases, old_run_r[item_run])) begin
-            state_nxt = ST_CP_LEAF;
-          end else begin
-            item_nxt  = item_r + 1'b1;
-            state_nxt = ST_CP_READ;
-          end
-        end
-      end
-      ST_CP_READ: begin
-        if (i_ancestor_ready) state_nxt = ST_CP_READ_WAIT;
-      end
-      ST_CP_READ_WAIT: begin
-        if (i_ancestor_rsp_valid) begin
-          buffer_nxt = i_ancestor_rsp_data;
-          buffer_error_nxt = i_ancestor_rsp_error;
-          state_nxt = ST_CP_FEED;
-        end
-      end
-      ST_CP_LEAF: begin
-        if (i_ancestor_ready) state_nxt = ST_CP_LEAF_WAIT;
-      end
-      ST_CP_LEAF_WAIT: begin
-        if (i_ancestor_rsp_valid) begin
-          buffer_nxt = i_ancestor_rsp_data;
-          if (i_ancestor_rsp_error != '0) copy_bad_nxt = 1'b1;
-          state_nxt = ST_CP_LEAF_WRITE;
-        end
-      end
-      ST_CP_LEAF_WRITE: begin
-        if (leaf_write && i_node_ready) begin
-          if (!run_more) begin
-            state_nxt = ST_LINES;
-          end else begin
-            item_nxt  = item_r + 1'b1;
-            state_nxt = ST_CP_READ;
-          end
-        end
-      end
-
-      // the node's last line has gone to the scheduler
-      ST_LINES: begin
-        if (line_done_r) begin
-          builder_hold_nxt = 1'b0;
-          item_nxt = '0;
-          if (line_rebuild_r || copy_bad_r) state_nxt = ST_LV_UNDO;
-          else state_nxt = ST_LV_COMMIT;
-        end
-      end
-
-      // a node that must be built again from its record gives its new units back at once
-      ST_LV_UNDO: begin
-        if (!item_present || i_free_ready) begin
-          item_nxt = item_r + 1'b1;
-          if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
-            item_nxt = '0;
-            new_held_nxt = 1'b0;
-            new_run_valid_nxt = '0;
-            rebuild_nxt = 1'b1;
-            state_nxt = ST_RB_WARM;
-          end
-        end
-      end
-      ST_LV_COMMIT: begin
-        created_push = item_present;
-        item_nxt = item_r + 1'b1;
-        if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
-          item_nxt = '0;
+      ST_LV_WAIT: begin
+        if (level_done) begin
+          new_node_nxt[level_r] = level_node;
+          empty_nxt[level_r] = level_empty;
           level_nxt = level_r - 1'b1;
-          if (level_r == LEVEL_W'(1)) state_nxt = ST_EDIT;
-          else state_nxt = ST_LV_START;
+          if (level_status != STATUS_OK) begin
+            status_nxt = level_status;
+            state_nxt  = ST_FAIL_FREE;
+          end else if (level_r == LEVEL_W'(1)) begin
+            state_nxt = ST_EDIT;
+          end else begin
+            state_nxt = ST_LV_START;
+          end
         end
       end
 
@@ -1440,7 +1081,6 @@ module kl_change_context
           write_step_nxt = write_step_r + 1'b1;
           if (write_step_r == 2'd3) level_nxt = level_r - 1'b1;
           if (write_last) begin
-            item_nxt  = '0;
             level_nxt = LEVEL_W'(1);
             state_nxt = ST_FREE_UNLINKED;
           end
@@ -1451,7 +1091,6 @@ module kl_change_context
           write_step_nxt = write_step_r + 1'b1;
           if (write_step_r == 2'd3) level_nxt = level_r - 1'b1;
           if (write_last) begin
-            item_nxt  = '0;
             level_nxt = LEVEL_W'(1);
             state_nxt = ST_FREE_UNLINKED;
           end else begin
@@ -1479,7 +1118,6 @@ module kl_change_context
 
       // a failed change gives back what it built, which nothing can reach
       ST_FAIL_FREE: begin
-        builder_hold_nxt = 1'b0;
         if (created_empty) begin
           state_nxt = ST_RETURN;
         end else begin
@@ -1505,6 +1143,19 @@ module kl_change_context
       default: state_nxt = ST_IDLE;
     endcase
 
+    // the node in progress reads its record, allocates and lists its units
+    if (state_r == ST_LV_WAIT) begin
+      job_valid = level_job_valid;
+      job_beat = level_job_beat;
+      job_last = level_job_last;
+      job_use_open = level_job_use_open;
+      job_keep_open = level_job_keep_open;
+      alloc_now = level_alloc_valid;
+      alloc_class = level_alloc_class;
+      created_push = level_created_push;
+      unlinked_push = level_unlinked_push;
+    end
+
     if (alloc_now) remaining_nxt[alloc_class] = remaining_r[alloc_class] - 1'b1;
   end
 
@@ -1518,11 +1169,11 @@ module kl_change_context
 
   always_comb begin
     o_free_valid = 1'b0;
-    o_free_class = item_class;
-    o_free_unit = item_unit;
+    o_free_class = level_free_class;
+    o_free_unit = level_free_unit;
     o_free_deferred = 1'b0;
     case (state_r)
-      ST_LV_UNDO: o_free_valid = item_present;
+      ST_LV_WAIT: o_free_valid = level_free_valid;
       ST_FREE_UNLINKED: begin
         o_free_valid = !unlinked_empty && !change_r.staged;
         o_free_class = unlinked_class;
@@ -1554,7 +1205,6 @@ module kl_change_context
       (state_r == ST_CREATE_CHECK_WAIT) || (state_r == ST_CREATE_ALLOC) ||
       (state_r == ST_CREATE_INIT) || (state_r == ST_CREATE_INIT_WAIT) ||
       (state_r == ST_CREATE_LINK) || (state_r == ST_CREATE_LINK_WAIT);
-  assign o_builder_request = builder_hold_r;
   assign o_busy = (state_r != ST_IDLE);
   assign o_done_status = status_r;
 
@@ -1593,23 +1243,15 @@ module kl_change_context
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       reserved_r <= 1'b0;
-      builder_hold_r <= 1'b0;
       retry_r <= '0;
-      item_r <= '0;
       level_r <= '0;
       write_step_r <= '0;
-      line_done_r <= 1'b0;
-      line_rebuild_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       reserved_r <= reserved_nxt;
-      builder_hold_r <= builder_hold_nxt;
       retry_r <= retry_nxt;
-      item_r <= item_nxt;
       level_r <= level_nxt;
       write_step_r <= write_step_nxt;
-      line_done_r <= line_done_nxt;
-      line_rebuild_r <= line_rebuild_nxt;
     end
   end
 
@@ -1633,21 +1275,6 @@ module kl_change_context
     leaf_length_r <= leaf_length_nxt;
     status_r <= status_nxt;
     remaining_r <= remaining_nxt;
-    rebuild_r <= rebuild_nxt;
-    copy_bad_r <= copy_bad_nxt;
-    any_present_r <= any_present_nxt;
-    buffer_r <= buffer_nxt;
-    buffer_error_r <= buffer_error_nxt;
-    old_run_r <= old_run_nxt;
-    old_run_valid_r <= old_run_valid_nxt;
-    old_fence_error_r <= old_fence_error_nxt;
-    new_run_r <= new_run_nxt;
-    new_run_valid_r <= new_run_valid_nxt;
-    new_run_leaf_r <= new_run_leaf_nxt;
-    new_held_r <= new_held_nxt;
-    new_format_r <= new_format_nxt;
-    new_runs_r <= new_runs_nxt;
-    new_leaf_r <= new_leaf_nxt;
     create_level_r <= create_level_nxt;
   end
 
@@ -1655,14 +1282,6 @@ module kl_change_context
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
-
-  a_load_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_position_valid || o_child_valid || o_clear) |-> i_builder_grant && i_load_ready);
-
-  a_builder_use_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_start_valid || o_emit_valid || o_copy_valid) |-> i_builder_grant);
 
   a_alloc_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1679,10 +1298,6 @@ module kl_change_context
   a_walk_alloc_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     alloc_now && (alloc_class != CLASS_W'(CLASS_RECORD)) |-> i_builder_grant);
-
-  a_lines_only_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_node_valid |-> builder_hold_r && i_builder_grant);
 
   a_edit_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -133,6 +133,7 @@ module kl_change_engine
   logic [CONTEXTS-1:0][UNIT_W-1:0] free_unit;
   logic [CONTEXTS-1:0] free_deferred;
   logic [CONTEXTS-1:0] node_valid;
+  logic [CONTEXTS-1:0] record_valid;
   slot_memory_e [CONTEXTS-1:0] node_memory;
   logic [CONTEXTS-1:0][SLOT_ADDR_W-1:0] node_addr;
   logic [CONTEXTS-1:0][RUN_LINE_W-1:0] node_data;
@@ -381,7 +382,7 @@ module kl_change_engine
         .o_chain_valid        (chain_valid[c]),
         .i_chain_ready        (chain_grant[c] && i_chain_ready),
         .o_chain              (chain[c]),
-        .o_record_valid       (o_record_valid[c]),
+        .o_record_valid       (record_valid[c]),
         .i_record_ready       (i_record_ready[c]),
         .o_record_op          (o_record_op[c]),
         .o_record_number      (o_record_number[c]),
@@ -489,25 +490,29 @@ module kl_change_engine
     assign start[c] = i_change_valid && o_change_ready && (i_change_context == CONTEXT_W'(c));
   end
 
+  // Every offer and acceptance is gated with the reset, so that nothing transfers in the first
+  // cycle of a reset, before the registers have cleared.
+  assign o_record_valid = i_rst_n ? record_valid : '0;
+
   // changes in and out
   assign o_context_busy = busy;
-  assign o_change_ready = running_r && !busy[i_change_context];
-  assign o_done_valid = done_any;
+  assign o_change_ready = i_rst_n && running_r && !busy[i_change_context];
+  assign o_done_valid = i_rst_n && done_any;
   assign o_done_context = done_index;
   assign o_done_status = done_status[done_index];
 
   // publisher
-  assign o_edit_valid = edit_any;
+  assign o_edit_valid = i_rst_n && edit_any;
   assign o_edit = edit[edit_index];
-  assign o_chain_valid = chain_any;
+  assign o_chain_valid = i_rst_n && chain_any;
   assign o_chain = chain[chain_index];
 
   // allocator
-  assign o_reserve_valid = reserve_any;
+  assign o_reserve_valid = i_rst_n && reserve_any;
   assign o_reserve_count = reserve_count[reserve_index];
-  assign o_return_valid = return_any;
+  assign o_return_valid = i_rst_n && return_any;
   assign o_return_count = return_count[return_index];
-  assign o_free_valid = free_any;
+  assign o_free_valid = i_rst_n && free_any;
   assign o_free_class = free_class[free_index];
   assign o_free_unit = free_unit[free_index];
   assign o_free_deferred = free_deferred[free_index];
@@ -515,6 +520,7 @@ module kl_change_engine
   always_comb begin
     o_alloc = '0;
     for (int unsigned c = 0; c < CONTEXTS; c++) o_alloc = o_alloc | alloc[c];
+    if (!i_rst_n) o_alloc = '0;
   end
 
   // write-slot scheduler
@@ -527,7 +533,7 @@ module kl_change_engine
     o_node_req.wdata = SLOT_DATA_W'(node_data[builder_owner]);
   end
 
-  assign o_node_valid = builder_owned && node_valid[builder_owner];
+  assign o_node_valid = i_rst_n && builder_owned && node_valid[builder_owner];
 
   always_comb begin
     o_ancestor_req = '0;
@@ -537,7 +543,7 @@ module kl_change_engine
     o_ancestor_req.tag = SLOT_TAG_W'(ancestor_index);
   end
 
-  assign o_ancestor_valid = ancestor_any;
+  assign o_ancestor_valid = i_rst_n && ancestor_any;
 
   // cluster builder, driven by its owner
   logic owner_clear;

@@ -109,10 +109,14 @@ module kl_change_engine_tb;
     knobs.vrfs = 2;
     knobs.root_percent = 10;
     knobs.staged_percent = 0;
+    knobs.ancestor_error_percent = 0;
     if (test == "errors") begin
       knobs.host_error_per_mille = 20;
       knobs.publisher_capacity_per_mille = 50;
       knobs.staged_percent = 10;
+      knobs.ancestor_error_percent = 5;
+    end else if (test == "reset") begin
+      knobs.changes = 250;
     end else if (test == "dense") begin
       knobs.slash16_count = 1;
       knobs.vrfs = 1;
@@ -145,6 +149,17 @@ module kl_change_engine_tb;
     vif.rst_n = 1'b1;
 
     env = new(vif, knobs);
+    if (test == "reset") begin
+      // a reset in mid-traffic drops every table, so fresh models take over after it
+      kl_ce_env first;
+      first = env;
+      knobs.cut_after = 20000 + $urandom_range(0, 20000);
+      first.run_cut();
+      first.quiet_reset(8);
+      knobs.changes = 250;
+      env = new(vif, knobs);
+      foreach (first.errors[i]) env.errors.push_back(first.errors[i]);
+    end
     env.run();
     if (env.errors.size() == 0) $display("PASS");
     else $display("FAIL: %0d errors", env.errors.size());

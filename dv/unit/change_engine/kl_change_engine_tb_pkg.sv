@@ -333,6 +333,8 @@ package kl_change_engine_tb_pkg;
     int unsigned vrfs;
     int unsigned root_percent;
     int unsigned staged_percent;
+    int unsigned ancestor_error_percent;
+    longint cut_after;
   endclass
 
   typedef struct {
@@ -348,6 +350,7 @@ package kl_change_engine_tb_pkg;
     longint due;
     int unsigned tag;
     line_t data;
+    bit [3:0] error;
   } ancestor_reply_t;
 
   typedef struct {
@@ -396,6 +399,7 @@ package kl_change_engine_tb_pkg;
     // scheduler
     ancestor_reply_t ancestor_replies[$];
     int unsigned node_writes;
+    int unsigned ancestor_errors;
 
     // publisher
     edit_reply_t edits[$];
@@ -738,6 +742,7 @@ package kl_change_engine_tb_pkg;
         vif.ancestor_rsp = '0;
         vif.ancestor_rsp.tag = SLOT_TAG_W'(ancestor_replies[0].tag);
         vif.ancestor_rsp.rdata = SLOT_DATA_W'(ancestor_replies[0].data);
+        vif.ancestor_rsp.rerror = SLOT_WORDS'(ancestor_replies[0].error);
       end
 
       // allocator
@@ -921,6 +926,15 @@ package kl_change_engine_tb_pkg;
         if (vif.ancestor_req.write) error("write on the ancestor port");
         reply.tag = vif.ancestor_req.tag;
         reply.data = image.read(vif.ancestor_req.memory, vif.ancestor_req.addr);
+        // uncorrectable words only in run lines: the run lines under a damaged fence line are
+        // not known, so they would stay allocated
+        reply.error = '0;
+        if (((vif.ancestor_req.memory - SLOT_MEM_WALK_FENCE_1) % 2 == 1) &&
+            (vif.ancestor_req.memory <= SLOT_MEM_WALK_RUN_8) &&
+            chance(knobs.ancestor_error_percent)) begin
+          reply.error = 4'($urandom_range(1, 15));
+          ancestor_errors++;
+        end
         reply.due = now + $urandom_range(4, 40);
         if ((ancestor_replies.size() != 0) && (reply.due <= ancestor_replies[$].due)) begin
           reply.due = ancestor_replies[$].due + 1;
@@ -1006,6 +1020,50 @@ package kl_change_engine_tb_pkg;
       end
     endfunction
 
+    // stop in mid-traffic, for a reset
+    task automatic run_cut();
+      while (now < knobs.cut_after) begin
+        @(negedge vif.clk);
+        now++;
+        drive();
+        #1;
+        sample();
+      end
+      $display("cut after %0d cycles with %0d of %0d changes completed", now, completed, issued);
+    endtask
+
+    // no port takes or offers a transfer while the reset is low
+    task automatic quiet_reset(int unsigned cycles);
+      vif.rst_n = 1'b0;
+      vif.change_valid = 1'b0;
+      vif.edit_done = 1'b0;
+      vif.record_rsp_valid = '0;
+      vif.ancestor_rsp_valid = 1'b0;
+      vif.reserve_granted = 1'b0;
+      vif.reserve_wait = 1'b0;
+      vif.reserve_capacity = 1'b0;
+      repeat (cycles) begin
+        @(negedge vif.clk);
+        vif.change_valid = chance(50);
+        vif.record_ready = '1;
+        vif.node_ready = 1'b1;
+        vif.ancestor_ready = 1'b1;
+        vif.reserve_ready = 1'b1;
+        vif.free_ready = 1'b1;
+        vif.edit_ready = 1'b1;
+        vif.chain_ready = 1'b1;
+        vif.done_ready = 1'b1;
+        #1;
+        if (vif.change_ready || vif.done_valid || vif.edit_valid || vif.chain_valid ||
+            (vif.record_valid != '0) || vif.node_valid || vif.ancestor_valid ||
+            vif.reserve_valid || vif.return_valid || (vif.alloc != '0) || vif.free_valid) begin
+          error("a port is active in reset");
+        end
+      end
+      vif.change_valid = 1'b0;
+      vif.rst_n = 1'b1;
+    endtask
+
     task automatic run();
       longint start;
       start = now;
@@ -1035,6 +1093,7 @@ package kl_change_engine_tb_pkg;
                record_writes);
       $display("slash16 checks %0d, reservation waits %0d, most records held by a context %0d",
                checks, reserve_waits, max_client_holds);
+      $display("uncorrectable ancestor reads %0d", ancestor_errors);
     endtask
   endclass
 
