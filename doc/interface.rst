@@ -505,6 +505,8 @@ was corrected. Memory numbers are the following.
      - Write-slot scheduler payload queues, lanes 0 to 4
    * - 34 + (k - 1)
      - Walk stage k leaf lines
+   * - 42
+     - Cluster builder's own memories
 
 Commands
 --------

@@ -415,6 +415,47 @@ Records are written only after the publisher reports the edit published or stage
 frees the lines it unlinked, deferred, or hands them to the transaction's chain when staged, and
 reports done. A failed change frees its new lines at once and writes no record.
 
+A context is built from three parts. ``kl_change_walk`` walks the records down to the target,
+``kl_change_level`` builds one node at a time from the deepest level up, and the context itself
+reserves, publishes, writes the records and frees. Every record access is a job of open, one read
+span or one beat write, and close, so a context holds one cache slot at a time (two jobs of one
+level share the open). The walk reads at most four single beats per level: the child node word,
+the child record word and the full-length position word over the child, and at the target the
+changed prefix's position word. A new record number is taken, and the new record opened empty with
+its parent word written, under the mutex. A new /8 sub-record is also linked into the top record at
+once, after the top record's child word has been read again inside the mutex.
+
+A node is rebuilt when it is the deepest node of the change, when its child appears or disappears,
+or when it is the target of an add or delete whose full-length prefix sits over a child (the
+attached leaf of that address changes). Otherwise it is copied. Before a rebuild the context reads
+the record's 192 position and child beats once without the builder, so that the streamed read that
+follows finds them cached, and holds the builder only from that read to the node's last line. A
+copy reads the old lines one at a time through the ancestor port while it holds the builder. A run
+line below ``STAGE_LEAF_LINES`` is replaced by a new leaf-backed run line and its leaf line is
+copied unchanged. A copy that the builder answers with a rebuild, or a leaf line with an
+uncorrectable word, frees its new units at once and the node is rebuilt from its record. The run
+lines under a fence line that reads uncorrectable are not known, so they stay allocated.
+
+.. list-table:: Reservation of one change
+   :header-rows: 1
+
+   * - Change
+     - Units reserved
+   * - Length above 16, for each walk level from 1 to the deepest node
+     - 2 quarters, 2 halves, 32 lines, 32 leaf-backed lines and 2 fence lines of the level's stage
+       (a copy that fails and its rebuild), at most 63 per class
+   * - Add of length above 16
+     - Target level plus 1 record numbers
+   * - Add of length 9 to 16
+     - 1 record number
+   * - Other changes
+     - None, and no reservation is made
+
+The deepest node is one level below the target when the changed prefix has the full length of its
+cluster and the walk may continue (IPv4 stops at level 2). The units that a change does not use are
+returned before its completion. The builder, the node port, the allocator's walk classes and the
+mutex with the record class are each held by one context at a time, granted round robin.
+
 Root publisher
 ~~~~~~~~~~~~~~
 

@@ -148,7 +148,6 @@ module kl_change_context
   localparam int unsigned RETRY_W = 4;
   localparam logic [BEAT_W-1:0] CHILD_NODE_BEAT = BEAT_W'(128);
   localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
-  localparam logic [BEAT_W-1:0] FULL_POSITION_BEAT = BEAT_W'(64);
 
 
   typedef enum logic [5:0] {
@@ -156,21 +155,8 @@ module kl_change_context
     ST_RESERVE,
     ST_RESERVE_ANSWER,
     ST_RESERVE_PAUSE,
-    ST_TOP,
-    ST_TOP_WAIT,
-    ST_CREATE_LOCK,
-    ST_CREATE_CHECK,
-    ST_CREATE_CHECK_WAIT,
-    ST_CREATE_ALLOC,
-    ST_CREATE_INIT,
-    ST_CREATE_INIT_WAIT,
-    ST_CREATE_LINK,
-    ST_CREATE_LINK_WAIT,
-    ST_LEVEL,
-    ST_LEVEL_WAIT,
-    ST_SEARCH,
-    ST_SEARCH_WAIT,
-    ST_DECIDE,
+    ST_WALK,
+    ST_WALK_WAIT,
     ST_LV_START,
     ST_LV_WAIT,
     ST_EDIT,
@@ -188,26 +174,17 @@ module kl_change_context
   state_e state_r;
   state_e state_nxt;
   change_t change_r;
-  logic is_add;
   logic is_delete;
   logic root_level;
-  logic [LEVEL_W-1:0] max_level;
   logic [LENGTH_W-1:0] deep_offset;
   logic [LEVEL_W-1:0] target_level;
-  logic [3:0] relative_length;
-  logic [STRIDE_BITS-1:0] top_byte;
   logic [RECORD_W-1:0] top_record;
   position_word_t changed_word;
 
-  assign is_add = (change_r.opcode == OP_ROUTE_ADD);
   assign is_delete = (change_r.opcode == OP_ROUTE_DELETE);
   assign root_level = (change_r.length <= LENGTH_W'(ROOT_BITS));
-  assign max_level = change_r.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
   assign deep_offset = change_r.length - LENGTH_W'(ROOT_BITS + 1);
   assign target_level = LEVEL_W'(deep_offset >> 3) + 1'b1;
-  assign relative_length = root_level ? 4'(change_r.length - LENGTH_W'(STRIDE_BITS)) :
-      4'(deep_offset[2:0]) + 1'b1;
-  assign top_byte = change_r.address[ADDR_W-1-:STRIDE_BITS];
   assign top_record = RECORD_W'({change_r.vrf, change_r.family}) + RECORD_W'(TOP_RECORD_BASE);
 
   always_comb begin
@@ -217,40 +194,21 @@ module kl_change_context
   end
 
   // registers
-  logic [LEVEL_SLOTS-1:0][RECORD_W-1:0] record_r;
-  logic [LEVEL_SLOTS-1:0][RECORD_W-1:0] record_nxt;
-  logic [LEVEL_SLOTS-1:0] record_valid_r;
-  logic [LEVEL_SLOTS-1:0] record_valid_nxt;
-  logic [LEVEL_SLOTS-1:0] record_new_r;
-  logic [LEVEL_SLOTS-1:0] record_new_nxt;
-  node_word_t [LEVEL_SLOTS-1:0] old_r;
-  node_word_t [LEVEL_SLOTS-1:0] old_nxt;
-  position_word_t [LEVEL_SLOTS-1:0] header_r;
-  position_word_t [LEVEL_SLOTS-1:0] header_nxt;
+  logic [LEVEL_SLOTS-1:0][RECORD_W-1:0] walk_record;
+  logic [LEVEL_SLOTS-1:0] walk_record_new;
+  node_word_t [LEVEL_SLOTS-1:0] walk_old;
+  position_word_t [LEVEL_SLOTS-1:0] walk_header;
   node_ptr_t [LEVEL_SLOTS-1:0] new_node_r;
   node_ptr_t [LEVEL_SLOTS-1:0] new_node_nxt;
   logic [LEVEL_SLOTS-1:0] empty_r;
   logic [LEVEL_SLOTS-1:0] empty_nxt;
-  position_word_t target_word_r;
-  position_word_t target_word_nxt;
-  logic [8:0] target_position_r;
-  logic [8:0] target_position_nxt;
+  logic [8:0] walk_target_position;
   logic [LEVEL_W-1:0] level_r;
   logic [LEVEL_W-1:0] level_nxt;
-  logic [LEVEL_W-1:0] deepest_r;
-  logic [LEVEL_W-1:0] deepest_nxt;
-  logic [3:0] steps_r;
-  logic [3:0] steps_nxt;
-  logic level_open_r;
-  logic level_open_nxt;
-  logic [LENGTH_W-1:0] search_length_r;
-  logic [LENGTH_W-1:0] search_length_nxt;
-  logic leaf_valid_r;
-  logic leaf_valid_nxt;
-  result_t leaf_result_r;
-  result_t leaf_result_nxt;
-  logic [ROOT_LENGTH_W-1:0] leaf_length_r;
-  logic [ROOT_LENGTH_W-1:0] leaf_length_nxt;
+  logic [LEVEL_W-1:0] walk_deepest;
+  logic walk_leaf_valid;
+  result_t walk_leaf_result;
+  logic [ROOT_LENGTH_W-1:0] walk_leaf_length;
   status_e status_r;
   status_e status_nxt;
   logic [NUM_CLASSES-1:0][RESERVE_W-1:0] remaining_r;
@@ -261,8 +219,6 @@ module kl_change_context
   logic [RETRY_W-1:0] retry_nxt;
   logic [1:0] write_step_r;
   logic [1:0] write_step_nxt;
-  logic [LEVEL_W-1:0] create_level_r;
-  logic [LEVEL_W-1:0] create_level_nxt;
   logic [BEAT_DATA_W-1:0] beat_data_r;
 
   // current level
@@ -283,8 +239,8 @@ module kl_change_context
   end
   assign byte_here = level_byte(change_r.address, level_r);
   assign level_up = level_r + 1'b1;
-  assign old_here = old_r[level_r];
-  assign header_case = (deepest_r != target_level);
+  assign old_here = walk_old[level_r];
+  assign header_case = (walk_deepest != target_level);
 
   // record jobs
   logic job_valid;
@@ -348,19 +304,6 @@ module kl_change_context
     if (beat_valid) beat_data_r <= beat_data;
   end
 
-  // step of a level walk: child node word, child record word, full-length position, target
-  localparam int unsigned STEP_NODE = 0;
-  localparam int unsigned STEP_RECORD = 1;
-  localparam int unsigned STEP_HEADER = 2;
-  localparam int unsigned STEP_TARGET = 3;
-
-  logic [3:0] step_now;
-  logic [3:0] steps_left;
-
-  assign step_now = steps_r & (~steps_r + 1'b1);
-  assign steps_left = steps_r & ~step_now;
-
-
   // post-publication record writes
   logic write_item;
   logic [RECORD_W-1:0] write_record;
@@ -373,7 +316,7 @@ module kl_change_context
     node_word_t node_word;
     record_word_t child_record;
     write_item = 1'b0;
-    write_record = record_r[level_r];
+    write_record = walk_record[level_r];
     write_beat = '0;
     write_lane = '0;
     write_word = '0;
@@ -381,9 +324,9 @@ module kl_change_context
     child_record = '0;
     if (root_level) begin
       write_item = (write_step_r == 2'd1);
-      write_record = (change_r.length <= LENGTH_W'(STRIDE_BITS)) ? top_record : record_r[0];
-      write_beat = BEAT_W'(target_position_r >> 2);
-      write_lane = target_position_r[1:0];
+      write_record = (change_r.length <= LENGTH_W'(STRIDE_BITS)) ? top_record : walk_record[0];
+      write_beat = BEAT_W'(walk_target_position >> 2);
+      write_lane = walk_target_position[1:0];
       write_word = changed_word;
     end else begin
       case (write_step_r)
@@ -395,23 +338,23 @@ module kl_change_context
         end
         2'd1: begin
           write_item = (level_r == target_level) && !empty_r[level_r];
-          write_beat = BEAT_W'(target_position_r >> 2);
-          write_lane = target_position_r[1:0];
+          write_beat = BEAT_W'(walk_target_position >> 2);
+          write_lane = walk_target_position[1:0];
           write_word = changed_word;
         end
         2'd2: begin
           node_word.present = !empty_r[level_up];
           node_word.node = empty_r[level_up] ? '0 : new_node_r[level_up];
-          write_item = (level_r < deepest_r) && !empty_r[level_r];
+          write_item = (level_r < walk_deepest) && !empty_r[level_r];
           write_beat = CHILD_NODE_BEAT + BEAT_W'(byte_here >> 2);
           write_lane = byte_here[1:0];
           write_word = node_word;
         end
         default: begin
           child_record.present = !empty_r[level_up];
-          child_record.record = empty_r[level_up] ? '0 : record_r[level_up];
-          write_item = (level_r < deepest_r) && !empty_r[level_r] &&
-              (record_new_r[level_up] || empty_r[level_up]);
+          child_record.record = empty_r[level_up] ? '0 : walk_record[level_up];
+          write_item = (level_r < walk_deepest) && !empty_r[level_r] &&
+              (walk_record_new[level_up] || empty_r[level_up]);
           write_beat = CHILD_RECORD_BEAT + BEAT_W'(byte_here >> 2);
           write_lane = byte_here[1:0];
           write_word = child_record;
@@ -475,43 +418,56 @@ module kl_change_context
       .o_head_unit (unlinked_unit)
   );
 
-  // words decoded from the last record beat and the last ancestor line
-  record_word_t top_child;
-  record_word_t level_child;
-  record_word_t parent_word;
-  record_word_t sub_word;
-  logic [8:0] search_position;
-  position_word_t search_word;
-  logic level_end;
+  // down the records, one child entry per level
+  logic walk_done;
+  status_e walk_status;
+  logic walk_job_valid;
+  record_op_e walk_job_op;
+  logic [RECORD_W-1:0] walk_job_record;
+  logic walk_job_new;
+  logic [BEAT_W-1:0] walk_job_beat;
+  logic [BEAT_DATA_W-1:0] walk_job_data;
+  logic [BEAT_WORDS-1:0] walk_job_strobe;
+  logic walk_job_use_open;
+  logic walk_job_keep_open;
+  logic walk_alloc;
+  logic walk_created_push;
 
-  assign top_child = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
-  assign level_child = record_word_t'(beat_word(beat_data_r, byte_here[1:0]));
-  assign search_position = (search_length_r > LENGTH_W'(STRIDE_BITS)) ?
-      record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
-                      level_byte(change_r.address, '0)) :
-      record_position(4'(search_length_r), top_byte);
-  assign search_word = position_word_t'(beat_word(beat_data_r, search_position[1:0]));
-
-  // reserved bits of record words and the spare bits of a fence line
-  logic unused_words;
-
-  assign unused_words = ^{
-    change_r.tag,
-    old_here.reserved,
-    top_child.reserved,
-    level_child.reserved,
-    search_position,
-    search_word.reserved
-  };
-
-  always_comb begin
-    parent_word = '0;
-    parent_word.present = 1'b1;
-    parent_word.record = (create_level_r == '0) ? top_record : record_r[create_level_r-1'b1];
-    sub_word = '0;
-    sub_word.present = 1'b1;
-    sub_word.record = record_r[0];
-  end
+  kl_change_walk u_walk (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (state_r == ST_WALK),
+      .i_change         (change_r),
+      .o_done           (walk_done),
+      .o_status         (walk_status),
+      .o_record         (walk_record),
+      .o_record_new     (walk_record_new),
+      .o_old            (walk_old),
+      .o_header         (walk_header),
+      .o_target_position(walk_target_position),
+      .o_deepest        (walk_deepest),
+      .o_leaf_valid     (walk_leaf_valid),
+      .o_leaf_result    (walk_leaf_result),
+      .o_leaf_length    (walk_leaf_length),
+      .o_job_valid      (walk_job_valid),
+      .o_job_op         (walk_job_op),
+      .o_job_record     (walk_job_record),
+      .o_job_new        (walk_job_new),
+      .o_job_beat       (walk_job_beat),
+      .o_job_data       (walk_job_data),
+      .o_job_strobe     (walk_job_strobe),
+      .o_job_use_open   (walk_job_use_open),
+      .o_job_keep_open  (walk_job_keep_open),
+      .i_job_done       (job_done),
+      .i_job_failed     (job_failed),
+      .i_beat_data      (beat_data_r),
+      .o_mutex_request  (o_mutex_request),
+      .i_mutex_grant    (i_mutex_grant),
+      .i_unit_valid     (i_unit_valid[CLASS_RECORD]),
+      .i_unit           (i_unit[CLASS_RECORD]),
+      .o_alloc          (walk_alloc),
+      .o_created_push   (walk_created_push)
+  );
 
   // one node at a time, from the deepest level up
   logic level_force;
@@ -541,18 +497,18 @@ module kl_change_context
 
   // A full-length prefix that appears or disappears over a child moves the attached leaf of its
   // own address, so only a modify leaves the target node to a copy then.
-  assign level_force = (level_r == deepest_r) || (old_r[level_up].present == empty_r[level_up]) ||
+  assign level_force = (level_r == walk_deepest) || (walk_old[level_up].present == empty_r[level_up]) ||
       ((level_r == target_level) && (change_r.opcode != OP_ROUTE_MODIFY));
-  assign level_child_replace = (level_r < deepest_r);
+  assign level_child_replace = (level_r < walk_deepest);
 
   always_comb begin
     level_header_valid  = 1'b0;
-    level_header_result = header_r[level_r].result;
-    if (header_case && (level_r == deepest_r)) begin
+    level_header_result = walk_header[level_r].result;
+    if (header_case && (level_r == walk_deepest)) begin
       level_header_valid  = changed_word.present;
       level_header_result = changed_word.result;
     end else if (level_r > LEVEL_W'(1)) begin
-      level_header_valid = header_r[level_r].present;
+      level_header_valid = walk_header[level_r].present;
     end
   end
 
@@ -569,7 +525,7 @@ module kl_change_context
       .i_child_present      (!empty_r[level_up]),
       .i_child              (new_node_r[level_up]),
       .i_position_replace   (level_r == target_level),
-      .i_position           (target_position_r),
+      .i_position           (walk_target_position),
       .i_position_word      (changed_word),
       .i_header_valid       (level_header_valid),
       .i_header_result      (level_header_result),
@@ -674,33 +630,18 @@ module kl_change_context
 
   always_comb begin
     state_nxt = state_r;
-    record_nxt = record_r;
-    record_valid_nxt = record_valid_r;
-    record_new_nxt = record_new_r;
-    old_nxt = old_r;
-    header_nxt = header_r;
     new_node_nxt = new_node_r;
     empty_nxt = empty_r;
-    target_word_nxt = target_word_r;
-    target_position_nxt = target_position_r;
     level_nxt = level_r;
-    deepest_nxt = deepest_r;
-    steps_nxt = steps_r;
-    level_open_nxt = level_open_r;
-    search_length_nxt = search_length_r;
-    leaf_valid_nxt = leaf_valid_r;
-    leaf_result_nxt = leaf_result_r;
-    leaf_length_nxt = leaf_length_r;
     status_nxt = status_r;
     remaining_nxt = remaining_r;
     reserved_nxt = reserved_r;
     retry_nxt = retry_r;
     write_step_nxt = write_step_r;
-    create_level_nxt = create_level_r;
 
     job_valid = 1'b0;
     job_op = RECORD_READ;
-    job_record = record_r[level_r];
+    job_record = walk_record[level_r];
     job_new = 1'b0;
     job_beat = '0;
     job_last = '0;
@@ -720,25 +661,15 @@ module kl_change_context
     unlinked_push_unit = level_unlinked_unit;
     unlinked_pop = 1'b0;
 
-    level_end = 1'b0;
-
     case (state_r)
       ST_IDLE: begin
         if (i_start) begin
-          record_valid_nxt = '0;
-          record_new_nxt = '0;
-          old_nxt = '0;
-          header_nxt = '0;
           new_node_nxt = '0;
           empty_nxt = '0;
-          target_word_nxt = '0;
           status_nxt = STATUS_OK;
           remaining_nxt = reservation(i_change);
           reserved_nxt = 1'b0;
-          leaf_valid_nxt = 1'b0;
-          leaf_result_nxt = '0;
-          leaf_length_nxt = '0;
-          state_nxt = (reservation(i_change) == '0) ? ST_TOP : ST_RESERVE;
+          state_nxt = (reservation(i_change) == '0) ? ST_WALK : ST_RESERVE;
         end
       end
 
@@ -749,7 +680,7 @@ module kl_change_context
       ST_RESERVE_ANSWER: begin
         if (i_reserve_granted) begin
           reserved_nxt = 1'b1;
-          state_nxt = ST_TOP;
+          state_nxt = ST_WALK;
         end else if (i_reserve_wait) begin
           retry_nxt = '1;
           state_nxt = ST_RESERVE_PAUSE;
@@ -763,268 +694,18 @@ module kl_change_context
         if (retry_r == '0) state_nxt = ST_RESERVE;
       end
 
-      // top record: default, short prefix or the /8 sub-record
-      ST_TOP: begin
-        job_valid = 1'b1;
-        job_record = top_record;
-        if (change_r.length == '0) begin
-          job_beat = '0;
-          target_position_nxt = 9'(RECORD_DEFAULT_WORD);
-        end else if (change_r.length <= LENGTH_W'(STRIDE_BITS)) begin
-          job_beat = BEAT_W'(record_position(4'(change_r.length), top_byte) >> 2);
-          target_position_nxt = record_position(4'(change_r.length), top_byte);
-        end else begin
-          job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
-          if (root_level) begin
-            target_position_nxt = record_position(relative_length,
-                                                  level_byte(change_r.address, '0));
-          end else begin
-            target_position_nxt = record_position(relative_length,
-                                                  level_byte(change_r.address, target_level));
-          end
-        end
-        job_last = job_beat;
-        state_nxt = ST_TOP_WAIT;
-      end
-      ST_TOP_WAIT: begin
-        if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_HOST_MEMORY;
+      // down the records to the target and its position word
+      ST_WALK: state_nxt = ST_WALK_WAIT;
+      ST_WALK_WAIT: begin
+        if (walk_done) begin
+          if (walk_status != STATUS_OK) begin
+            status_nxt = walk_status;
             state_nxt  = ST_FAIL_FREE;
-          end else if (change_r.length <= LENGTH_W'(STRIDE_BITS)) begin
-            target_word_nxt = position_word_t'(beat_word(beat_data_r, target_position_r[1:0]));
-            state_nxt = ST_DECIDE;
-          end else begin
-            record_nxt[0] = top_child.record;
-            level_nxt = '0;
-            if (top_child.present) begin
-              steps_nxt = level_steps('0, root_level, target_level);
-              level_open_nxt = 1'b0;
-              state_nxt = ST_LEVEL;
-            end else if (is_add) begin
-              create_level_nxt = '0;
-              state_nxt = ST_CREATE_LOCK;
-            end else begin
-              status_nxt = STATUS_NOT_FOUND;
-              state_nxt  = ST_FAIL_FREE;
-            end
-          end
-        end
-      end
-
-      // new records, under the mutex shared by all contexts
-      ST_CREATE_LOCK: begin
-        if (i_mutex_grant) state_nxt = (create_level_r == '0) ? ST_CREATE_CHECK : ST_CREATE_ALLOC;
-      end
-      ST_CREATE_CHECK: begin
-        job_valid = 1'b1;
-        job_record = top_record;
-        job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
-        job_last = job_beat;
-        state_nxt = ST_CREATE_CHECK_WAIT;
-      end
-      ST_CREATE_CHECK_WAIT: begin
-        if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_HOST_MEMORY;
-            state_nxt  = ST_FAIL_FREE;
-          end else if (top_child.present) begin
-            record_nxt[0] = top_child.record;
-            level_nxt = '0;
-            steps_nxt = level_steps('0, root_level, target_level);
-            level_open_nxt = 1'b0;
-            state_nxt = ST_LEVEL;
-          end else begin
-            state_nxt = ST_CREATE_ALLOC;
-          end
-        end
-      end
-      ST_CREATE_ALLOC: begin
-        alloc_class = CLASS_W'(CLASS_RECORD);
-        if (i_unit_valid[CLASS_RECORD]) begin
-          alloc_now = 1'b1;
-          record_nxt[create_level_r] = RECORD_W'(FIRST_ALLOC_RECORD) +
-              RECORD_W'(i_unit[CLASS_RECORD]);
-          record_new_nxt[create_level_r] = 1'b1;
-          record_valid_nxt[create_level_r] = 1'b1;
-          // a cluster record stays unlinked until the change is published
-          if (create_level_r != '0) begin
-            created_push = 1'b1;
-            created_push_class = CLASS_W'(CLASS_RECORD);
-            created_push_unit = i_unit[CLASS_RECORD];
-          end
-          state_nxt = ST_CREATE_INIT;
-        end
-      end
-      ST_CREATE_INIT: begin
-        job_valid = 1'b1;
-        job_op = RECORD_WRITE;
-        job_record = record_r[create_level_r];
-        job_new = 1'b1;
-        job_beat = '0;
-        job_last = '0;
-        job_data = word_data(2'(RECORD_PARENT_WORD), parent_word);
-        job_strobe = word_strobe(2'(RECORD_PARENT_WORD));
-        state_nxt = ST_CREATE_INIT_WAIT;
-      end
-      ST_CREATE_INIT_WAIT: begin
-        if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_FATAL;
-            state_nxt  = ST_FAIL_FREE;
-          end else if (create_level_r == '0) begin
-            state_nxt = ST_CREATE_LINK;
-          end else begin
-            level_nxt = create_level_r;
-            steps_nxt = level_steps(create_level_r, root_level, target_level);
-            level_open_nxt = 1'b0;
-            state_nxt = ST_LEVEL;
-          end
-        end
-      end
-      ST_CREATE_LINK: begin
-        job_valid = 1'b1;
-        job_op = RECORD_WRITE;
-        job_record = top_record;
-        job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
-        job_last = job_beat;
-        job_data = word_data(top_byte[1:0], sub_word);
-        job_strobe = word_strobe(top_byte[1:0]);
-        state_nxt = ST_CREATE_LINK_WAIT;
-      end
-      ST_CREATE_LINK_WAIT: begin
-        if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_FATAL;
-            state_nxt  = ST_FAIL_FREE;
-          end else begin
-            level_nxt = '0;
-            steps_nxt = level_steps('0, root_level, target_level);
-            level_open_nxt = 1'b0;
-            state_nxt = ST_LEVEL;
-          end
-        end
-      end
-
-      // one child entry per level on the way down
-      ST_LEVEL: begin
-        if (record_new_r[level_r] || (steps_r == '0)) begin
-          state_nxt = ST_LEVEL_WAIT;
-        end else begin
-          job_valid = 1'b1;
-          job_use_open = level_open_r;
-          job_keep_open = (steps_left != '0);
-          if (step_now[STEP_NODE]) job_beat = CHILD_NODE_BEAT + BEAT_W'(byte_here >> 2);
-          else if (step_now[STEP_RECORD]) job_beat = CHILD_RECORD_BEAT + BEAT_W'(byte_here >> 2);
-          else if (step_now[STEP_HEADER]) job_beat = FULL_POSITION_BEAT + BEAT_W'(byte_here >> 2);
-          else job_beat = BEAT_W'(target_position_r >> 2);
-          job_last = job_beat;
-          level_open_nxt = (steps_left != '0);
-          state_nxt = ST_LEVEL_WAIT;
-        end
-      end
-      ST_LEVEL_WAIT: begin
-        if (record_new_r[level_r] || (steps_r == '0)) begin
-          level_end = 1'b1;
-        end else if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_HOST_MEMORY;
-            state_nxt  = ST_FAIL_FREE;
-          end else begin
-            if (step_now[STEP_NODE]) begin
-              old_nxt[level_up] = node_word_t'(beat_word(beat_data_r, byte_here[1:0]));
-            end
-            if (step_now[STEP_RECORD]) begin
-              record_nxt[level_up] = level_child.record;
-              record_valid_nxt[level_up] = level_child.present;
-            end
-            if (step_now[STEP_HEADER]) begin
-              header_nxt[level_up] = position_word_t'(beat_word(beat_data_r, byte_here[1:0]));
-            end
-            if (step_now[STEP_TARGET]) begin
-              target_word_nxt = position_word_t'(beat_word(beat_data_r, target_position_r[1:0]));
-            end
-            steps_nxt = steps_left;
-            if (steps_left == '0) level_end = 1'b1;
-            else state_nxt = ST_LEVEL;
-          end
-        end
-        if (level_end) begin
-          if (root_level || (level_r == target_level)) begin
-            state_nxt = ST_DECIDE;
-          end else if (!record_valid_nxt[level_up]) begin
-            if (is_add) begin
-              create_level_nxt = level_up;
-              state_nxt = ST_CREATE_LOCK;
-            end else begin
-              status_nxt = STATUS_NOT_FOUND;
-              state_nxt  = ST_FAIL_FREE;
-            end
-          end else begin
-            level_nxt = level_up;
-            steps_nxt = level_steps(level_up, root_level, target_level);
-            level_open_nxt = 1'b0;
-            state_nxt = ST_LEVEL;
-          end
-        end
-      end
-
-      // the change against its position word
-      ST_DECIDE: begin
-        if (is_add && target_word_r.present) begin
-          status_nxt = STATUS_EXISTS;
-          state_nxt  = ST_FAIL_FREE;
-        end else if (!is_add && !target_word_r.present) begin
-          status_nxt = STATUS_NOT_FOUND;
-          state_nxt  = ST_FAIL_FREE;
-        end else if (root_level) begin
-          leaf_valid_nxt = !is_delete;
-          leaf_result_nxt = change_r.result;
-          leaf_length_nxt = ROOT_LENGTH_W'(change_r.length);
-          search_length_nxt = change_r.length - 1'b1;
-          if (is_delete && (change_r.length > LENGTH_W'(1))) state_nxt = ST_SEARCH;
-          else state_nxt = ST_EDIT;
-        end else begin
-          if ((relative_length == 4'(STRIDE_BITS)) && (target_level < max_level) &&
-              old_r[target_level+1'b1].present) begin
-            deepest_nxt = target_level + 1'b1;
-          end else begin
-            deepest_nxt = target_level;
-          end
-          level_nxt = deepest_nxt;
-          state_nxt = ST_LV_START;
-        end
-      end
-
-      // a deleted short prefix hands its range to the longest shorter one
-      ST_SEARCH: begin
-        job_valid = 1'b1;
-        if (search_length_r > LENGTH_W'(STRIDE_BITS)) begin
-          job_record = record_r[0];
-          job_beat = BEAT_W'(record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
-                                             level_byte(change_r.address, '0)) >> 2);
-        end else begin
-          job_record = top_record;
-          job_beat = BEAT_W'(record_position(4'(search_length_r), top_byte) >> 2);
-        end
-        job_last = job_beat;
-        state_nxt = ST_SEARCH_WAIT;
-      end
-      ST_SEARCH_WAIT: begin
-        if (job_done) begin
-          if (job_failed) begin
-            status_nxt = STATUS_HOST_MEMORY;
-            state_nxt  = ST_FAIL_FREE;
-          end else if (search_word.present) begin
-            leaf_valid_nxt = 1'b1;
-            leaf_result_nxt = search_word.result;
-            leaf_length_nxt = ROOT_LENGTH_W'(search_length_r);
-            state_nxt = ST_EDIT;
-          end else if (search_length_r == LENGTH_W'(1)) begin
+          end else if (root_level) begin
             state_nxt = ST_EDIT;
           end else begin
-            search_length_nxt = search_length_r - 1'b1;
-            state_nxt = ST_SEARCH;
+            level_nxt = walk_deepest;
+            state_nxt = ST_LV_START;
           end
         end
       end
@@ -1056,7 +737,7 @@ module kl_change_context
       ST_EDIT_WAIT: begin
         if (i_edit_done) begin
           if (i_edit_status == STATUS_OK) begin
-            level_nxt = root_level ? '0 : deepest_r;
+            level_nxt = root_level ? '0 : walk_deepest;
             write_step_nxt = '0;
             state_nxt = ST_WRITE;
           end else begin
@@ -1112,7 +793,7 @@ module kl_change_context
       ST_FREE_RECORDS: begin
         if (!record_free || i_free_ready) begin
           level_nxt = level_up;
-          if (level_r >= deepest_r) state_nxt = ST_RETURN;
+          if (level_r >= walk_deepest) state_nxt = ST_RETURN;
         end
       end
 
@@ -1143,6 +824,25 @@ module kl_change_context
       default: state_nxt = ST_IDLE;
     endcase
 
+    // the walk reads records and takes record numbers for missing ones
+    if (state_r == ST_WALK_WAIT) begin
+      job_valid = walk_job_valid;
+      job_op = walk_job_op;
+      job_record = walk_job_record;
+      job_new = walk_job_new;
+      job_beat = walk_job_beat;
+      job_last = walk_job_beat;
+      job_data = walk_job_data;
+      job_strobe = walk_job_strobe;
+      job_use_open = walk_job_use_open;
+      job_keep_open = walk_job_keep_open;
+      alloc_now = walk_alloc;
+      alloc_class = CLASS_W'(CLASS_RECORD);
+      created_push = walk_created_push;
+      created_push_class = CLASS_W'(CLASS_RECORD);
+      created_push_unit = i_unit[CLASS_RECORD];
+    end
+
     // the node in progress reads its record, allocates and lists its units
     if (state_r == ST_LV_WAIT) begin
       job_valid = level_job_valid;
@@ -1160,7 +860,7 @@ module kl_change_context
   end
 
   // handshakes to the shared ports depend on the state only
-  assign record_free = empty_r[level_r] && (level_r <= deepest_r);
+  assign record_free = empty_r[level_r] && (level_r <= walk_deepest);
   assign o_reserve_valid = (state_r == ST_RESERVE);
   assign o_edit_valid = (state_r == ST_EDIT);
   assign o_done_valid = (state_r == ST_DONE);
@@ -1183,7 +883,7 @@ module kl_change_context
       ST_FREE_RECORDS: begin
         o_free_valid = record_free;
         o_free_class = CLASS_W'(CLASS_RECORD);
-        o_free_unit = UNIT_W'(record_r[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
+        o_free_unit = UNIT_W'(walk_record[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
       end
       ST_FAIL_FREE: begin
         o_free_valid = !created_empty;
@@ -1201,10 +901,6 @@ module kl_change_context
 
   assign o_reserve_count = remaining_r;
   assign o_return_count = remaining_r;
-  assign o_mutex_request = (state_r == ST_CREATE_LOCK) || (state_r == ST_CREATE_CHECK) ||
-      (state_r == ST_CREATE_CHECK_WAIT) || (state_r == ST_CREATE_ALLOC) ||
-      (state_r == ST_CREATE_INIT) || (state_r == ST_CREATE_INIT_WAIT) ||
-      (state_r == ST_CREATE_LINK) || (state_r == ST_CREATE_LINK_WAIT);
   assign o_busy = (state_r != ST_IDLE);
   assign o_done_status = status_r;
 
@@ -1219,9 +915,9 @@ module kl_change_context
       o_edit.kind = (change_r.length == '0) ? EDIT_DEFAULT : EDIT_RUNS;
       o_edit.length = ROOT_LENGTH_W'(change_r.length);
       o_edit.scope = ROOT_LENGTH_W'(change_r.length);
-      o_edit.leaf_valid = leaf_valid_r;
-      o_edit.leaf_result = leaf_result_r;
-      o_edit.leaf_length = leaf_length_r;
+      o_edit.leaf_valid = walk_leaf_valid;
+      o_edit.leaf_result = walk_leaf_result;
+      o_edit.leaf_length = walk_leaf_length;
       o_edit.child_mode = CHILD_PASS;
     end else begin
       o_edit.kind = EDIT_RUNS;
@@ -1257,25 +953,10 @@ module kl_change_context
 
   always_ff @(posedge i_clk) begin
     if (i_start && (state_r == ST_IDLE)) change_r <= i_change;
-    record_r <= record_nxt;
-    record_valid_r <= record_valid_nxt;
-    record_new_r <= record_new_nxt;
-    old_r <= old_nxt;
-    header_r <= header_nxt;
     new_node_r <= new_node_nxt;
     empty_r <= empty_nxt;
-    target_word_r <= target_word_nxt;
-    target_position_r <= target_position_nxt;
-    deepest_r <= deepest_nxt;
-    steps_r <= steps_nxt;
-    level_open_r <= level_open_nxt;
-    search_length_r <= search_length_nxt;
-    leaf_valid_r <= leaf_valid_nxt;
-    leaf_result_r <= leaf_result_nxt;
-    leaf_length_r <= leaf_length_nxt;
     status_r <= status_nxt;
     remaining_r <= remaining_nxt;
-    create_level_r <= create_level_nxt;
   end
 
   // assertions
@@ -1318,9 +999,6 @@ module kl_change_context
   a_unlinked_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unlinked_push |-> !unlinked_full);
 
-  a_levels_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r != ST_IDLE) && !root_level |-> (target_level <= max_level));
 `endif
 
 endmodule

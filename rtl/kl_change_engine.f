@@ -14,5 +14,6 @@ rtl/kl_change_arbiter.sv
 rtl/kl_change_unit_list.sv
 rtl/kl_change_record_job.sv
 rtl/kl_change_level.sv
+rtl/kl_change_walk.sv
 rtl/kl_change_context.sv
 rtl/kl_change_engine.sv

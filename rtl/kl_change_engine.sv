@@ -632,19 +632,18 @@ module kl_change_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_change_valid && o_change_ready |-> !busy[i_change_context]);
 
-  a_alloc_single_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        alloc[7] != '0,
-        alloc[6] != '0,
-        alloc[5] != '0,
-        alloc[4] != '0,
-        alloc[3] != '0,
-        alloc[2] != '0,
-        alloc[1] != '0,
-        alloc[0] != '0
-      }
-  ));
+  // the builder's owner takes walk classes and the mutex holder record numbers, so no class is
+  // taken by two contexts at once
+  for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_alloc_check
+    logic [CONTEXTS-1:0] takers;
+
+    for (genvar c = 0; c < CONTEXTS; c++) begin : g_taker
+      assign takers[c] = alloc[c][k];
+    end
+
+    a_alloc_single_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(takers));
+  end
 
   a_lines_have_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> builder_owned);

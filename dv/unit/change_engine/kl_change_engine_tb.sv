@@ -117,6 +117,12 @@ module kl_change_engine_tb;
       knobs.ancestor_error_percent = 5;
     end else if (test == "reset") begin
       knobs.changes = 250;
+    end else if (test == "burst") begin
+      knobs.changes = 2000;
+      knobs.max_host_latency = 400;
+      knobs.slash16_count = 32;
+      knobs.vrfs = 4;
+      knobs.ready_percent = 90;
     end else if (test == "dense") begin
       knobs.slash16_count = 1;
       knobs.vrfs = 1;
