@@ -63,8 +63,13 @@ module kl_change_arbiter #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_transfer |-> o_valid);
 
   a_grant_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(o_valid && !i_transfer) && i_request[$past(o_index)] |-> o_index == $past(o_index));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      o_valid && !i_transfer
+  ) && i_request[$past(
+      o_index
+  )] |-> o_index == $past(
+      o_index
+  ));
 `endif
 
 endmodule

@@ -34,22 +34,22 @@ module kl_change_context
     output chain_entry_t o_chain,
 
     // record agent client
-    output logic                     o_record_valid,
-    input  logic                     i_record_ready,
-    output record_op_e               o_record_op,
-    output logic [     RECORD_W-1:0] o_record_number,
-    output logic                     o_record_new,
-    output logic [RECORD_SLOT_W-1:0] o_record_slot,
-    output logic [       BEAT_W-1:0] o_record_beat,
-    output logic [       BEAT_W-1:0] o_record_last,
-    output logic [  BEAT_DATA_W-1:0] o_record_data,
-    output logic [   BEAT_WORDS-1:0] o_record_strobe,
-    input  logic                     i_record_rsp_valid,
-    input  record_status_e           i_record_rsp_status,
-    input  logic [RECORD_SLOT_W-1:0] i_record_rsp_slot,
-    input  logic [       BEAT_W-1:0] i_record_rsp_beat,
-    input  logic [  BEAT_DATA_W-1:0] i_record_rsp_data,
-    input  logic                     i_record_rsp_last,
+    output logic                               o_record_valid,
+    input  logic                               i_record_ready,
+    output record_op_e                         o_record_op,
+    output logic           [     RECORD_W-1:0] o_record_number,
+    output logic                               o_record_new,
+    output logic           [RECORD_SLOT_W-1:0] o_record_slot,
+    output logic           [       BEAT_W-1:0] o_record_beat,
+    output logic           [       BEAT_W-1:0] o_record_last,
+    output logic           [  BEAT_DATA_W-1:0] o_record_data,
+    output logic           [   BEAT_WORDS-1:0] o_record_strobe,
+    input  logic                               i_record_rsp_valid,
+    input  record_status_e                     i_record_rsp_status,
+    input  logic           [RECORD_SLOT_W-1:0] i_record_rsp_slot,
+    input  logic           [       BEAT_W-1:0] i_record_rsp_beat,
+    input  logic           [  BEAT_DATA_W-1:0] i_record_rsp_data,
+    input  logic                               i_record_rsp_last,
 
     // shared resources
     output logic o_mutex_request,
@@ -58,72 +58,72 @@ module kl_change_context
     input  logic i_builder_grant,
 
     // cluster builder, driven while granted
-    output logic                                     o_clear,
-    output logic                                     o_position_valid,
-    output logic      [                       6:0]   o_position_beat,
-    output logic      [                       3:0]   o_position_mask,
-    output logic      [                       3:0]   o_position_present,
-    output result_t   [                       3:0]   o_position_result,
-    output logic                                     o_child_valid,
-    output logic      [                       5:0]   o_child_beat,
-    output logic      [                       3:0]   o_child_mask,
-    output logic      [                       3:0]   o_child_present,
-    output node_ptr_t [                       3:0]   o_child_node,
-    input  logic                                     i_load_ready,
-    output logic                                     o_start_valid,
-    input  logic                                     i_start_ready,
-    output logic                                     o_start_header_valid,
-    output result_t                                  o_start_header_result,
-    input  logic                                     i_result_valid,
-    input  node_format_e                             i_result_format,
-    input  logic      [             RUN_COUNT_W-1:0] i_result_run_lines,
-    input  logic                                     i_result_capacity,
-    input  logic                                     i_result_error,
-    input  logic                                     i_result_leaf,
-    output logic                                     o_emit_valid,
-    input  logic                                     i_emit_ready,
-    output logic                                     o_emit_discard,
-    output logic      [                  LINE_W-1:0] o_emit_line,
-    output logic      [                       1:0]   o_emit_quarter,
-    output logic      [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_emit_run_line,
-    output logic                                     o_copy_valid,
-    input  logic                                     i_copy_ready,
-    output logic                                     o_copy_last,
-    output logic                                     o_copy_fence,
-    output node_format_e                             o_copy_format,
-    output logic      [                       1:0]   o_copy_source_quarter,
-    output logic      [                       1:0]   o_copy_target_quarter,
-    output logic      [             STRIDE_BITS-1:0] o_copy_address,
-    output node_ptr_t                                o_copy_child,
-    output logic      [                  LINE_W-1:0] o_copy_line,
-    output logic      [              RUN_LINE_W-1:0] o_copy_data,
-    output logic      [                QUARTERS-1:0] o_copy_rerror,
-    input  logic                                     i_line_valid,
-    output logic                                     o_line_ready,
-    input  logic                                     i_line_fence,
-    input  logic                                     i_line_leaf,
-    input  logic      [                  LINE_W-1:0] i_line_number,
-    input  logic      [              RUN_LINE_W-1:0] i_line_data,
-    input  logic      [                QUARTERS-1:0] i_line_wmask,
-    input  logic                                     i_line_last,
-    input  logic                                     i_line_rebuild,
+    output logic                                            o_clear,
+    output logic                                            o_position_valid,
+    output logic         [                 6:0]             o_position_beat,
+    output logic         [                 3:0]             o_position_mask,
+    output logic         [                 3:0]             o_position_present,
+    output result_t      [                 3:0]             o_position_result,
+    output logic                                            o_child_valid,
+    output logic         [                 5:0]             o_child_beat,
+    output logic         [                 3:0]             o_child_mask,
+    output logic         [                 3:0]             o_child_present,
+    output node_ptr_t    [                 3:0]             o_child_node,
+    input  logic                                            i_load_ready,
+    output logic                                            o_start_valid,
+    input  logic                                            i_start_ready,
+    output logic                                            o_start_header_valid,
+    output result_t                                         o_start_header_result,
+    input  logic                                            i_result_valid,
+    input  node_format_e                                    i_result_format,
+    input  logic         [     RUN_COUNT_W-1:0]             i_result_run_lines,
+    input  logic                                            i_result_capacity,
+    input  logic                                            i_result_error,
+    input  logic                                            i_result_leaf,
+    output logic                                            o_emit_valid,
+    input  logic                                            i_emit_ready,
+    output logic                                            o_emit_discard,
+    output logic         [          LINE_W-1:0]             o_emit_line,
+    output logic         [                 1:0]             o_emit_quarter,
+    output logic         [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_emit_run_line,
+    output logic                                            o_copy_valid,
+    input  logic                                            i_copy_ready,
+    output logic                                            o_copy_last,
+    output logic                                            o_copy_fence,
+    output node_format_e                                    o_copy_format,
+    output logic         [                 1:0]             o_copy_source_quarter,
+    output logic         [                 1:0]             o_copy_target_quarter,
+    output logic         [     STRIDE_BITS-1:0]             o_copy_address,
+    output node_ptr_t                                       o_copy_child,
+    output logic         [          LINE_W-1:0]             o_copy_line,
+    output logic         [      RUN_LINE_W-1:0]             o_copy_data,
+    output logic         [        QUARTERS-1:0]             o_copy_rerror,
+    input  logic                                            i_line_valid,
+    output logic                                            o_line_ready,
+    input  logic                                            i_line_fence,
+    input  logic                                            i_line_leaf,
+    input  logic         [          LINE_W-1:0]             i_line_number,
+    input  logic         [      RUN_LINE_W-1:0]             i_line_data,
+    input  logic         [        QUARTERS-1:0]             i_line_wmask,
+    input  logic                                            i_line_last,
+    input  logic                                            i_line_rebuild,
 
     // node writes, driven while granted
-    output logic                       o_node_valid,
-    input  logic                       i_node_ready,
-    output slot_memory_e               o_node_memory,
-    output logic [    SLOT_ADDR_W-1:0] o_node_addr,
-    output logic [     RUN_LINE_W-1:0] o_node_data,
-    output logic [       QUARTERS-1:0] o_node_wmask,
+    output logic                           o_node_valid,
+    input  logic                           i_node_ready,
+    output slot_memory_e                   o_node_memory,
+    output logic         [SLOT_ADDR_W-1:0] o_node_addr,
+    output logic         [ RUN_LINE_W-1:0] o_node_data,
+    output logic         [   QUARTERS-1:0] o_node_wmask,
 
     // ancestor reads
-    output logic                   o_ancestor_valid,
-    input  logic                   i_ancestor_ready,
-    output slot_memory_e           o_ancestor_memory,
-    output logic [SLOT_ADDR_W-1:0] o_ancestor_addr,
-    input  logic                   i_ancestor_rsp_valid,
-    input  logic [ RUN_LINE_W-1:0] i_ancestor_rsp_data,
-    input  logic [   QUARTERS-1:0] i_ancestor_rsp_error,
+    output logic                           o_ancestor_valid,
+    input  logic                           i_ancestor_ready,
+    output slot_memory_e                   o_ancestor_memory,
+    output logic         [SLOT_ADDR_W-1:0] o_ancestor_addr,
+    input  logic                           i_ancestor_rsp_valid,
+    input  logic         [ RUN_LINE_W-1:0] i_ancestor_rsp_data,
+    input  logic         [   QUARTERS-1:0] i_ancestor_rsp_error,
 
     // allocator
     output logic                                  o_reserve_valid,
@@ -136,12 +136,12 @@ module kl_change_context
     input  logic                                  i_return_ready,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_return_count,
     input  logic [NUM_CLASSES-1:0]                i_unit_valid,
-    input  logic [NUM_CLASSES-1:0][UNIT_W-1:0]    i_unit,
+    input  logic [NUM_CLASSES-1:0][   UNIT_W-1:0] i_unit,
     output logic [NUM_CLASSES-1:0]                o_alloc,
     output logic                                  o_free_valid,
     input  logic                                  i_free_ready,
-    output logic [CLASS_W-1:0]                    o_free_class,
-    output logic [UNIT_W-1:0]                     o_free_unit,
+    output logic [    CLASS_W-1:0]                o_free_class,
+    output logic [     UNIT_W-1:0]                o_free_unit,
     output logic                                  o_free_deferred
 );
 
@@ -313,7 +313,7 @@ module kl_change_context
   logic write_last;
 
   always_comb begin
-    node_word_t node_word;
+    node_word_t   node_word;
     record_word_t child_record;
     write_item = 1'b0;
     write_record = walk_record[level_r];
@@ -323,11 +323,11 @@ module kl_change_context
     node_word = '0;
     child_record = '0;
     if (root_level) begin
-      write_item = (write_step_r == 2'd1);
+      write_item   = (write_step_r == 2'd1);
       write_record = (change_r.length <= LENGTH_W'(STRIDE_BITS)) ? top_record : walk_record[0];
-      write_beat = BEAT_W'(walk_target_position >> 2);
-      write_lane = walk_target_position[1:0];
-      write_word = changed_word;
+      write_beat   = BEAT_W'(walk_target_position >> 2);
+      write_lane   = walk_target_position[1:0];
+      write_word   = changed_word;
     end else begin
       case (write_step_r)
         2'd0: begin
@@ -686,7 +686,7 @@ module kl_change_context
           state_nxt = ST_RESERVE_PAUSE;
         end else if (i_reserve_capacity) begin
           status_nxt = STATUS_CAPACITY;
-          state_nxt = ST_DONE;
+          state_nxt  = ST_DONE;
         end
       end
       ST_RESERVE_PAUSE: begin
@@ -883,12 +883,12 @@ module kl_change_context
       ST_FREE_RECORDS: begin
         o_free_valid = record_free;
         o_free_class = CLASS_W'(CLASS_RECORD);
-        o_free_unit = UNIT_W'(walk_record[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
+        o_free_unit  = UNIT_W'(walk_record[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
       end
       ST_FAIL_FREE: begin
         o_free_valid = !created_empty;
         o_free_class = created_class;
-        o_free_unit = created_unit;
+        o_free_unit  = created_unit;
       end
       default: ;
     endcase
@@ -969,8 +969,7 @@ module kl_change_context
     alloc_now |-> reserved_r && (remaining_r[alloc_class] != '0));
 
   a_alloc_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_now |-> i_unit_valid[alloc_class]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_now |-> i_unit_valid[alloc_class]);
 
   a_record_alloc_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -982,7 +981,9 @@ module kl_change_context
 
   a_edit_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_edit_valid && !i_edit_ready |=> o_edit_valid && $stable(o_edit));
+    o_edit_valid && !i_edit_ready |=> o_edit_valid && $stable(
+      o_edit
+  ));
 
   a_free_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,24 +12,24 @@ module kl_change_level
     input logic i_rst_n,
 
     // one node of the change, from its context
-    input  logic                   i_start,
-    input  logic [    LEVEL_W-1:0] i_stage,
-    input  stage_bases_t           i_bases,
-    input  logic [STRIDE_BITS-1:0] i_address,
-    input  node_word_t             i_old,
-    input  logic                   i_force_rebuild,
-    input  logic                   i_child_replace,
-    input  logic                   i_child_present,
-    input  node_ptr_t              i_child,
-    input  logic                   i_position_replace,
-    input  logic [            8:0] i_position,
-    input  position_word_t         i_position_word,
-    input  logic                   i_header_valid,
-    input  result_t                i_header_result,
-    output logic                   o_done,
-    output status_e                o_status,
-    output logic                   o_empty,
-    output node_ptr_t              o_node,
+    input  logic                             i_start,
+    input  logic           [    LEVEL_W-1:0] i_stage,
+    input  stage_bases_t                     i_bases,
+    input  logic           [STRIDE_BITS-1:0] i_address,
+    input  node_word_t                       i_old,
+    input  logic                             i_force_rebuild,
+    input  logic                             i_child_replace,
+    input  logic                             i_child_present,
+    input  node_ptr_t                        i_child,
+    input  logic                             i_position_replace,
+    input  logic           [            8:0] i_position,
+    input  position_word_t                   i_position_word,
+    input  logic                             i_header_valid,
+    input  result_t                          i_header_result,
+    output logic                             o_done,
+    output status_e                          o_status,
+    output logic                             o_empty,
+    output node_ptr_t                        o_node,
 
     // reads of the node's record
     output logic                   o_job_valid,
@@ -60,72 +60,72 @@ module kl_change_level
     output logic [     UNIT_W-1:0]             o_free_unit,
 
     // cluster builder, driven while granted
-    output logic                                         o_builder_request,
-    input  logic                                         i_builder_grant,
-    output logic                                         o_clear,
-    output logic                                         o_position_valid,
-    output logic         [                        6:0]   o_position_beat,
-    output logic         [                        3:0]   o_position_mask,
-    output logic         [                        3:0]   o_position_present,
-    output result_t      [                        3:0]   o_position_result,
-    output logic                                         o_child_valid,
-    output logic         [                        5:0]   o_child_beat,
-    output logic         [                        3:0]   o_child_mask,
-    output logic         [                        3:0]   o_child_present,
-    output node_ptr_t    [                        3:0]   o_child_node,
-    input  logic                                         i_load_ready,
-    output logic                                         o_start_valid,
-    input  logic                                         i_start_ready,
-    output logic                                         o_start_header_valid,
-    output result_t                                      o_start_header_result,
-    input  logic                                         i_result_valid,
-    input  node_format_e                                 i_result_format,
-    input  logic         [             RUN_COUNT_W-1:0]  i_result_run_lines,
-    input  logic                                         i_result_capacity,
-    input  logic                                         i_result_error,
-    input  logic                                         i_result_leaf,
-    output logic                                         o_emit_valid,
-    input  logic                                         i_emit_ready,
-    output logic                                         o_emit_discard,
-    output logic         [                  LINE_W-1:0]  o_emit_line,
-    output logic         [                        1:0]   o_emit_quarter,
+    output logic                                            o_builder_request,
+    input  logic                                            i_builder_grant,
+    output logic                                            o_clear,
+    output logic                                            o_position_valid,
+    output logic         [                 6:0]             o_position_beat,
+    output logic         [                 3:0]             o_position_mask,
+    output logic         [                 3:0]             o_position_present,
+    output result_t      [                 3:0]             o_position_result,
+    output logic                                            o_child_valid,
+    output logic         [                 5:0]             o_child_beat,
+    output logic         [                 3:0]             o_child_mask,
+    output logic         [                 3:0]             o_child_present,
+    output node_ptr_t    [                 3:0]             o_child_node,
+    input  logic                                            i_load_ready,
+    output logic                                            o_start_valid,
+    input  logic                                            i_start_ready,
+    output logic                                            o_start_header_valid,
+    output result_t                                         o_start_header_result,
+    input  logic                                            i_result_valid,
+    input  node_format_e                                    i_result_format,
+    input  logic         [     RUN_COUNT_W-1:0]             i_result_run_lines,
+    input  logic                                            i_result_capacity,
+    input  logic                                            i_result_error,
+    input  logic                                            i_result_leaf,
+    output logic                                            o_emit_valid,
+    input  logic                                            i_emit_ready,
+    output logic                                            o_emit_discard,
+    output logic         [          LINE_W-1:0]             o_emit_line,
+    output logic         [                 1:0]             o_emit_quarter,
     output logic         [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_emit_run_line,
-    output logic                                         o_copy_valid,
-    input  logic                                         i_copy_ready,
-    output logic                                         o_copy_last,
-    output logic                                         o_copy_fence,
-    output node_format_e                                 o_copy_format,
-    output logic         [                        1:0]   o_copy_source_quarter,
-    output logic         [                        1:0]   o_copy_target_quarter,
-    output logic         [             STRIDE_BITS-1:0]  o_copy_address,
-    output node_ptr_t                                    o_copy_child,
-    output logic         [                  LINE_W-1:0]  o_copy_line,
-    output logic         [              RUN_LINE_W-1:0]  o_copy_data,
-    output logic         [                QUARTERS-1:0]  o_copy_rerror,
-    input  logic                                         i_line_valid,
-    output logic                                         o_line_ready,
-    input  logic                                         i_line_fence,
-    input  logic                                         i_line_leaf,
-    input  logic         [                  LINE_W-1:0]  i_line_number,
-    input  logic         [              RUN_LINE_W-1:0]  i_line_data,
-    input  logic         [                QUARTERS-1:0]  i_line_wmask,
-    input  logic                                         i_line_last,
-    input  logic                                         i_line_rebuild,
+    output logic                                            o_copy_valid,
+    input  logic                                            i_copy_ready,
+    output logic                                            o_copy_last,
+    output logic                                            o_copy_fence,
+    output node_format_e                                    o_copy_format,
+    output logic         [                 1:0]             o_copy_source_quarter,
+    output logic         [                 1:0]             o_copy_target_quarter,
+    output logic         [     STRIDE_BITS-1:0]             o_copy_address,
+    output node_ptr_t                                       o_copy_child,
+    output logic         [          LINE_W-1:0]             o_copy_line,
+    output logic         [      RUN_LINE_W-1:0]             o_copy_data,
+    output logic         [        QUARTERS-1:0]             o_copy_rerror,
+    input  logic                                            i_line_valid,
+    output logic                                            o_line_ready,
+    input  logic                                            i_line_fence,
+    input  logic                                            i_line_leaf,
+    input  logic         [          LINE_W-1:0]             i_line_number,
+    input  logic         [      RUN_LINE_W-1:0]             i_line_data,
+    input  logic         [        QUARTERS-1:0]             i_line_wmask,
+    input  logic                                            i_line_last,
+    input  logic                                            i_line_rebuild,
 
     // node writes, driven while granted
-    output logic                         o_node_valid,
-    input  logic                         i_node_ready,
-    output slot_memory_e                 o_node_memory,
+    output logic                           o_node_valid,
+    input  logic                           i_node_ready,
+    output slot_memory_e                   o_node_memory,
     output logic         [SLOT_ADDR_W-1:0] o_node_addr,
     output logic         [ RUN_LINE_W-1:0] o_node_data,
     output logic         [   QUARTERS-1:0] o_node_wmask,
 
     // ancestor reads
-    output logic                         o_ancestor_valid,
-    input  logic                         i_ancestor_ready,
-    output slot_memory_e                 o_ancestor_memory,
+    output logic                           o_ancestor_valid,
+    input  logic                           i_ancestor_ready,
+    output slot_memory_e                   o_ancestor_memory,
     output logic         [SLOT_ADDR_W-1:0] o_ancestor_addr,
-    input  logic                         i_ancestor_rsp_valid,
+    input  logic                           i_ancestor_rsp_valid,
     input  logic         [ RUN_LINE_W-1:0] i_ancestor_rsp_data,
     input  logic         [   QUARTERS-1:0] i_ancestor_rsp_error
 );
@@ -307,11 +307,11 @@ module kl_change_level
   logic result_discard;
   logic result_retry;
 
-  assign result_retry = i_result_error;
+  assign result_retry   = i_result_error;
   assign result_discard = i_result_error || i_result_capacity || !any_present_r;
 
   always_comb begin
-    o_emit_valid = 1'b0;
+    o_emit_valid   = 1'b0;
     o_emit_discard = 1'b0;
     if ((state_r == ST_RB_RESULT) && i_result_valid && result_discard) begin
       o_emit_valid   = 1'b1;
@@ -349,25 +349,25 @@ module kl_change_level
 
   always_comb begin
     o_node_memory = slot_memory_walk_run(32'(i_stage));
-    o_node_addr = SLOT_ADDR_W'(i_line_number);
-    o_node_data = i_line_data;
-    o_node_wmask = i_line_wmask;
+    o_node_addr   = SLOT_ADDR_W'(i_line_number);
+    o_node_data   = i_line_data;
+    o_node_wmask  = i_line_wmask;
     if (i_line_valid) begin
       if (i_line_fence) o_node_memory = slot_memory_walk_fence(32'(i_stage));
       else if (i_line_leaf) o_node_memory = slot_memory_walk_leaf(32'(i_stage));
     end else begin
       o_node_memory = slot_memory_walk_leaf(32'(i_stage));
-      o_node_addr = SLOT_ADDR_W'(new_run_r[item_run]);
-      o_node_data = RUN_LINE_W'(buffer_r[LEAF_LINE_W-1:0]);
-      o_node_wmask = '1;
+      o_node_addr   = SLOT_ADDR_W'(new_run_r[item_run]);
+      o_node_data   = RUN_LINE_W'(buffer_r[LEAF_LINE_W-1:0]);
+      o_node_wmask  = '1;
     end
   end
 
   // ancestor reads
   always_comb begin
-    o_ancestor_valid = 1'b0;
+    o_ancestor_valid  = 1'b0;
     o_ancestor_memory = slot_memory_walk_run(32'(i_stage));
-    o_ancestor_addr = SLOT_ADDR_W'(i_old.node.line);
+    o_ancestor_addr   = SLOT_ADDR_W'(i_old.node.line);
     case (state_r)
       ST_LV_OLD: begin
         o_ancestor_valid = 1'b1;
@@ -389,7 +389,7 @@ module kl_change_level
   // immediate frees of a node that must be built again
   assign o_free_valid = (state_r == ST_LV_UNDO) && item_present;
   assign o_free_class = item_class;
-  assign o_free_unit = item_unit;
+  assign o_free_unit  = item_unit;
 
   // state machine
   logic alloc_now;
@@ -552,8 +552,8 @@ module kl_change_level
       ST_RB_RESULT: begin
         if (i_result_valid) begin
           new_format_nxt = i_result_format;
-          new_runs_nxt = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
-          new_leaf_nxt = i_result_leaf;
+          new_runs_nxt   = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
+          new_leaf_nxt   = i_result_leaf;
           if (!result_discard) begin
             item_nxt  = '0;
             state_nxt = ST_RB_ALLOC;
@@ -566,7 +566,7 @@ module kl_change_level
               state_nxt  = ST_DONE;
             end else begin
               empty_nxt = 1'b1;
-              node_nxt = '0;
+              node_nxt  = '0;
               state_nxt = ST_DONE;
             end
           end
@@ -803,7 +803,9 @@ module kl_change_level
 
   a_free_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_free_valid && !i_free_ready |=> o_free_valid && $stable({o_free_class, o_free_unit}));
+    o_free_valid && !i_free_ready |=> o_free_valid && $stable(
+      {o_free_class, o_free_unit}
+  ));
 `endif
 
 endmodule

@@ -32,8 +32,8 @@ package kl_change_pkg;
     stage_bases_t bases;
     bases.leaf = LINE_W'(leaf_lines);
     bases.half = LINE_W'(leaf_lines + quarter_lines(run_lines, leaf_lines));
-    bases.line = LINE_W'(leaf_lines + quarter_lines(run_lines, leaf_lines) +
-                         half_lines(run_lines, leaf_lines));
+    bases.line = LINE_W
+        '(leaf_lines + quarter_lines(run_lines, leaf_lines) + half_lines(run_lines, leaf_lines));
     return bases;
   endfunction
 
@@ -41,8 +41,7 @@ package kl_change_pkg;
     return (level > LEVEL_W'(PASS_LEVELS)) ? level - LEVEL_W'(PASS_LEVELS) : level;
   endfunction
 
-  function automatic logic [CLASS_W-1:0] stage_class(logic [LEVEL_W-1:0] stage,
-                                                     int unsigned kind);
+  function automatic logic [CLASS_W-1:0] stage_class(logic [LEVEL_W-1:0] stage, int unsigned kind);
     return CLASS_W'(STAGE_CLASSES * (32'(stage) - 1) + kind);
   endfunction
 
@@ -151,10 +150,10 @@ package kl_change_pkg;
     logic [LEVEL_W-1:0] deepest;
     logic [LEVEL_W-1:0] stage;
     logic [LEVEL_W-1:0] limit;
-    counts = '0;
-    limit = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
-    offset = change.length - LENGTH_W'(ROOT_BITS + 1);
-    target = LEVEL_W'(offset >> 3) + 1'b1;
+    counts  = '0;
+    limit   = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
+    offset  = change.length - LENGTH_W'(ROOT_BITS + 1);
+    target  = LEVEL_W'(offset >> 3) + 1'b1;
     deepest = ((offset[2:0] == 3'd7) && (target < limit)) ? target + 1'b1 : target;
     if (change.length > LENGTH_W'(ROOT_BITS)) begin
       for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin

@@ -7,19 +7,19 @@ module kl_change_record_job
     input logic i_rst_n,
 
     // one job: open, one read span or one beat write, close
-    input  logic                   i_job_valid,
-    output logic                   o_job_idle,
-    input  record_op_e             i_job_op,
-    input  logic [   RECORD_W-1:0] i_job_record,
-    input  logic                   i_job_new,
-    input  logic [     BEAT_W-1:0] i_job_beat,
-    input  logic [     BEAT_W-1:0] i_job_last,
-    input  logic [BEAT_DATA_W-1:0] i_job_data,
-    input  logic [ BEAT_WORDS-1:0] i_job_strobe,
-    input  logic                   i_job_use_open,
-    input  logic                   i_job_keep_open,
-    output logic                   o_job_done,
-    output record_status_e         o_job_status,
+    input  logic                             i_job_valid,
+    output logic                             o_job_idle,
+    input  record_op_e                       i_job_op,
+    input  logic           [   RECORD_W-1:0] i_job_record,
+    input  logic                             i_job_new,
+    input  logic           [     BEAT_W-1:0] i_job_beat,
+    input  logic           [     BEAT_W-1:0] i_job_last,
+    input  logic           [BEAT_DATA_W-1:0] i_job_data,
+    input  logic           [ BEAT_WORDS-1:0] i_job_strobe,
+    input  logic                             i_job_use_open,
+    input  logic                             i_job_keep_open,
+    output logic                             o_job_done,
+    output record_status_e                   o_job_status,
 
     // read beats as they arrive
     output logic                   o_beat_valid,
@@ -27,22 +27,22 @@ module kl_change_record_job
     output logic [BEAT_DATA_W-1:0] o_beat_data,
 
     // record agent client
-    output logic                     o_record_valid,
-    input  logic                     i_record_ready,
-    output record_op_e               o_record_op,
-    output logic [     RECORD_W-1:0] o_record_number,
-    output logic                     o_record_new,
-    output logic [RECORD_SLOT_W-1:0] o_record_slot,
-    output logic [       BEAT_W-1:0] o_record_beat,
-    output logic [       BEAT_W-1:0] o_record_last,
-    output logic [  BEAT_DATA_W-1:0] o_record_data,
-    output logic [   BEAT_WORDS-1:0] o_record_strobe,
-    input  logic                     i_record_rsp_valid,
-    input  record_status_e           i_record_rsp_status,
-    input  logic [RECORD_SLOT_W-1:0] i_record_rsp_slot,
-    input  logic [       BEAT_W-1:0] i_record_rsp_beat,
-    input  logic [  BEAT_DATA_W-1:0] i_record_rsp_data,
-    input  logic                     i_record_rsp_last
+    output logic                               o_record_valid,
+    input  logic                               i_record_ready,
+    output record_op_e                         o_record_op,
+    output logic           [     RECORD_W-1:0] o_record_number,
+    output logic                               o_record_new,
+    output logic           [RECORD_SLOT_W-1:0] o_record_slot,
+    output logic           [       BEAT_W-1:0] o_record_beat,
+    output logic           [       BEAT_W-1:0] o_record_last,
+    output logic           [  BEAT_DATA_W-1:0] o_record_data,
+    output logic           [   BEAT_WORDS-1:0] o_record_strobe,
+    input  logic                               i_record_rsp_valid,
+    input  record_status_e                     i_record_rsp_status,
+    input  logic           [RECORD_SLOT_W-1:0] i_record_rsp_slot,
+    input  logic           [       BEAT_W-1:0] i_record_rsp_beat,
+    input  logic           [  BEAT_DATA_W-1:0] i_record_rsp_data,
+    input  logic                               i_record_rsp_last
 );
 
   typedef enum logic [2:0] {
@@ -74,7 +74,7 @@ module kl_change_record_job
   logic take;
   logic failed;
 
-  assign take = (state_r == JOB_IDLE) && i_job_valid;
+  assign take   = (state_r == JOB_IDLE) && i_job_valid;
   assign failed = i_record_rsp_valid && (i_record_rsp_status != RECORD_OK);
 
   always_comb begin

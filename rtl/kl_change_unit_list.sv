@@ -23,8 +23,8 @@ module kl_change_unit_list
 
   localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(DEPTH - 1);
 
-  logic [CLASS_W-1:0] class_r[DEPTH];
-  logic [UNIT_W-1:0] unit_r[DEPTH];
+  logic [CLASS_W-1:0] class_r [DEPTH];
+  logic [ UNIT_W-1:0] unit_r  [DEPTH];
   logic [INDEX_W-1:0] head_r;
   logic [INDEX_W-1:0] tail_r;
   logic [COUNT_W-1:0] count_r;

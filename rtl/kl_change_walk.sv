@@ -14,29 +14,29 @@ module kl_change_walk
     output status_e o_status,
 
     // what the walk found
-    output logic           [LEVEL_SLOTS-1:0][RECORD_W-1:0] o_record,
-    output logic           [LEVEL_SLOTS-1:0]               o_record_new,
-    output node_word_t     [LEVEL_SLOTS-1:0]               o_old,
-    output position_word_t [LEVEL_SLOTS-1:0]               o_header,
-    output logic           [            8:0]               o_target_position,
-    output logic           [    LEVEL_W-1:0]               o_deepest,
-    output logic                                           o_leaf_valid,
-    output result_t                                        o_leaf_result,
-    output logic           [ROOT_LENGTH_W-1:0]             o_leaf_length,
+    output logic           [  LEVEL_SLOTS-1:0][RECORD_W-1:0] o_record,
+    output logic           [  LEVEL_SLOTS-1:0]               o_record_new,
+    output node_word_t     [  LEVEL_SLOTS-1:0]               o_old,
+    output position_word_t [  LEVEL_SLOTS-1:0]               o_header,
+    output logic           [              8:0]               o_target_position,
+    output logic           [      LEVEL_W-1:0]               o_deepest,
+    output logic                                             o_leaf_valid,
+    output result_t                                          o_leaf_result,
+    output logic           [ROOT_LENGTH_W-1:0]               o_leaf_length,
 
     // record jobs
-    output logic                   o_job_valid,
-    output record_op_e             o_job_op,
-    output logic [   RECORD_W-1:0] o_job_record,
-    output logic                   o_job_new,
-    output logic [     BEAT_W-1:0] o_job_beat,
-    output logic [BEAT_DATA_W-1:0] o_job_data,
-    output logic [ BEAT_WORDS-1:0] o_job_strobe,
-    output logic                   o_job_use_open,
-    output logic                   o_job_keep_open,
-    input  logic                   i_job_done,
-    input  logic                   i_job_failed,
-    input  logic [BEAT_DATA_W-1:0] i_beat_data,
+    output logic                         o_job_valid,
+    output record_op_e                   o_job_op,
+    output logic       [   RECORD_W-1:0] o_job_record,
+    output logic                         o_job_new,
+    output logic       [     BEAT_W-1:0] o_job_beat,
+    output logic       [BEAT_DATA_W-1:0] o_job_data,
+    output logic       [ BEAT_WORDS-1:0] o_job_strobe,
+    output logic                         o_job_use_open,
+    output logic                         o_job_keep_open,
+    input  logic                         i_job_done,
+    input  logic                         i_job_failed,
+    input  logic       [BEAT_DATA_W-1:0] i_beat_data,
 
     // new records, under the mutex shared by all contexts
     output logic              o_mutex_request,
@@ -136,7 +136,7 @@ module kl_change_walk
   logic [LEVEL_W-1:0] level_up;
 
   assign byte_here = level_byte(change_r.address, level_r);
-  assign level_up = level_r + 1'b1;
+  assign level_up  = level_r + 1'b1;
 
   // step of a level walk: child node word, child record word, full-length position, target
   localparam int unsigned STEP_NODE = 0;
@@ -147,7 +147,7 @@ module kl_change_walk
   logic [3:0] step_now;
   logic [3:0] steps_left;
 
-  assign step_now = steps_r & (~steps_r + 1'b1);
+  assign step_now   = steps_r & (~steps_r + 1'b1);
   assign steps_left = steps_r & ~step_now;
 
   // words decoded from the last record beat
@@ -163,10 +163,11 @@ module kl_change_walk
   assign beat_data_r = i_beat_data;
   assign top_child = record_word_t'(beat_word(beat_data_r, top_byte[1:0]));
   assign level_child = record_word_t'(beat_word(beat_data_r, byte_here[1:0]));
-  assign search_position = (search_length_r > LENGTH_W'(STRIDE_BITS)) ?
-      record_position(4'(search_length_r - LENGTH_W'(STRIDE_BITS)),
-                      level_byte(change_r.address, '0)) :
-      record_position(4'(search_length_r), top_byte);
+  assign search_position = (search_length_r > LENGTH_W'(STRIDE_BITS)) ? record_position(
+      4'(search_length_r - LENGTH_W'(STRIDE_BITS)), level_byte(change_r.address, '0)
+  ) : record_position(
+      4'(search_length_r), top_byte
+  );
   assign search_word = position_word_t'(beat_word(beat_data_r, search_position[1:0]));
 
   always_comb begin
@@ -206,7 +207,7 @@ module kl_change_walk
   logic alloc_now;
   logic created_push;
 
-  assign job_done = i_job_done;
+  assign job_done   = i_job_done;
   assign job_failed = i_job_failed;
 
   always_comb begin
@@ -262,7 +263,7 @@ module kl_change_walk
 
       // top record: default, short prefix or the /8 sub-record
       ST_TOP: begin
-        job_valid = 1'b1;
+        job_valid  = 1'b1;
         job_record = top_record;
         if (change_r.length == '0) begin
           job_beat = '0;
@@ -273,14 +274,14 @@ module kl_change_walk
         end else begin
           job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
           if (root_level) begin
-            target_position_nxt = record_position(relative_length,
-                                                  level_byte(change_r.address, '0));
+            target_position_nxt =
+                record_position(relative_length, level_byte(change_r.address, '0));
           end else begin
-            target_position_nxt = record_position(relative_length,
-                                                  level_byte(change_r.address, target_level));
+            target_position_nxt =
+                record_position(relative_length, level_byte(change_r.address, target_level));
           end
         end
-        job_last = job_beat;
+        job_last  = job_beat;
         state_nxt = ST_TOP_WAIT;
       end
       ST_TOP_WAIT: begin
@@ -314,11 +315,11 @@ module kl_change_walk
         if (i_mutex_grant) state_nxt = (create_level_r == '0) ? ST_CREATE_CHECK : ST_CREATE_ALLOC;
       end
       ST_CREATE_CHECK: begin
-        job_valid = 1'b1;
+        job_valid  = 1'b1;
         job_record = top_record;
-        job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
-        job_last = job_beat;
-        state_nxt = ST_CREATE_CHECK_WAIT;
+        job_beat   = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
+        job_last   = job_beat;
+        state_nxt  = ST_CREATE_CHECK_WAIT;
       end
       ST_CREATE_CHECK_WAIT: begin
         if (job_done) begin
@@ -495,9 +496,9 @@ module kl_change_walk
                                              level_byte(change_r.address, '0)) >> 2);
         end else begin
           job_record = top_record;
-          job_beat = BEAT_W'(record_position(4'(search_length_r), top_byte) >> 2);
+          job_beat   = BEAT_W'(record_position(4'(search_length_r), top_byte) >> 2);
         end
-        job_last = job_beat;
+        job_last  = job_beat;
         state_nxt = ST_SEARCH_WAIT;
       end
       ST_SEARCH_WAIT: begin
@@ -528,13 +529,13 @@ module kl_change_walk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
+      state_r  <= ST_IDLE;
       status_r <= STATUS_OK;
-      level_r <= '0;
+      level_r  <= '0;
     end else begin
-      state_r <= state_nxt;
+      state_r  <= state_nxt;
       status_r <= status_nxt;
-      level_r <= level_nxt;
+      level_r  <= level_nxt;
     end
   end
 

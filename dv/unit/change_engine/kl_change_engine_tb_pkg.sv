@@ -40,8 +40,8 @@ package kl_change_engine_tb_pkg;
     endfunction
 
     // the unit that owns quarter q of run line n
-    static function void run_owner(int unsigned line, int unsigned quarter, output int unsigned kind,
-                                   output int unsigned unit);
+    static function void run_owner(int unsigned line, int unsigned quarter,
+                                   output int unsigned kind, output int unsigned unit);
       int unsigned quarter_base;
       int unsigned half_base;
       int unsigned line_base;
@@ -103,7 +103,7 @@ package kl_change_engine_tb_pkg;
     endfunction
 
     function void take_leaf(walk_leaf_t leaf, int unsigned base, ref best_match_t best);
-      best.valid = 1'b1;
+      best.valid  = 1'b1;
       best.result = leaf.result;
       best.length = LENGTH_W'(base + leaf.rel_length);
     endfunction
@@ -118,7 +118,7 @@ package kl_change_engine_tb_pkg;
       int unsigned run_line_number;
       int selected;
       walk_entry_t entry;
-      base = 16 + 8 * (k - 1);
+      base  = 16 + 8 * (k - 1);
       child = '0;
       if (node.format == FORMAT_FENCE) begin
         walk_fence_line_t fence;
@@ -137,7 +137,8 @@ package kl_change_engine_tb_pkg;
         run_line_number = node.line;
         first = 4 * node.quarter;
         count = (node.format == FORMAT_QUARTER) ? 4 : (node.format == FORMAT_HALF) ? 8 : 16;
-        if ((node.format == FORMAT_HALF) && node.quarter[0]) errors.push_back("half node at odd quarter");
+        if ((node.format == FORMAT_HALF) && node.quarter[0])
+          errors.push_back("half node at odd quarter");
       end
       run = image.read(SLOT_MEM_WALK_RUN_1 + 2 * (k - 1), run_line_number);
       if (node.format != FORMAT_FENCE) begin
@@ -215,7 +216,7 @@ package kl_change_engine_tb_pkg;
     endfunction
 
     // units of a node, to account for every allocated unit
-    function void units(int unsigned k, node_ptr_t node, ref int unsigned list[$]);
+    function void node_units(int unsigned k, node_ptr_t node, ref int unsigned list[$]);
       int unsigned kind;
       int unsigned unit;
       int unsigned class_base;
@@ -293,9 +294,9 @@ package kl_change_engine_tb_pkg;
           address = k[31:0];
           if (address[31:16] != slash16) continue;
           span = 1 << (32 - length);
-          low = address[15:0];
+          low  = address[15:0];
           for (int unsigned a = low; a < low + span; a++) begin
-            paint[a].valid = 1'b1;
+            paint[a].valid  = 1'b1;
             paint[a].result = routes[k];
             paint[a].length = LENGTH_W'(length);
           end
@@ -311,12 +312,12 @@ package kl_change_engine_tb_pkg;
         masked = address & ~(32'hffff_ffff >> l);
         if (present(vrf, 8'(l), masked)) begin
           result = routes[key(vrf, 8'(l), masked)];
-          found = l;
+          found  = l;
           return 1'b1;
         end
       end
       result = '0;
-      found = 0;
+      found  = 0;
       return 1'b0;
     endfunction
   endclass
@@ -455,7 +456,7 @@ package kl_change_engine_tb_pkg;
       change.vrf = VRF_W'($urandom_range(1, knobs.vrfs));
       change.family = FAMILY_IPV4;
       change.staged = chance(knobs.staged_percent);
-      address = {slash16s[$urandom_range(0, slash16s.size() - 1)], 16'($urandom)};
+      address = {slash16s[$urandom_range(0, slash16s.size()-1)], 16'($urandom)};
       // dense third bytes so that stage-2 clusters fill up
       if (chance(60)) address[15:8] = 8'($urandom_range(0, 3));
       pick = $urandom_range(0, 99);
@@ -497,7 +498,7 @@ package kl_change_engine_tb_pkg;
         if (!context_used[c] && !vif.context_busy[c]) candidates.push_back(c);
       end
       if (candidates.size() == 0) return -1;
-      return candidates[$urandom_range(0, candidates.size() - 1)];
+      return candidates[$urandom_range(0, candidates.size()-1)];
     endfunction
 
     function status_e model_status(change_t change);
@@ -512,13 +513,20 @@ package kl_change_engine_tb_pkg;
       change_t change;
       status_e want;
       change = running[c];
-      want = model_status(change);
+      want   = model_status(change);
       if (host_failed[c]) want = STATUS_HOST_MEMORY;
       else if (edit_failed[c]) want = STATUS_CAPACITY;
       if (status != want) begin
-        error($sformatf("change %0d (op %0d len %0d addr %h vrf %0d) status %0d, expected %0d",
-                        change.tag, change.opcode, change.length, change.address[127:96],
-                        change.vrf, status, want));
+        error($sformatf(
+              "change %0d (op %0d len %0d addr %h vrf %0d) status %0d, expected %0d",
+              change.tag,
+              change.opcode,
+              change.length,
+              change.address[127:96],
+              change.vrf,
+              status,
+              want
+              ));
       end
       status_count[status]++;
       if (status == STATUS_OK) begin
@@ -529,8 +537,8 @@ package kl_change_engine_tb_pkg;
       end
       if (change.length > 16) check_slash16(change.vrf, change.address[127:112]);
       context_used[c] = 1'b0;
-      host_failed[c] = 1'b0;
-      edit_failed[c] = 1'b0;
+      host_failed[c]  = 1'b0;
+      edit_failed[c]  = 1'b0;
       completed++;
     endfunction
 
@@ -550,10 +558,10 @@ package kl_change_engine_tb_pkg;
         node_ptr_t child;
         bit more;
         best1 = '0;
-        more = rooted && walker.stage(1, node, 8'(b1), best1, child, errors);
+        more  = rooted && walker.stage(1, node, 8'(b1), best1, child, errors);
         for (int unsigned b2 = 0; b2 < 256; b2++) begin
           best_match_t best;
-          node_ptr_t unused;
+          node_ptr_t   unused;
           best = best1;
           if (more) begin
             if (walker.stage(2, child, 8'(b2), best, unused, errors)) begin
@@ -561,10 +569,19 @@ package kl_change_engine_tb_pkg;
             end
           end
           if (best != want[256*b1+b2]) begin
-            error($sformatf("vrf %0d address %h: walk %0d/%h/%0d, model %0d/%h/%0d", vrf,
-                            {slash16, 8'(b1), 8'(b2)}, best.valid, best.result, best.length,
-                            want[256*b1+b2].valid, want[256*b1+b2].result,
-                            want[256*b1+b2].length));
+            error($sformatf(
+                  "vrf %0d address %h: walk %0d/%h/%0d, model %0d/%h/%0d",
+                  vrf,
+                  {
+                    slash16, 8'(b1), 8'(b2)
+                  },
+                  best.valid,
+                  best.result,
+                  best.length,
+                  want[256*b1+b2].valid,
+                  want[256*b1+b2].result,
+                  want[256*b1+b2].length
+                  ));
             if (errors.size() < 3) begin
               walker.dump(1, node);
               if (more) walker.dump(2, child);
@@ -623,7 +640,7 @@ package kl_change_engine_tb_pkg;
           end
           if (vif.record_new[k]) records.delete(record);
           reply.slot = slot;
-          reply.due = due;
+          reply.due  = due;
           client_replies[k].push_back(reply);
         end
         RECORD_CLOSE: begin
@@ -666,7 +683,7 @@ package kl_change_engine_tb_pkg;
               reply.beat = b;
               reply.data = record_beat(slot_record[slot], b);
               reply.last = (b == vif.record_last[k]);
-              reply.due = due + (b - vif.record_beat[k]);
+              reply.due  = due + (b - vif.record_beat[k]);
               client_replies[k].push_back(reply);
               record_reads++;
             end
@@ -684,7 +701,7 @@ package kl_change_engine_tb_pkg;
       // change source
       if (!next_valid && (issued < knobs.changes)) begin
         next_change = random_change();
-        next_valid = 1'b1;
+        next_valid  = 1'b1;
       end
       vif.change_valid = 1'b0;
       if (next_valid && !key_busy(next_change)) begin
@@ -700,13 +717,13 @@ package kl_change_engine_tb_pkg;
 
       // publisher
       vif.edit_ready = chance(knobs.ready_percent) && (edits.size() < 4);
-      vif.edit_done = 1'b0;
+      vif.edit_done  = 1'b0;
       if ((edits.size() != 0) && (edits[0].due <= now)) begin
         vif.edit_done = 1'b1;
         vif.edit_context = CONTEXT_W'(edits[0].context_index);
         vif.edit_status = edits[0].status;
       end
-      vif.chain_ready = chance(knobs.ready_percent);
+      vif.chain_ready  = chance(knobs.ready_percent);
 
       // record agent
       vif.record_ready = '0;
@@ -771,8 +788,14 @@ package kl_change_engine_tb_pkg;
       if (!allocated[class_index].exists(unit)) begin
         bit [31:0] key;
         key = {6'(class_index), 26'(unit)};
-        error($sformatf("free of class %0d unit %0d, which is not allocated (%s)", class_index,
-                        unit, history.exists(key) ? history[key] : "never allocated"));
+        error($sformatf(
+              "free of class %0d unit %0d, which is not allocated (%s)",
+              class_index,
+              unit,
+              history.exists(
+                  key
+              ) ? history[key] : "never allocated"
+              ));
         return;
       end
       note(class_index, unit, later ? "deferred" : "freed");
@@ -790,9 +813,9 @@ package kl_change_engine_tb_pkg;
       if ((memory >= SLOT_MEM_WALK_LEAF_1) && (memory <= SLOT_MEM_WALK_LEAF_8)) begin
         stage = memory - SLOT_MEM_WALK_LEAF_1 + 1;
         if (request.addr >= TB_LEAF_LINES) error("leaf line written beyond the leaf memory");
-        if (!allocated[STAGE_CLASSES * (stage - 1) + 3].exists(request.addr)) begin
-          error($sformatf("leaf line %0d of stage %0d written while not allocated", request.addr,
-                          stage));
+        if (!allocated[STAGE_CLASSES*(stage-1)+3].exists(request.addr)) begin
+          error($sformatf(
+                "leaf line %0d of stage %0d written while not allocated", request.addr, stage));
         end
         return;
       end
@@ -802,18 +825,22 @@ package kl_change_engine_tb_pkg;
       end
       stage = (memory - SLOT_MEM_WALK_FENCE_1) / 2 + 1;
       if (((memory - SLOT_MEM_WALK_FENCE_1) % 2) == 0) begin
-        if (!allocated[STAGE_CLASSES * (stage - 1) + 4].exists(request.addr)) begin
-          error($sformatf("fence line %0d of stage %0d written while not allocated",
-                          request.addr, stage));
+        if (!allocated[STAGE_CLASSES*(stage-1)+4].exists(request.addr)) begin
+          error($sformatf(
+                "fence line %0d of stage %0d written while not allocated", request.addr, stage));
         end
         return;
       end
       for (int unsigned q = 0; q < 4; q++) begin
         if (!request.wmask[q]) continue;
         kl_ce_geometry::run_owner(request.addr, q, kind, unit);
-        if (!allocated[STAGE_CLASSES * (stage - 1) + kind].exists(unit)) begin
-          error($sformatf("run line %0d quarter %0d of stage %0d written while not allocated",
-                          request.addr, q, stage));
+        if (!allocated[STAGE_CLASSES*(stage-1)+kind].exists(unit)) begin
+          error($sformatf(
+                "run line %0d quarter %0d of stage %0d written while not allocated",
+                request.addr,
+                q,
+                stage
+                ));
         end
       end
     endfunction
@@ -849,9 +876,16 @@ package kl_change_engine_tb_pkg;
             routes.shorter(change.vrf, change.length, change.address[127:96], result, found);
         if ((edit.leaf_valid != has) ||
             (has && ((edit.leaf_result != result) || (edit.leaf_length != found)))) begin
-          error($sformatf("delete of /%0d: leaf %0d/%h/%0d, expected %0d/%h/%0d", change.length,
-                          edit.leaf_valid, edit.leaf_result, edit.leaf_length, has, result,
-                          found));
+          error($sformatf(
+                "delete of /%0d: leaf %0d/%h/%0d, expected %0d/%h/%0d",
+                change.length,
+                edit.leaf_valid,
+                edit.leaf_result,
+                edit.leaf_length,
+                has,
+                result,
+                found
+                ));
         end
       end else if (!edit.leaf_valid || (edit.leaf_result != change.result) ||
                    (edit.leaf_length != change.length)) begin
@@ -859,7 +893,7 @@ package kl_change_engine_tb_pkg;
       end
     endfunction
 
-    task automatic sample();
+    task automatic sample ();
       // changes
       if (vif.change_valid && vif.change_ready) begin
         running[vif.change_context] = vif.change;
@@ -924,14 +958,16 @@ package kl_change_engine_tb_pkg;
       if (vif.ancestor_valid && vif.ancestor_ready) begin
         ancestor_reply_t reply;
         if (vif.ancestor_req.write) error("write on the ancestor port");
-        reply.tag = vif.ancestor_req.tag;
-        reply.data = image.read(vif.ancestor_req.memory, vif.ancestor_req.addr);
+        reply.tag   = vif.ancestor_req.tag;
+        reply.data  = image.read(vif.ancestor_req.memory, vif.ancestor_req.addr);
         // uncorrectable words only in run lines: the run lines under a damaged fence line are
         // not known, so they would stay allocated
         reply.error = '0;
         if (((vif.ancestor_req.memory - SLOT_MEM_WALK_FENCE_1) % 2 == 1) &&
             (vif.ancestor_req.memory <= SLOT_MEM_WALK_RUN_8) &&
-            chance(knobs.ancestor_error_percent)) begin
+            chance(
+                knobs.ancestor_error_percent
+            )) begin
           reply.error = 4'($urandom_range(1, 15));
           ancestor_errors++;
         end
@@ -947,7 +983,7 @@ package kl_change_engine_tb_pkg;
       if (vif.reserve_valid && vif.reserve_ready) begin
         bit fits;
         bit covers;
-        fits = 1'b1;
+        fits   = 1'b1;
         covers = 1'b1;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           int unsigned count;
@@ -1001,14 +1037,14 @@ package kl_change_engine_tb_pkg;
       bit seen[int unsigned];
       foreach (stage1[key]) begin
         node_ptr_t children[$];
-        walker.units(1, stage1[key], reachable);
+        walker.node_units(1, stage1[key], reachable);
         walker.children(1, stage1[key], children);
-        foreach (children[i]) walker.units(2, children[i], reachable);
+        foreach (children[i]) walker.node_units(2, children[i], reachable);
       end
       foreach (reachable[i]) begin
         if (seen.exists(reachable[i])) error($sformatf("unit %h reached twice", reachable[i]));
         seen[reachable[i]] = 1'b1;
-        if (!allocated[reachable[i] >> 20].exists(reachable[i] & 20'hfffff)) begin
+        if (!allocated[reachable[i]>>20].exists(reachable[i] & 20'hfffff)) begin
           error($sformatf("reachable unit %h is not allocated", reachable[i]));
         end
       end
@@ -1027,7 +1063,7 @@ package kl_change_engine_tb_pkg;
         now++;
         drive();
         #1;
-        sample();
+        sample ();
       end
       $display("cut after %0d cycles with %0d of %0d changes completed", now, completed, issued);
     endtask
@@ -1072,25 +1108,24 @@ package kl_change_engine_tb_pkg;
         now++;
         drive();
         #1;
-        sample();
+        sample ();
       end
-      if (completed < knobs.changes) error($sformatf("only %0d of %0d changes completed",
-                                                       completed, knobs.changes));
+      if (completed < knobs.changes)
+        error($sformatf("only %0d of %0d changes completed", completed, knobs.changes));
       repeat (200) begin
         @(negedge vif.clk);
         now++;
         drive();
         #1;
-        sample();
+        sample ();
       end
       check_units();
       $display("changes %0d: ok %0d exists %0d not_found %0d capacity %0d host_memory %0d",
                completed, status_count[STATUS_OK], status_count[STATUS_EXISTS],
                status_count[STATUS_NOT_FOUND], status_count[STATUS_CAPACITY],
                status_count[STATUS_HOST_MEMORY]);
-      $display("cycles %0d, %0d per change; node writes %0d, record reads %0d, writes %0d",
-               now, now / ((completed != 0) ? completed : 1), node_writes, record_reads,
-               record_writes);
+      $display("cycles %0d, %0d per change; node writes %0d, record reads %0d, writes %0d", now,
+               now / ((completed != 0) ? completed : 1), node_writes, record_reads, record_writes);
       $display("slash16 checks %0d, reservation waits %0d, most records held by a context %0d",
                checks, reserve_waits, max_client_holds);
       $display("uncorrectable ancestor reads %0d", ancestor_errors);
