@@ -14,6 +14,8 @@ module kl_change_engine_tb;
 
   kl_change_engine_if vif (.clk(clk));
 
+  assign vif.reserve_context = u_dut.reserve_index;
+
   initial begin
     string file;
     if ($value$plusargs("dump=%s", file)) begin
@@ -110,6 +112,7 @@ module kl_change_engine_tb;
     knobs.root_percent = 10;
     knobs.staged_percent = 0;
     knobs.ancestor_error_percent = 0;
+    knobs.walk_units = 0;
     if (test == "errors") begin
       knobs.host_error_per_mille = 20;
       knobs.publisher_capacity_per_mille = 50;
@@ -117,6 +120,9 @@ module kl_change_engine_tb;
       knobs.ancestor_error_percent = 5;
     end else if (test == "reset") begin
       knobs.changes = 250;
+    end else if (test == "tight") begin
+      knobs.walk_units = 150;
+      knobs.changes = 400;
     end else if (test == "burst") begin
       knobs.changes = 2000;
       knobs.max_host_latency = 400;

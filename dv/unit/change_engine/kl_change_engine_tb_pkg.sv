@@ -336,6 +336,7 @@ package kl_change_engine_tb_pkg;
     int unsigned staged_percent;
     int unsigned ancestor_error_percent;
     longint cut_after;
+    int unsigned walk_units;
   endclass
 
   typedef struct {
@@ -407,6 +408,8 @@ package kl_change_engine_tb_pkg;
     node_ptr_t stage1[bit [31:0]];
     bit edit_failed[CONTEXTS];
     bit host_failed[CONTEXTS];
+    bit reserve_failed[CONTEXTS];
+    int unsigned reserve_refusals;
 
     // changes
     change_t running[CONTEXTS];
@@ -427,7 +430,14 @@ package kl_change_engine_tb_pkg;
       walker = new(image);
       routes = new();
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        for (int unsigned u = 0; u < kl_ce_geometry::capacity(c); u++) free_units[c].push_back(u);
+        int unsigned count;
+        count = kl_ce_geometry::capacity(c);
+        // a tight test leaves only some units of every walk class to the engine
+        if ((knobs.walk_units != 0) && (c < STAGE_CLASSES * NUM_WALK_STAGES) &&
+            (count > knobs.walk_units)) begin
+          count = knobs.walk_units;
+        end
+        for (int unsigned u = 0; u < count; u++) free_units[c].push_back(u);
         reserved[c] = 0;
       end
       answer = -1;
@@ -514,7 +524,8 @@ package kl_change_engine_tb_pkg;
       status_e want;
       change = running[c];
       want   = model_status(change);
-      if (host_failed[c]) want = STATUS_HOST_MEMORY;
+      if (reserve_failed[c]) want = STATUS_CAPACITY;
+      else if (host_failed[c]) want = STATUS_HOST_MEMORY;
       else if (edit_failed[c]) want = STATUS_CAPACITY;
       if (status != want) begin
         error($sformatf(
@@ -537,8 +548,9 @@ package kl_change_engine_tb_pkg;
       end
       if (change.length > 16) check_slash16(change.vrf, change.address[127:112]);
       context_used[c] = 1'b0;
-      host_failed[c]  = 1'b0;
-      edit_failed[c]  = 1'b0;
+      host_failed[c] = 1'b0;
+      edit_failed[c] = 1'b0;
+      reserve_failed[c] = 1'b0;
       completed++;
     endfunction
 
@@ -900,6 +912,7 @@ package kl_change_engine_tb_pkg;
         context_used[vif.change_context] = 1'b1;
         host_failed[vif.change_context] = 1'b0;
         edit_failed[vif.change_context] = 1'b0;
+        reserve_failed[vif.change_context] = 1'b0;
         issued++;
         next_valid = 1'b0;
       end
@@ -1001,6 +1014,10 @@ package kl_change_engine_tb_pkg;
         end else begin
           answer = covers ? 1 : 2;
           if (covers) reserve_waits++;
+          else begin
+            reserve_failed[vif.reserve_context] = 1'b1;
+            reserve_refusals++;
+          end
         end
       end
       if (vif.return_valid) begin
@@ -1128,7 +1145,8 @@ package kl_change_engine_tb_pkg;
                now / ((completed != 0) ? completed : 1), node_writes, record_reads, record_writes);
       $display("slash16 checks %0d, reservation waits %0d, most records held by a context %0d",
                checks, reserve_waits, max_client_holds);
-      $display("uncorrectable ancestor reads %0d", ancestor_errors);
+      $display("uncorrectable ancestor reads %0d, reservations refused %0d", ancestor_errors,
+               reserve_refusals);
     endtask
   endclass
 
