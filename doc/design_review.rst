@@ -71,8 +71,9 @@ issues).
      - High
      - The exact full-length leaf over a child moves into a header of the child node. The limit of
        256 entries is the specification's.
-     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``. Planned: all 256
-       addresses of one /16 with a /24 and a /32 each.
+     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``, the
+       ``change_engine`` unit tests (headers rebuilt as /24s over /32 clusters come and go). Planned:
+       all 256 addresses of one /16 with a /24 and a /32 each.
    * - 8
      - Fixed 44-cycle latency conflicts with in-order responses behind a recirculated lookup.
      - Medium
@@ -149,4 +150,4 @@ issues).
        with a child and a shorter match still takes two entries, so the first case is still
        refused. A companion leaf bank read with the run line would hold it.
      - ``walk_stage`` (fence header with a full line set). The refusal of the first case is a known
-       issue.
+       issue, seen in ``change_engine_dense_3``.

@@ -152,6 +152,7 @@ module kl_change_context
 
   typedef enum logic [5:0] {
     ST_IDLE,
+    ST_PREPARE,
     ST_RESERVE,
     ST_RESERVE_ANSWER,
     ST_RESERVE_PAUSE,
@@ -667,10 +668,15 @@ module kl_change_context
           new_node_nxt = '0;
           empty_nxt = '0;
           status_nxt = STATUS_OK;
-          remaining_nxt = reservation(i_change);
           reserved_nxt = 1'b0;
-          state_nxt = (reservation(i_change) == '0) ? ST_WALK : ST_RESERVE;
+          state_nxt = ST_PREPARE;
         end
+      end
+
+      // the worst case is worked out from the registered change, off the dispatcher's path
+      ST_PREPARE: begin
+        remaining_nxt = reservation(change_r);
+        state_nxt = (reservation(change_r) == '0) ? ST_WALK : ST_RESERVE;
       end
 
       // reservation, retried while only deferred units can cover it
