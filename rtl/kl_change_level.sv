@@ -451,8 +451,6 @@ module kl_change_level
       // unlink the old node, then rebuild or copy it
       ST_IDLE: begin
         if (i_start) begin
-          // a full-length prefix that appears or disappears over a child also moves the
-          // attached leaf of its own address, so the context forces a rebuild then
           rebuild_nxt = i_force_rebuild || !i_old.present;
           copy_bad_nxt = 1'b0;
           new_held_nxt = 1'b0;
