@@ -113,6 +113,7 @@ module kl_change_engine_tb;
     knobs.staged_percent = 0;
     knobs.ancestor_error_percent = 0;
     knobs.walk_units = 0;
+    knobs.ipv6_percent = 0;
     if (test == "errors") begin
       knobs.host_error_per_mille = 20;
       knobs.publisher_capacity_per_mille = 50;
@@ -120,6 +121,9 @@ module kl_change_engine_tb;
       knobs.ancestor_error_percent = 5;
     end else if (test == "reset") begin
       knobs.changes = 250;
+    end else if (test == "ipv6") begin
+      knobs.ipv6_percent = 60;
+      knobs.changes = 400;
     end else if (test == "tight") begin
       knobs.walk_units = 150;
       knobs.changes = 400;

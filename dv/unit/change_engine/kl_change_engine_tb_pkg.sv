@@ -109,16 +109,14 @@ package kl_change_engine_tb_pkg;
     endfunction
 
     // one stage: returns whether the walk continues, with the child pointer
-    function bit stage(int unsigned k, node_ptr_t node, bit [7:0] key_byte, ref best_match_t best,
-                       output node_ptr_t child, ref string errors[$]);
-      int unsigned base;
+    function bit stage(int unsigned k, int unsigned base, node_ptr_t node, bit [7:0] key_byte,
+                       ref best_match_t best, output node_ptr_t child, ref string errors[$]);
       line_t run;
       int unsigned first;
       int unsigned count;
       int unsigned run_line_number;
       int selected;
       walk_entry_t entry;
-      base  = 16 + 8 * (k - 1);
       child = '0;
       if (node.format == FORMAT_FENCE) begin
         walk_fence_line_t fence;
@@ -215,6 +213,51 @@ package kl_change_engine_tb_pkg;
       end
     endfunction
 
+    // a whole walk below the root: pass-1 levels on stages 1 to 8, pass-2 levels on stages 1 to 6
+    function best_match_t walk(bit family, node_ptr_t node, bit [127:0] address,
+                               ref string errors[$]);
+      best_match_t best;
+      node_ptr_t   child;
+      int unsigned last;
+      best = '0;
+      last = family ? 14 : 2;
+      for (int unsigned level = 1; level <= last; level++) begin
+        int unsigned k;
+        k = (level > 8) ? level - 8 : level;
+        if (!stage(
+                k, 16 + 8 * (level - 1), node, address[119-8*level-:8], best, child, errors
+            )) begin
+          return best;
+        end
+        node = child;
+      end
+      errors.push_back("a walk continues past its last level");
+      return best;
+    endfunction
+
+    // units of a node and of every node below it
+    function void tree_units(node_ptr_t root, ref int unsigned list[$]);
+      node_ptr_t   nodes [$];
+      int unsigned levels[$];
+      nodes.push_back(root);
+      levels.push_back(1);
+      while (nodes.size() != 0) begin
+        node_ptr_t   node;
+        node_ptr_t   below [$];
+        int unsigned level;
+        int unsigned k;
+        node = nodes.pop_front();
+        level = levels.pop_front();
+        k = (level > 8) ? level - 8 : level;
+        node_units(k, node, list);
+        children(k, node, below);
+        foreach (below[i]) begin
+          nodes.push_back(below[i]);
+          levels.push_back(level + 1);
+        end
+      end
+    endfunction
+
     // units of a node, to account for every allocated unit
     function void node_units(int unsigned k, node_ptr_t node, ref int unsigned list[$]);
       int unsigned kind;
@@ -269,32 +312,40 @@ package kl_change_engine_tb_pkg;
     endfunction
   endclass
 
-  // route sets of the change model
+  // route sets of the change model, both families
   class kl_ce_routes;
-    result_t routes[bit [63:0]];
+    result_t routes[bit [159:0]];
 
-    static function bit [63:0] key(bit [VRF_W-1:0] vrf, bit [7:0] length, bit [31:0] address);
-      return {12'(vrf), 8'(length), 12'd0, address};
+    static function bit [127:0] mask(bit [127:0] address, int unsigned length);
+      return address & ~({128{1'b1}} >> length);
     endfunction
 
-    function bit present(bit [VRF_W-1:0] vrf, bit [7:0] length, bit [31:0] address);
-      return routes.exists(key(vrf, length, address));
+    static function bit [159:0] key(bit family, bit [VRF_W-1:0] vrf, bit [7:0] length,
+                                    bit [127:0] address);
+      return {11'(family), 13'(vrf), 8'(length), address};
     endfunction
 
-    // longest match of lengths 17 to 32 for every address of a /16
+    function bit present(bit family, bit [VRF_W-1:0] vrf, bit [7:0] length, bit [127:0] address);
+      return routes.exists(key(family, vrf, length, address));
+    endfunction
+
+    // longest match of lengths 17 to 32 for every IPv4 address of a /16
     function void expected(bit [VRF_W-1:0] vrf, bit [15:0] slash16, ref best_match_t paint[]);
       paint = new[65536];
       foreach (paint[i]) paint[i] = '0;
       for (int unsigned length = 17; length <= 32; length++) begin
         foreach (routes[k]) begin
-          bit [31:0] address;
+          bit [127:0] address;
           int unsigned span;
           int unsigned low;
-          if ((k[63:52] != 12'(vrf)) || (k[51:44] != 8'(length))) continue;
-          address = k[31:0];
-          if (address[31:16] != slash16) continue;
+          if ((k[159:149] != 11'(FAMILY_IPV4)) || (k[148:136] != 13'(vrf)) ||
+              (k[135:128] != 8'(length))) begin
+            continue;
+          end
+          address = k[127:0];
+          if (address[127:112] != slash16) continue;
           span = 1 << (32 - length);
-          low  = address[15:0];
+          low  = address[111:96];
           for (int unsigned a = low; a < low + span; a++) begin
             paint[a].valid  = 1'b1;
             paint[a].result = routes[k];
@@ -304,14 +355,39 @@ package kl_change_engine_tb_pkg;
       end
     endfunction
 
+    // longest match of lengths 17 and above for one address
+    function best_match_t longest(bit family, bit [VRF_W-1:0] vrf, bit [127:0] address);
+      best_match_t best;
+      best = '0;
+      for (int l = family ? 128 : 32; l >= 17; l--) begin
+        if (present(family, vrf, 8'(l), mask(address, l))) begin
+          best.valid  = 1'b1;
+          best.result = routes[key(family, vrf, 8'(l), mask(address, l))];
+          best.length = LENGTH_W'(l);
+          return best;
+        end
+      end
+      return best;
+    endfunction
+
+    // prefixes of one vrf, family and /16 with lengths above 16
+    function void under(bit family, bit [VRF_W-1:0] vrf, bit [15:0] slash16,
+                        ref bit [127:0] list[$], ref int unsigned lengths[$]);
+      foreach (routes[k]) begin
+        if ((k[159:149] == 11'(family)) && (k[148:136] == 13'(vrf)) && (k[135:128] > 16) &&
+            (k[127:112] == slash16)) begin
+          list.push_back(k[127:0]);
+          lengths.push_back(k[135:128]);
+        end
+      end
+    endfunction
+
     // longest present prefix shorter than the given one that covers it, lengths 1 to 16
-    function bit shorter(bit [VRF_W-1:0] vrf, bit [7:0] length, bit [31:0] address,
+    function bit shorter(bit family, bit [VRF_W-1:0] vrf, bit [7:0] length, bit [127:0] address,
                          output result_t result, output int unsigned found);
       for (int l = int'(length) - 1; l >= 1; l--) begin
-        bit [31:0] masked;
-        masked = address & ~(32'hffff_ffff >> l);
-        if (present(vrf, 8'(l), masked)) begin
-          result = routes[key(vrf, 8'(l), masked)];
+        if (present(family, vrf, 8'(l), mask(address, l))) begin
+          result = routes[key(family, vrf, 8'(l), mask(address, l))];
           found  = l;
           return 1'b1;
         end
@@ -337,6 +413,7 @@ package kl_change_engine_tb_pkg;
     int unsigned ancestor_error_percent;
     longint cut_after;
     int unsigned walk_units;
+    int unsigned ipv6_percent;
   endclass
 
   typedef struct {
@@ -460,6 +537,7 @@ package kl_change_engine_tb_pkg;
       change_t change;
       int unsigned pick;
       bit [31:0] address;
+      bit [127:0] wide;
       bit [7:0] length;
       change = '0;
       change.tag = 16'(issued);
@@ -476,11 +554,32 @@ package kl_change_engine_tb_pkg;
       else length = 8'($urandom_range(17, 32));
       if (length == 0) address = '0;
       else address = address & ~(32'hffff_ffff >> length);
-      change.length = length;
+      change.length  = length;
       change.address = {address, 96'd0};
-      change.result = result_t'($urandom_range(0, (1 << RESULT_W) - 1));
+      change.result  = result_t'($urandom_range(0, (1 << RESULT_W) - 1));
+      // IPv6 prefixes share a few /24s and /64s below their /16, so deep clusters fill up
+      if ((knobs.ipv6_percent != 0) && chance(knobs.ipv6_percent)) begin
+        change.family = FAMILY_IPV6;
+        wide = {
+          slash16s[$urandom_range(0, slash16s.size()-1)],
+          16'($urandom),
+          32'($urandom),
+          32'($urandom),
+          32'($urandom)
+        };
+        if (chance(60)) wide[111:104] = 8'($urandom_range(0, 3));
+        if (chance(50)) wide[103:64] = 40'($urandom_range(0, 3));
+        pick = $urandom_range(0, 99);
+        if (chance(knobs.root_percent)) length = 8'($urandom_range(0, 16));
+        else if (pick < 15) length = 48;
+        else if (pick < 30) length = 64;
+        else if (pick < 40) length = 128;
+        else length = 8'($urandom_range(17, 128));
+        change.length  = length;
+        change.address = kl_ce_routes::mask(wide, length);
+      end
       pick = $urandom_range(0, 99);
-      if (routes.present(change.vrf, length, address)) begin
+      if (routes.present(change.family, change.vrf, length, change.address)) begin
         change.opcode = (pick < 50) ? OP_ROUTE_DELETE : (pick < 95) ? OP_ROUTE_MODIFY :
             OP_ROUTE_ADD;
       end else begin
@@ -491,8 +590,8 @@ package kl_change_engine_tb_pkg;
     endfunction
 
     function bit [31:0] lock_key(change_t change);
-      if (change.length <= 16) return {1'b1, 5'd0, change.vrf, 16'd0};
-      return {1'b0, 5'd0, change.vrf, change.address[127:112]};
+      if (change.length <= 16) return {1'b1, change.family, 4'd0, change.vrf, 16'd0};
+      return {1'b0, change.family, 4'd0, change.vrf, change.address[127:112]};
     endfunction
 
     function bit key_busy(change_t change);
@@ -513,7 +612,7 @@ package kl_change_engine_tb_pkg;
 
     function status_e model_status(change_t change);
       bit present;
-      present = routes.present(change.vrf, change.length, change.address[127:96]);
+      present = routes.present(change.family, change.vrf, change.length, change.address);
       if ((change.opcode == OP_ROUTE_ADD) && present) return STATUS_EXISTS;
       if ((change.opcode != OP_ROUTE_ADD) && !present) return STATUS_NOT_FOUND;
       return STATUS_OK;
@@ -533,7 +632,7 @@ package kl_change_engine_tb_pkg;
               change.tag,
               change.opcode,
               change.length,
-              change.address[127:96],
+              change.address,
               change.vrf,
               status,
               want
@@ -541,17 +640,71 @@ package kl_change_engine_tb_pkg;
       end
       status_count[status]++;
       if (status == STATUS_OK) begin
-        bit [63:0] key;
-        key = kl_ce_routes::key(change.vrf, change.length, change.address[127:96]);
+        bit [159:0] key;
+        key = kl_ce_routes::key(change.family, change.vrf, change.length, change.address);
         if (change.opcode == OP_ROUTE_DELETE) routes.routes.delete(key);
         else routes.routes[key] = change.result;
       end
-      if (change.length > 16) check_slash16(change.vrf, change.address[127:112]);
+      if ((change.length > 16) && (change.family == FAMILY_IPV4)) begin
+        check_slash16(change.vrf, change.address[127:112]);
+      end else if (change.length > 16) begin
+        check_sampled(change);
+      end
       context_used[c] = 1'b0;
       host_failed[c] = 1'b0;
       edit_failed[c] = 1'b0;
       reserve_failed[c] = 1'b0;
       completed++;
+    endfunction
+
+    // IPv6: addresses under the changed prefix and under every prefix of its /16, and random ones
+    function void check_sampled(change_t change);
+      bit [127:0] list[$];
+      int unsigned lengths[$];
+      bit [127:0] samples[$];
+      bit [31:0] key;
+      node_ptr_t node;
+      bit rooted;
+      key = {5'd0, change.family, change.vrf, change.address[127:112]};
+      rooted = stage1.exists(key);
+      node = rooted ? stage1[key] : '0;
+      checks++;
+      routes.under(change.family, change.vrf, change.address[127:112], list, lengths);
+      list.push_back(change.address);
+      lengths.push_back(change.length);
+      foreach (list[i]) begin
+        for (int unsigned n = 0; n < 3; n++) begin
+          bit [127:0] noise;
+          noise = {$urandom, $urandom, $urandom, $urandom};
+          samples.push_back(list[i] | (noise & ({128{1'b1}} >> lengths[i])));
+        end
+        samples.push_back(list[i]);
+      end
+      for (int unsigned n = 0; n < 16; n++) begin
+        samples.push_back(
+            {change.address[127:112], 16'($urandom), 32'($urandom), 32'($urandom), 32'($urandom)});
+      end
+      foreach (samples[i]) begin
+        best_match_t got;
+        best_match_t want;
+        want = routes.longest(change.family, change.vrf, samples[i]);
+        got  = rooted ? walker.walk(change.family, node, samples[i], errors) : '0;
+        if (got != want) begin
+          error($sformatf(
+                "vrf %0d family %0d address %h: walk %0d/%h/%0d, model %0d/%h/%0d",
+                change.vrf,
+                change.family,
+                samples[i],
+                got.valid,
+                got.result,
+                got.length,
+                want.valid,
+                want.result,
+                want.length
+                ));
+          return;
+        end
+      end
     endfunction
 
     // every address of the /16 through the published stage-1 node
@@ -561,7 +714,7 @@ package kl_change_engine_tb_pkg;
       node_ptr_t node;
       bit rooted;
       routes.expected(vrf, slash16, want);
-      key = {6'd0, vrf, slash16};
+      key = {5'd0, FAMILY_IPV4, vrf, slash16};
       rooted = stage1.exists(key);
       node = rooted ? stage1[key] : '0;
       checks++;
@@ -570,13 +723,13 @@ package kl_change_engine_tb_pkg;
         node_ptr_t child;
         bit more;
         best1 = '0;
-        more  = rooted && walker.stage(1, node, 8'(b1), best1, child, errors);
+        more  = rooted && walker.stage(1, 16, node, 8'(b1), best1, child, errors);
         for (int unsigned b2 = 0; b2 < 256; b2++) begin
           best_match_t best;
           node_ptr_t   unused;
           best = best1;
           if (more) begin
-            if (walker.stage(2, child, 8'(b2), best, unused, errors)) begin
+            if (walker.stage(2, 24, child, 8'(b2), best, unused, errors)) begin
               error("an IPv4 walk continues past stage 2");
             end
           end
@@ -885,7 +1038,7 @@ package kl_change_engine_tb_pkg;
       end
       if (change.opcode == OP_ROUTE_DELETE) begin
         has = (change.length > 0) &&
-            routes.shorter(change.vrf, change.length, change.address[127:96], result, found);
+            routes.shorter(change.family, change.vrf, change.length, change.address, result, found);
         if ((edit.leaf_valid != has) ||
             (has && ((edit.leaf_result != result) || (edit.leaf_length != found)))) begin
           error($sformatf(
@@ -940,7 +1093,7 @@ package kl_change_engine_tb_pkg;
           edit_failed[reply.context_index] = 1'b1;
         end else if (reply.edit.kind == EDIT_RUNS) begin
           bit [31:0] key;
-          key = {6'd0, reply.edit.vrf, reply.edit.prefix};
+          key = {5'd0, reply.edit.family, reply.edit.vrf, reply.edit.prefix};
           if (reply.edit.child_mode == CHILD_REPLACE) stage1[key] = reply.edit.child;
           else if (reply.edit.child_mode == CHILD_CLEAR) stage1.delete(key);
         end
@@ -1052,12 +1205,7 @@ package kl_change_engine_tb_pkg;
     function void check_units();
       int unsigned reachable[$];
       bit seen[int unsigned];
-      foreach (stage1[key]) begin
-        node_ptr_t children[$];
-        walker.node_units(1, stage1[key], reachable);
-        walker.children(1, stage1[key], children);
-        foreach (children[i]) walker.node_units(2, children[i], reachable);
-      end
+      foreach (stage1[key]) walker.tree_units(stage1[key], reachable);
       foreach (reachable[i]) begin
         if (seen.exists(reachable[i])) error($sformatf("unit %h reached twice", reachable[i]));
         seen[reachable[i]] = 1'b1;

@@ -66,9 +66,10 @@ asap7 platform for synthesis.
   shadow record agent with its AXI4 master and record cache (`kl_record_agent`), the write-slot
   scheduler (`kl_slot_scheduler`) and the node allocator (`kl_node_alloc`), whose conservation,
   single allocation and reuse after the grace period are proved at a small size.
-- The change engine (`kl_change_engine`) with its eight change contexts, tested for IPv4 against
-  behavioural models of the record agent, publisher, write-slot ports and allocator, with every
-  address of each touched /16 walked through the written node image after every change.
+- The change engine (`kl_change_engine`) with its eight change contexts, tested against
+  behavioural models of the record agent, publisher, write-slot ports and allocator. After every
+  IPv4 change every address of the touched /16 is walked through the written node image, and after
+  every IPv6 change (both passes) addresses under each prefix of the touched /16.
 
 ## Measured results
 
