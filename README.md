@@ -103,6 +103,13 @@ asap7 platform for synthesis.
   The change engine's dense unit test (`change_engine_dense_3`) fails on such clusters with
   `CAPACITY` until the builder emits leaf lines, and the change engine's leaf-line inputs from the
   builder are tied low until then.
+- A change context lists the units it creates and unlinks in two 40-entry lists, enough for IPv4
+  (two levels of at most 17 units each). An IPv6 change through many fence nodes can need more, and
+  its per-stage reservation saturates at 63 units when two walk levels share a stage.
+- When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
+  known and stay allocated.
+- The copy of leaf lines under leaf-backed run lines is written but untested, because the builder
+  does not emit leaf-backed nodes yet.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
