@@ -73,7 +73,8 @@ and runs once the update side is part of the block.
      - High
      - The exact full-length leaf over a child moves into a header of the child node. The limit of
        256 entries is the specification's.
-     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``. Written:
+     - ``walk_stage`` (header at entry 0 and in the fence line), ``ipv4_formats``, the
+       ``change_engine`` unit tests (headers rebuilt as /24s over /32 clusters come and go). Written:
        ``cmd_dense``.
    * - 8
      - Fixed 44-cycle latency conflicts with in-order responses behind a recirculated lookup.

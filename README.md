@@ -70,6 +70,10 @@ asap7 platform for synthesis.
   scheduler (`kl_slot_scheduler`), the node allocator (`kl_node_alloc`), whose conservation,
   single allocation and reuse after the grace period are proved at a small size, and the root
   publisher (`kl_root_publisher`) with compact roots, VRF configuration and transactions.
+- The change engine (`kl_change_engine`) with its eight change contexts, tested against
+  behavioural models of the record agent, publisher, write-slot ports and allocator. After every
+  IPv4 change every address of the touched /16 is walked through the written node image, and after
+  every IPv6 change (both passes) addresses under each prefix of the touched /16.
 
 ## Measured results
 
@@ -99,6 +103,19 @@ asap7 platform for synthesis.
 - The root publisher does not serve direct roots yet: `VRF_CONFIGURE` with the direct bit fails with
   `BUSY`, and the overlay drain is not built.
 - The scrubber and build B (host-route table) are not built.
+- A cluster that needs more than 256 entries is refused, which includes some ordinary dense clusters
+  (255 distinct /24 runs beside one address with both a child and a /17 match). A fence node can also
+  lose a slot at the end of each run line, so only clusters of up to 241 entries are sure to fit.
+  The change engine's dense unit test (`change_engine_dense_3`) fails on such clusters with
+  `CAPACITY` until the builder emits leaf lines, and the change engine's leaf-line inputs from the
+  builder are tied low until then.
+- A change context lists the units it creates and unlinks in two 40-entry lists, enough for IPv4
+  (two levels of at most 17 units each). An IPv6 change through many fence nodes can need more, and
+  its per-stage reservation saturates at 63 units when two walk levels share a stage.
+- When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
+  known and stay allocated.
+- The copy of leaf lines under leaf-backed run lines is written but untested, because the builder
+  does not emit leaf-backed nodes yet.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
