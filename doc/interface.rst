@@ -750,7 +750,7 @@ Every rule below holds while lookups run at full rate.
        taken effect, and changes after a commit wait until its flip.
    * - A next-hop or ECMP write after any other command
      - Applied after every earlier command has completed and after every lookup admitted before the
-       last earlier publication has left the block, and before any later command starts. A lookup
+       last earlier publication has made its next-hop read, and before any later command starts. A lookup
        that matched a route before a modify therefore never reads the rewritten next hop.
    * - A command that fails its field checks or reads uncorrectable from the FIFO
      - Completed after every earlier command has completed.

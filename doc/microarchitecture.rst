@@ -405,8 +405,8 @@ command that runs alone, when its unit reports done. The next command can enter 
 so a route change leaves the head in two cycles when a context is free.
 
 A route change is issued to an idle context together with its lock key, which is the VRF, the family
-and the first 16 address bits for a length above 16, and the VRF, the family and a root flag for a
-length of 16 or less. A context is idle when the dispatcher holds no key for it and its
+and the first 16 address bits for a length above 16, and the VRF and a root flag for a length of 16
+or less, so root-level changes of both families of a VRF keep their command order. A context is idle when the dispatcher holds no key for it and its
 ``i_context_busy`` bit is low, and the lowest idle context is chosen when the change is decided. A
 change whose key is held by a context waits at the head of the FIFO, and so does every later command,
 because the lock is granted in command order. Changes with different keys run in parallel in up to
@@ -700,8 +700,9 @@ family is empty when its run count is 0 and it has no default route.
    * - Request
      - Outcome
    * - Configure
-     - ``BUSY`` when the VRF has an open transaction, when direct is set (direct roots are not built
-       yet), or when the root kind changes while either family of the VRF is not empty. Otherwise
+     - ``BUSY`` when the VRF has an open transaction, when the direct root asked for is held by
+       another VRF and family, or when the root kind changes while either family of the VRF is not
+       empty. Otherwise
        the copy takes the enable bit, root kind and miss action, both pending descriptors are
        written and the VRF flips. Disabling keeps the table.
    * - Begin
@@ -725,12 +726,15 @@ the record again once, and a second failure ends the edit with ``FATAL``. A reco
 ``RECORD_HOST_ERROR`` ends an edit with ``HOST_MEMORY``, and any other failed response with
 ``FATAL``. A failure after the new lines were emitted frees them deferred and publishes nothing.
 
-The publisher's own memories report ECC events with memory numbers 42 (descriptor copy), 43 (builder
-list) and 44 (chains). ``o_idle`` is high while no job is in progress.
+The publisher's own memories report ECC events with memory numbers 44 (descriptor copy), 45 (builder
+list) and 46 (chains). ``o_idle`` is high while no job is in progress.
 
-Direct-root VRFs, their overlays and the background drain are not built yet, so a configuration that
-asks for a direct root fails with ``BUSY``, and the drain port, epoch inputs and drained-epoch
-inputs are unused.
+A direct-root VRF and family is edited like a compact root, in an overlay whose empty list is one
+pass run. The background drain is not built yet, so the entries of a direct root keep their empty
+initialization value, every route of the table lives in its overlay, and the overlay is limited to
+256 runs like a compact root. The publisher keeps the owner of each of the four direct roots. A
+configuration that gives up a direct root frees it at once, which is safe only because its entries
+are never written. The drain port and the epoch inputs are unused.
 
 Allocation classes
 ~~~~~~~~~~~~~~~~~~

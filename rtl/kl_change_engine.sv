@@ -113,9 +113,6 @@ module kl_change_engine
   localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1);
   localparam int unsigned LIST_DEPTH = 40;
 
-  // memory number of the cluster builder's own memories
-  localparam logic [7:0] MEM_CLUSTER_BUILDER = 8'd42;
-
   for (genvar k = 0; k < NUM_WALK_STAGES; k++) begin : g_geometry_check
     if ((STAGE_FENCE_LINES[k] > (1 << LINE_W)) || (STAGE_RUN_LINES[k] > (1 << LINE_W)) ||
         (STAGE_LEAF_LINES[k] > STAGE_RUN_LINES[k])) begin : g_bad_geometry

@@ -171,10 +171,12 @@ module kl_cluster_layout
   logic fence_read;
 
   assign fence_read = i_read && !i_read_packed;
-  assign fence_ram_en = fence_write || fence_read;
+
+  // the item pipeline holds random values until the first reset edge
+  assign fence_ram_en = i_rst_n && (fence_write || fence_read);
   assign fence_ram_addr = fence_write ? fence_line : i_read_line;
-  assign leaf_ram_en = leaf_write || fence_read;
-  assign packed_ram_en = packed_write || (i_read && i_read_packed);
+  assign leaf_ram_en = i_rst_n && (leaf_write || fence_read);
+  assign packed_ram_en = i_rst_n && (packed_write || (i_read && i_read_packed));
 
   kl_ram #(
       .DEPTH (LAYOUT_LINES),

@@ -116,9 +116,10 @@ module kl_cmd_dispatch
   function automatic lock_key_t lock_key(logic [VRF_W-1:0] vrf, logic family,
                                          logic [LENGTH_W-1:0] length, logic [ROOT_BITS-1:0] prefix);
     lock_key_t key;
+    // root-level changes of both families share one key, so they stay in command order per vrf
     key.vrf = vrf;
-    key.family = family;
     key.root = (length <= LENGTH_W'(ROOT_BITS));
+    key.family = key.root ? 1'b0 : family;
     key.prefix = key.root ? '0 : prefix;
     return key;
   endfunction

@@ -73,7 +73,7 @@ module kl_root_publisher
 
     // grace periods
     // verilator lint_off UNUSEDSIGNAL
-    // the drain port and the epochs serve direct roots, which are not built yet
+    // the drain port and the epochs serve the overlay drain, which is not built yet
     input epoch_t i_epoch,
     input logic   i_drain_epoch_valid,
     input epoch_t i_drain_epoch,
@@ -266,6 +266,9 @@ module kl_root_publisher
   logic [FAMILIES-1:0] copy_valid_pair;
   logic kind_change;
   logic both_empty;
+  logic direct_taken;
+  logic [NUM_DIRECT_ROOTS-1:0] owner_valid_r;
+  logic [NUM_DIRECT_ROOTS-1:0][VRF_W:0] owner_key_r;
 
   // record requests
   logic record_valid_r;
@@ -490,6 +493,25 @@ module kl_root_publisher
   assign kind_change = (current_r[family_r].descriptor.direct != control_r.direct) ||
       (control_r.direct && (current_r[family_r].descriptor.direct_index != control_r.direct_index));
   assign both_empty = table_empty(current_r[0]) && table_empty(current_r[1]);
+  assign direct_taken = control_r.direct && owner_valid_r[control_r.direct_index] &&
+      (owner_key_r[control_r.direct_index] != {vrf_r, family_r});
+
+  // Direct-root owners. The entries of a direct root are never written while overlays are not
+  // drained, so a root can pass to another table as soon as its owner gives it up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owner_valid_r <= '0;
+    end else if ((state_r == STATE_DECIDE) && (job_r == JOB_CONFIGURE) && !chain_hit &&
+                 !direct_taken && !(kind_change && !both_empty)) begin
+      if (current_r[family_r].descriptor.direct) begin
+        owner_valid_r[current_r[family_r].descriptor.direct_index] <= 1'b0;
+      end
+      if (control_r.direct) begin
+        owner_valid_r[control_r.direct_index] <= 1'b1;
+        owner_key_r[control_r.direct_index] <= {vrf_r, family_r};
+      end
+    end
+  end
   assign cached = cache_valid_r && (cache_key_r == {vrf_r, family_r}) &&
       (current_r[family_r].runs != '0);
 
@@ -558,8 +580,7 @@ module kl_root_publisher
           old_root_r <= current_r[family_r].descriptor.root;
           case (job_r)
             JOB_CONFIGURE: begin
-              // direct roots are refused until their overlay drain is built
-              if (chain_hit || control_r.direct || (kind_change && !both_empty)) begin
+              if (chain_hit || direct_taken || (kind_change && !both_empty)) begin
                 status_r <= STATUS_BUSY;
                 state_r  <= STATE_REPORT;
               end else begin
@@ -1202,7 +1223,7 @@ module kl_root_publisher
   assign o_flip_req_valid = flip_valid_r && i_rst_n;
   assign o_flip_req_vrf = vrf_r;
 
-  // the drain port serves direct roots, which are refused for now
+  // overlays are not drained yet, so the drain port stays idle
   assign o_drain_valid = 1'b0;
   assign o_drain_req = '0;
 

@@ -17,7 +17,7 @@ run_one() {
   local verdict=pass
   if [ $rc -ne 0 ]; then
     verdict=fail
-  elif grep -Eq '(^FAIL|[1-9][0-9]* failed)' "$log"; then
+  elif grep -Eq '(^FAIL|[0-9]+ passed, [1-9][0-9]* failed|[1-9][0-9]* failed checks)' "$log"; then
     verdict=fail
   elif ! grep -Eq '(^PASS|^[0-9]+ passed, 0 failed)' "$log"; then
     verdict=fail

@@ -114,7 +114,8 @@ class kl_tb_host_memory;
     int chosen;
     vif.arready = !in_reset && kl_tb_random::chance(ready_percent);
     vif.awready = !in_reset && kl_tb_random::chance(ready_percent);
-    vif.wready  = !in_reset && kl_tb_random::chance(ready_percent);
+    // write data waits for its address, which AXI4 allows a slave to require
+    vif.wready  = !in_reset && (write_addresses.size() != 0) && kl_tb_random::chance(ready_percent);
     vif.rvalid  = 0;
     vif.bvalid  = 0;
     if (in_reset) return;

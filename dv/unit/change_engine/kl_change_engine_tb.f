@@ -9,6 +9,7 @@ rtl/kl_ram.sv
 rtl/kl_line_queue.sv
 rtl/kl_cluster_copy.sv
 rtl/kl_cluster_expand.sv
+rtl/kl_cluster_layout.sv
 rtl/kl_cluster_builder.sv
 rtl/kl_change_arbiter.sv
 rtl/kl_change_unit_list.sv
