@@ -8,8 +8,10 @@ SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # report sections that a timing run must write
 # The synthesized netlist has no fanout buffers, so its timing is reported again after
 # pre-placement buffering. The buffers stay in memory and the netlist is not changed.
-SYN_SECTIONS := cells macros netlist_worst_setup_slack netlist_worst_path buffered_worst_setup_slack \
-  buffered_tns path_groups group_worst_paths root_combine ecmp_member_select top_paths end
+SYN_UNIT_SECTIONS := cells macros netlist_worst_setup_slack netlist_worst_path \
+  buffered_worst_setup_slack buffered_tns top_paths data_worst_setup_slack data_tns data_top_paths \
+  input_worst_path output_worst_path end
+SYN_SECTIONS := $(SYN_UNIT_SECTIONS) path_groups group_worst_paths root_combine ecmp_member_select
 
 define SYN_TIMING_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
@@ -80,6 +82,30 @@ section top_paths
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
   -format full -fields {fanout} -digits 1 >> $$report
 
+# Data paths only: the reset input reaches every register through an unbuffered tree until
+# placement, so its paths are left to the layout run.
+set_false_path -from [get_ports i_rst_n]
+section data_worst_setup_slack
+report_worst_slack -max -digits 1 >> $$report
+section data_tns
+report_tns -max -digits 1 >> $$report
+section data_top_paths
+report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -sort_by_slack \
+  -format full -fields {fanout} -digits 1 >> $$report
+
+# The units pass tokens and addresses to each other without a register, so a path between two
+# units is timed in halves against the input and output budgets of the constraints. Its slack is
+# the sum of the two halves' slacks less the two budgets.
+section input_worst_path
+report_checks -path_delay max -from [all_inputs -no_clocks] -group_path_count 10 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -format full -fields {fanout} -digits 1 >> $$report
+section output_worst_path
+report_checks -path_delay max -to [all_outputs] -group_path_count 10 -endpoint_path_count 1 \
+  -format full -fields {fanout} -digits 1 >> $$report
+
+# the rest names the units of kl_lpm
+if {$$::env(DESIGN_NAME) eq "kl_lpm"} {
+
 # path groups by capturing unit
 group_path -name input -from [all_inputs -no_clocks]
 group_path -name output -to [all_outputs]
@@ -112,6 +138,8 @@ report_checks -path_delay max \
   -from [paths_from {u_result_stage.u_ecmp_*_ram.line_r* u_result_stage.select_*_r*}] \
   -format full -fields {fanout} -digits 1 >> $$report
 
+}
+
 section end
 endef
 
@@ -121,7 +149,7 @@ $(SYN_DIR)/timing.tcl: mk/syn.mk | $(SYN_DIR)
 $(SYN_DIR):
 	mkdir -p $@
 
-# $(1) is the size variant
+# $(1) is the variant, $(2) the report sections it must write
 define syn_run
 	@start=$$(date +%s); \
 	$(SYN_FLOW) FLOW_VARIANT=$(1) synth && \
@@ -129,7 +157,7 @@ define syn_run
 	rm -f $(SYN_DIR)/timing-$(1).rpt
 	$(SYN_FLOW) FLOW_VARIANT=$(1) CORNERS=WC run RUN_SCRIPT=$(abspath $(SYN_DIR))/timing.tcl \
 	  RUN_LOG_NAME_STEM=timing
-	@for section in $(SYN_SECTIONS); do \
+	@for section in $(2); do \
 	  grep -q "^== $$section$$" $(SYN_DIR)/timing-$(1).rpt || \
 	    { echo "synth-$(1): section $$section missing from $(SYN_DIR)/timing-$(1).rpt"; exit 1; }; \
 	done
@@ -139,9 +167,30 @@ define syn_run
 	  $(SYN_DIR)/timing-$(1).rpt
 endef
 
-.PHONY: synth synth-small
+.PHONY: synth synth-small synth-units
 synth: $(SYN_DIR)/timing.tcl
-	$(call syn_run,full)
+	$(call syn_run,full,$(SYN_SECTIONS))
 
 synth-small: $(SYN_DIR)/timing.tcl
-	$(call syn_run,small)
+	$(call syn_run,small,$(SYN_SECTIONS))
+
+# the full-size design one unit at a time, from the same configuration and constraints
+SYN_UNITS := root_stage walk1 result_stage walk2 walk3 front_end completion_buffer epoch_tracker csr \
+  walk5 walk4 walk6 walk7 walk8
+
+define syn_unit_target
+.PHONY: synth-unit-$(1)
+synth-unit-$(1): $(SYN_DIR)/timing.tcl
+	$$(call syn_run,unit_$(1),$(SYN_UNIT_SECTIONS))
+endef
+$(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_target,$(unit))))
+
+synth-units:
+	@for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-unit-$$unit || exit 1; done
+	@for unit in $(SYN_UNITS); do \
+	  report=$(SYN_DIR)/timing-unit_$$unit.rpt; \
+	  printf '%-18s %s cells, %s macros, data slack %s\n' $$unit \
+	    "$$(awk '/^== cells/ { getline; print $$3 }' $$report)" \
+	    "$$(awk '/^== macros/ { on = 1; next } /^== / { on = 0 } on { n += $$2 } END { print n + 0 }' $$report)" \
+	    "$$(awk '/^== data_worst_setup_slack/ { getline; print $$NF }' $$report)"; \
+	done

@@ -1,11 +1,38 @@
 export PLATFORM = asap7
-export DESIGN_NAME = kl_lpm
-export DESIGN_NICKNAME = kl_lpm
 
 KL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-# size variant: full, or small for layout (every root and walk-stage memory at 1K lines)
+# variant: full, small (every root and walk-stage memory at 1K lines), or one unit of the
+# full-size design (unit_<name>), which keeps the sizes that kl_lpm gives it
 export FLOW_VARIANT ?= full
+
+KL_UNIT_root_stage = kl_root_stage ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384
+KL_UNIT_walk1 = kl_walk_stage STAGE 1 FENCE_LINES 24576 RUN_LINES 98304
+KL_UNIT_walk2 = kl_walk_stage STAGE 2 FENCE_LINES 8192 RUN_LINES 32768
+KL_UNIT_walk3 = kl_walk_stage STAGE 3 FENCE_LINES 4096 RUN_LINES 32768
+KL_UNIT_walk4 = kl_walk_stage STAGE 4 FENCE_LINES 4096 RUN_LINES 32768
+KL_UNIT_walk5 = kl_walk_stage STAGE 5 FENCE_LINES 1024 RUN_LINES 8192
+KL_UNIT_walk6 = kl_walk_stage STAGE 6 FENCE_LINES 1024 RUN_LINES 8192
+KL_UNIT_walk7 = kl_walk_stage STAGE 7 FENCE_LINES 1024 RUN_LINES 8192
+KL_UNIT_walk8 = kl_walk_stage STAGE 8 FENCE_LINES 1024 RUN_LINES 8192
+KL_UNIT_result_stage = kl_result_stage
+KL_UNIT_front_end = kl_front_end INIT_DEPTH 98304
+KL_UNIT_completion_buffer = kl_completion_buffer
+KL_UNIT_epoch_tracker = kl_epoch_tracker
+KL_UNIT_csr = kl_csr NUM_ECC_SOURCES 26
+
+KL_UNIT_SPEC = $(KL_UNIT_$(patsubst unit_%,%,$(FLOW_VARIANT)))
+
+ifneq ($(filter unit_%,$(FLOW_VARIANT)),)
+ifeq ($(KL_UNIT_SPEC),)
+$(error unknown unit variant $(FLOW_VARIANT))
+endif
+export DESIGN_NAME = $(firstword $(KL_UNIT_SPEC))
+export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(KL_UNIT_SPEC)),$(KL_UNIT_SPEC))
+else
+export DESIGN_NAME = kl_lpm
+endif
+export DESIGN_NICKNAME = kl_lpm
 
 ifeq ($(FLOW_VARIANT),small)
 export VERILOG_TOP_PARAMS = ROOT_FENCE_LINES 1024 ROOT_RUN_LINES 1024 \

@@ -1,4 +1,4 @@
-current_design kl_lpm
+current_design $::env(DESIGN_NAME)
 
 # times in ps
 set clk_period 2780
