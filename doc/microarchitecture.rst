@@ -182,8 +182,13 @@ Memories and the RAM wrapper
 ----------------------------
 
 Every RAM is a ``kl_ram``: one port, per-word write enables and poison, a registered read after the
-bank multiplexer, and SECDED per word. Arrays over 4,096 bits are built from the platform's SRAM
-macros for synthesis.
+bank multiplexer, and SECDED per word. An array of up to 4,096 bits is a flop array. A larger one is
+built from one of the platform's SRAM macros, the one with the smallest footprint including its
+placement halo. Each word takes its own columns of macros (the codeword padded to a whole number of
+macro widths), and the lines are split into banks of the macro's row count. The address picks a
+bank and a row, a bank's columns are enabled for a read or for a write of their word, and the bank
+number is registered beside the macro read so that it drives the bank multiplexer in the next
+cycle.
 
 SECDED code
 ~~~~~~~~~~~
@@ -198,10 +203,16 @@ inverted, so it always decodes as uncorrectable.
 Simulation array
 ~~~~~~~~~~~~~~~~
 
-In simulation a ``kl_ram`` of DEPTH lines, WORDS words and WORD_W data bits per word keeps its
-contents in ``mem_r[DEPTH]``, a module-scope array of ``WORDS * (WORD_W + C)`` bits per line. Word w
-occupies bits ``w * (WORD_W + C)`` upwards. Testbenches load tables and inject errors through it by
-hierarchical reference. The instances are the following.
+Simulation builds the same banks, columns, enables and bank multiplexer as synthesis. Only the
+macro itself differs: without ``SYNTHESIS`` defined, each macro column is a behavioural model in
+``kl_ram`` that returns the addressed row after the sampling edge of a read and an undefined value
+after a write or an idle cycle. The models keep their rows in one array for the whole RAM, so a
+``kl_ram`` of DEPTH lines, WORDS words and WORD_W data bits per word holds its contents in
+``mem_r[DEPTH]``, a module-scope array of ``WORDS * (WORD_W + C)`` bits per line, whether it is a
+flop array or built from macros. Word w occupies bits ``w * (WORD_W + C)`` upwards. Line l is row
+``l % R`` of bank ``l / R`` for a macro of R rows, and the pad bits above a codeword are not stored
+there. Testbenches load tables and inject errors through ``mem_r`` by hierarchical reference. The
+instances are the following.
 
 .. list-table::
    :header-rows: 1

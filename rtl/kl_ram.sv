@@ -62,28 +62,7 @@ module kl_ram #(
     if (read_r) line_r <= read_line;
   end
 
-`ifndef SYNTHESIS
-
-  // behavioural array, read at the sampling edge like the macros
-  logic [LINE_W-1:0] mem_r       [DEPTH];
-  logic [LINE_W-1:0] mem_rdata_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_en && i_we) begin
-      for (int unsigned w = 0; w < WORDS; w++) begin
-        if (i_wmask[w]) mem_r[i_addr][w*CODE_W+:CODE_W] <= write_line[w*CODE_W+:CODE_W];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (read) mem_rdata_r <= mem_r[i_addr];
-  end
-
-  assign read_line = mem_rdata_r;
-
-`else
-
+  // macro choice
   localparam int unsigned ARRAY_MAX_BITS = 4096;
 
   typedef enum logic [2:0] {
@@ -152,15 +131,27 @@ module kl_ram #(
     return best;
   endfunction
 
-  if (DEPTH * LINE_W <= ARRAY_MAX_BITS) begin : g_array
+  localparam bit FLOP_ARRAY = DEPTH * LINE_W <= ARRAY_MAX_BITS;
+  localparam macro_e MACRO = macro_select(DEPTH, WORDS, CODE_W);
 
-    logic [LINE_W-1:0] array_r[DEPTH];
+  // The flop array of a small RAM. In simulation it also holds the contents of the macro columns,
+  // so testbenches reach every RAM through mem_r whatever it is built from.
+`ifdef SYNTHESIS
+  localparam int unsigned STORED_LINES = FLOP_ARRAY ? DEPTH : 1;
+`else
+  localparam int unsigned STORED_LINES = DEPTH;
+`endif
+
+  logic [LINE_W-1:0] mem_r[STORED_LINES];
+
+  if (FLOP_ARRAY) begin : g_array
+
     logic [ADDR_W-1:0] address_r;
 
     always_ff @(posedge i_clk) begin
       if (i_en && i_we) begin
         for (int unsigned w = 0; w < WORDS; w++) begin
-          if (i_wmask[w]) array_r[i_addr][w*CODE_W+:CODE_W] <= write_line[w*CODE_W+:CODE_W];
+          if (i_wmask[w]) mem_r[i_addr][w*CODE_W+:CODE_W] <= write_line[w*CODE_W+:CODE_W];
         end
       end
     end
@@ -169,11 +160,10 @@ module kl_ram #(
       address_r <= i_addr;
     end
 
-    assign read_line = array_r[address_r];
+    assign read_line = mem_r[address_r];
 
   end else begin : g_macro
 
-    localparam macro_e MACRO = macro_select(DEPTH, WORDS, CODE_W);
     localparam int unsigned MACRO_W = MACRO_SHAPE[MACRO].bits;
     localparam int unsigned MACRO_ROWS = MACRO_SHAPE[MACRO].rows;
     localparam int unsigned ROW_W = $clog2(MACRO_ROWS);
@@ -182,11 +172,14 @@ module kl_ram #(
     localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
     localparam int unsigned SLICE_W = COLUMNS * MACRO_W;
 
+    localparam int unsigned LINE_INDEX_W = $clog2(BANKS * MACRO_ROWS);
+
     logic [ROW_W-1:0] row;
     logic [BANK_W-1:0] bank;
-    logic [WORDS*SLICE_W-1:0] slice_wdata;
+    logic [WORDS-1:0] bank_select[BANKS];
     // verilator lint_off UNUSEDSIGNAL
     // the pad columns above each codeword are written with zeros and never read
+    logic [WORDS*SLICE_W-1:0] slice_wdata;
     logic [WORDS*SLICE_W-1:0] bank_rdata[BANKS];
     logic [WORDS*SLICE_W-1:0] selected_rdata;
     // verilator lint_on UNUSEDSIGNAL
@@ -225,10 +218,12 @@ module kl_ram #(
         logic select;
 
         assign select = i_en && (bank == BANK) && (!i_we || i_wmask[w]);
+        assign bank_select[b][w] = select;
 
         for (genvar c = 0; c < COLUMNS; c++) begin : g_column
           localparam int unsigned LSB = w * SLICE_W + c * MACRO_W;
 
+`ifdef SYNTHESIS
           case (MACRO)
             FAKERAM7_2048X39: begin : g_fakeram7_2048x39
               fakeram7_2048x39 u_macro (
@@ -311,13 +306,47 @@ module kl_ram #(
               );
             end
           endcase
+`else
+          // Behavioural macro column. It holds bits [LSB, LSB + MACRO_W) of its bank's rows,
+          // which are the codeword bits STORED_W wide at STORED_LSB of mem_r line {bank, row}.
+          // The pad bits above a codeword read back as zeros.
+          localparam int unsigned STORED_W = (CODE_W - c * MACRO_W < MACRO_W) ?
+              CODE_W - c * MACRO_W : MACRO_W;
+          localparam int unsigned STORED_LSB = w * CODE_W + c * MACRO_W;
+
+          logic [LINE_INDEX_W-1:0] line;
+          logic [     MACRO_W-1:0] rdata_r;
+
+          assign line = LINE_INDEX_W'({BANK, row});
+
+          // read data is undefined after a write or an idle cycle
+          always_ff @(posedge i_clk) begin
+            if (select && !i_we) rdata_r <= MACRO_W'(mem_r[line][STORED_LSB+:STORED_W]);
+            else rdata_r <= 'x;
+          end
+
+          assign bank_rdata[b][LSB+:MACRO_W] = rdata_r;
+`endif
         end
       end
     end
 
-  end
-
+`ifndef SYNTHESIS
+    // Writes of the behavioural macro columns. The columns of a word share their enable and
+    // write data, and mem_r may be written by one process only, so the writes are made here.
+    always_ff @(posedge i_clk) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        for (int unsigned w = 0; w < WORDS; w++) begin
+          if (bank_select[b][w] && i_we) begin
+            mem_r[LINE_INDEX_W'(b*MACRO_ROWS)+LINE_INDEX_W'(row)][w*CODE_W+:CODE_W] <=
+                slice_wdata[w*SLICE_W+:CODE_W];
+          end
+        end
+      end
+    end
 `endif
+
+  end
 
   // assertions
 `ifndef SYNTHESIS

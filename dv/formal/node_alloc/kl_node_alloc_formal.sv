@@ -252,7 +252,7 @@ module kl_node_alloc_formal
     assign buffer_count = u_node_alloc.g_class[c].u_free_list.buffer_count_r;
     assign fetch = u_node_alloc.g_class[c].u_free_list.fetch_r;
     assign buffer_unit = u_node_alloc.g_class[c].u_free_list.buffer_unit_r;
-    assign word = u_node_alloc.g_class[c].u_free_list.u_ram.g_array.array_r;
+    assign word = u_node_alloc.g_class[c].u_free_list.u_ram.mem_r;
 
     assign pending = count_t'(fetch[0]) + count_t'(fetch[1]);
     assign ring_size = pending + fetchable + deferred;

@@ -3,7 +3,9 @@ module kl_ram_tb #(
     parameter int unsigned WORDS = 4,
     parameter int unsigned WORD_W = 128,
     parameter int unsigned SEED = 1,
-    parameter int unsigned OPERATIONS = 20000
+    parameter int unsigned OPERATIONS = 20000,
+    // macro the wrapper must pick, in the order of its macro list, or -1 for a flop array
+    parameter int EXPECT_MACRO = 4
 );
 
   import kl_secded_model_pkg::*;
@@ -15,13 +17,6 @@ module kl_ram_tb #(
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned DATA_W = WORDS * WORD_W;
   localparam int unsigned SWEEP_PAIRS_MAX = 10000;
-
-  // the macro configuration has no mem_r, so errors are injected only into the behavioural array
-`ifdef SYNTHESIS
-  localparam bit INJECT = 1'b0;
-`else
-  localparam bit INJECT = 1'b1;
-`endif
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [DATA_W-1:0] data_t;
@@ -150,7 +145,6 @@ module kl_ram_tb #(
         hold_checked++;
       end
     end
-`ifndef SYNTHESIS
     if (pipe[0].write) begin
       line_t stored;
       stored = dut.mem_r[pipe[0].address];
@@ -158,7 +152,6 @@ module kl_ram_tb #(
             "line %0d stored %h, expected %h", pipe[0].address, stored, shadow[pipe[0].address]));
       layout_checked++;
     end
-`endif
     pipe[1] = pipe[0];
 
     request = '{default: '0};
@@ -195,13 +188,13 @@ module kl_ram_tb #(
     drive(1'b1, 1'b1, address, data, mask, poisoned);
   endtask
 
-  // flips stored bits in an idle cycle, so no request in flight samples the line halfway
+  // Flips stored bits after two idle cycles, so no read in flight samples the line halfway. A flop
+  // array reads its line in the cycle after the address edge.
   task automatic inject(int address, line_t flips);
     idle();
-`ifndef SYNTHESIS
+    idle();
     dut.mem_r[address] = dut.mem_r[address] ^ flips;
     shadow[address] = shadow[address] ^ flips;
-`endif
   endtask
 
   function automatic line_t word_bit(int unsigned word, int unsigned position);
@@ -328,7 +321,7 @@ module kl_ram_tb #(
         read(address);
       end else if (choice < 70) begin
         write(address, random_data(), random_mask(), random_poison(5));
-      end else if (choice < 85 || !INJECT) begin
+      end else if (choice < 85) begin
         idle();
       end else if (choice < 91) begin
         inject(address, word_bit($urandom_range(WORDS - 1, 0), $urandom_range(CODE_W - 1, 0)));
@@ -365,13 +358,21 @@ module kl_ram_tb #(
     for (int address = 0; address < DEPTH; address++) write(address, random_data(), '1, '0);
     for (int address = 0; address < DEPTH; address++) read(address);
 
-    hold_test();
-    if (INJECT) begin
-      single_sweep(0);
-      single_sweep(DEPTH - 1);
-      single_sweep(random_address());
-      double_sweep(random_address(), $urandom_range(WORDS - 1, 0));
+    // storage the wrapper built
+    if (dut.FLOP_ARRAY) begin
+      $display("kl_ram %0dx%0dx%0d: flop array", DEPTH, WORDS, WORD_W);
+      check(EXPECT_MACRO < 0, $sformatf("flop array, expected macro %0d", EXPECT_MACRO));
+    end else begin
+      $display("kl_ram %0dx%0dx%0d: %s", DEPTH, WORDS, WORD_W, dut.MACRO.name());
+      check(int'(dut.MACRO) == EXPECT_MACRO, $sformatf(
+            "macro %s, expected %0d", dut.MACRO.name(), EXPECT_MACRO));
     end
+
+    hold_test();
+    single_sweep(0);
+    single_sweep(DEPTH - 1);
+    single_sweep(random_address());
+    double_sweep(random_address(), $urandom_range(WORDS - 1, 0));
     poison_test();
     mask_test();
     random_phase();
