@@ -211,8 +211,9 @@ after a write or an idle cycle. The models keep their rows in one array for the 
 ``mem_r[DEPTH]``, a module-scope array of ``WORDS * (WORD_W + C)`` bits per line, whether it is a
 flop array or built from macros. Word w occupies bits ``w * (WORD_W + C)`` upwards. Line l is row
 ``l % R`` of bank ``l / R`` for a macro of R rows, and the pad bits above a codeword are not stored
-there. Testbenches load tables and inject errors through ``mem_r`` by hierarchical reference. The
-instances are the following.
+there. Testbenches load tables and inject errors through ``mem_r`` by hierarchical reference. A
+flop array reads its line in the cycle after the address edge, so a change to ``mem_r`` in that
+cycle reaches the read in flight. The instances are the following.
 
 .. list-table::
    :header-rows: 1

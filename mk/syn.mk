@@ -167,8 +167,11 @@ define syn_run
 	  $(SYN_DIR)/timing-$(1).rpt
 endef
 
-.PHONY: synth synth-small synth-units
-synth: $(SYN_DIR)/timing.tcl
+.PHONY: synth synth-flat synth-small synth-units synth-breakdown
+synth: synth-units
+
+# the whole full-size design in one run, which does not finish in gate mapping on a shared machine
+synth-flat: $(SYN_DIR)/timing.tcl
 	$(call syn_run,full,$(SYN_SECTIONS))
 
 synth-small: $(SYN_DIR)/timing.tcl
@@ -189,8 +192,14 @@ synth-units:
 	@for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-unit-$$unit || exit 1; done
 	@for unit in $(SYN_UNITS); do \
 	  report=$(SYN_DIR)/timing-unit_$$unit.rpt; \
+	  test -f $$report || { echo "synth-units: $$report missing"; exit 1; }; \
 	  printf '%-18s %s cells, %s macros, data slack %s\n' $$unit \
 	    "$$(awk '/^== cells/ { getline; print $$3 }' $$report)" \
 	    "$$(awk '/^== macros/ { on = 1; next } /^== / { on = 0 } on { n += $$2 } END { print n + 0 }' $$report)" \
 	    "$$(awk '/^== data_worst_setup_slack/ { getline; print $$NF }' $$report)"; \
 	done
+
+# where the gates of the 1K-line build are, before mapping (Yosys generic gates, hierarchy kept)
+synth-breakdown: | $(SYN_DIR)
+	$(YOSYS) -q -l $(SYN_DIR)/breakdown.log -p 'script syn/breakdown.ys; tee -q -o $(SYN_DIR)/breakdown.txt stat'
+	python3 scripts/syn_breakdown.py $(SYN_DIR)/breakdown.txt
