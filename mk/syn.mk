@@ -193,10 +193,12 @@ synth-units:
 	@for unit in $(SYN_UNITS); do \
 	  report=$(SYN_DIR)/timing-unit_$$unit.rpt; \
 	  test -f $$report || { echo "synth-units: $$report missing"; exit 1; }; \
-	  printf '%-18s %s cells, %s macros, data slack %s\n' $$unit \
+	  printf '%-18s %s cells, %s macros, data slack %s, input %s, output %s\n' $$unit \
 	    "$$(awk '/^== cells/ { getline; print $$3 }' $$report)" \
 	    "$$(awk '/^== macros/ { on = 1; next } /^== / { on = 0 } on { n += $$2 } END { print n + 0 }' $$report)" \
-	    "$$(awk '/^== data_worst_setup_slack/ { getline; print $$NF }' $$report)"; \
+	    "$$(awk '/^== data_worst_setup_slack/ { getline; print $$NF }' $$report)" \
+	    "$$(awk '/^== input_worst_path/ { on = 1 } on && /slack \(/ { print $$1; exit }' $$report)" \
+	    "$$(awk '/^== output_worst_path/ { on = 1 } on && /slack \(/ { print $$1; exit }' $$report)"; \
 	done
 
 # where the gates of the 1K-line build are, before mapping (Yosys generic gates, hierarchy kept)
