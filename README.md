@@ -53,7 +53,8 @@ The full-size design is synthesized one unit at a time (`make synth`). A whole-d
 size (`make synth-flat`) does not finish on a shared 8-core machine: it was stopped after 45 minutes
 in gate mapping. Each unit run uses the same `syn/config.mk` and `syn/constraint.sdc`, with the sizes
 that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself only connects the
-units. A unit is timed at the slow corner after pre-placement buffering, with ideal clocks and wires,
+units. The fourteen runs take about an hour on a shared machine, the root stage longest (9 to 21
+minutes), and a synthesis step peaks below 1 GB. A unit is timed at the slow corner after pre-placement buffering, with ideal clocks and wires,
 on data paths only: the reset input reaches every register through a tree that is not buffered
 before placement, so its paths are left to the layout run. The unit's ports get the block's port
 budgets of a quarter period each way.
@@ -68,7 +69,7 @@ removes. This is most visible in the CSR unit (37,898 cells alone, about 14,500 
 
 | Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack | Worst path, logic cells (with buffers) |
 | --- | --- | --- | --- | --- |
-| Root stage (`root_stage`) | 189,993 | 1,332 | +592.6 ps | `u_root_run_ram.line_r[872]` to `o_token[14]`, 24 (34) |
+| Root stage (`root_stage`) | 189,195 | 1,332 | +535.0 ps | `u_root_run_ram.line_r[871]` to `o_token[18]`, 24 (34) |
 | Walk stage 1 (`walk1`) | 88,932 | 960 | +602.3 ps | `u_run_ram.line_r[529]` to `o_token[34]`, 24 (32) |
 | Walk stage 2 (`walk2`) | 38,128 | 320 | +600.5 ps | `u_run_ram.line_r[223]` to `o_token[46]`, 23 (36) |
 | Walk stage 3 (`walk3`) | 36,214 | 288 | +559.4 ps | `u_run_ram.line_r[497]` to `o_token[33]`, 23 (33) |
@@ -82,13 +83,13 @@ removes. This is most visible in the CSR unit (37,898 cells alone, about 14,500 
 | Completion buffer (`completion_buffer`) | 15,682 | 0 | +1,512.9 ps | `i_write_index[2]` to `entry_r[76][7]`, 8 (17) |
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
 | CSR unit (`csr`) | 37,898 | 16 | +1,472.2 ps | `i_init_index[14]` to a `u_command_ram` macro, 5 (15) |
-| Sum | 575,162 | 4,068 | | |
+| Sum | 574,364 | 4,068 | | |
 
 Every unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
 compare-and-select logic to the token output, which feeds the next stage's RAM address. The worst
-bound for a path between two units is +292.8 ps, from walk stage 6 (worst output slack +536.7 ps)
-to walk stage 7 (worst input slack +1,146.1 ps). The memory read itself (macro, bank multiplexer
+bound for a path between two units is +284.7 ps, from the root stage (worst output slack +535.0 ps)
+to walk stage 1 (worst input slack +1,139.7 ps). The memory read itself (macro, bank multiplexer
 and `line_r`) is not among the 40 worst paths of any unit, even with the 48 banks of walk stage
 1's run memory.
 
@@ -167,9 +168,9 @@ ports tied off as in `kl_lpm`.
 | Single-pass latency, response port ready | 44 cycles | 44 on every response (30,000 lookups at full rate) | `make test` (`top_ipv4_full_rate_1`) |
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 66.8 (worst of three tables), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
-| Worst data setup slack at the slow corner, full size, each unit | 0 ps or more at 2.78 ns | +536.7 ps (walk stage 6), worst of 14 units, no failing endpoint | `make synth` |
-| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +292.8 ps (walk stage 6 to walk stage 7) | `make synth` |
-| Standard cells and macros at full size, sum of the units | at most 40,000 cells per layout | 575,162 cells and 4,068 macros; root stage 189,993 cells, walk stage 1 88,932 | `make synth` |
+| Worst data setup slack at the slow corner, full size, each unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
+| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
+| Standard cells and macros at full size, sum of the units | at most 40,000 cells per layout | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | no target | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | RAM wrapper shapes simulated with their macro structure | every macro the wrapper can pick | all eight macros and the flop array pass | `make test` (`ram_*`) |
 | Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
