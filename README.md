@@ -54,10 +54,10 @@ size (`make synth-flat`) does not finish on a shared 8-core machine: it was stop
 in gate mapping. Each unit run uses the same `syn/config.mk` and `syn/constraint.sdc`, with the sizes
 that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself only connects the
 units. The fourteen runs take about an hour on a shared machine, the root stage longest (9 to 21
-minutes), and a synthesis step peaks below 1 GB. A unit is timed at the slow corner after pre-placement buffering, with ideal clocks and wires,
-on data paths only: the reset input reaches every register through a tree that is not buffered
-before placement, so its paths are left to the layout run. The unit's ports get the block's port
-budgets of a quarter period each way.
+minutes), and a synthesis step peaks below 1 GB. A unit is timed at the slow corner after
+pre-placement buffering, with ideal clocks and wires, on data paths only: the reset input reaches
+every register through a tree that is not buffered before placement, so its paths are left to the
+layout run. The unit's ports get the block's port budgets of a quarter period each way.
 
 The units pass tokens and addresses to each other without a register, so a path between two units
 is timed in two halves. Its slack is at least the driving unit's worst output slack plus the
