@@ -38,6 +38,7 @@ rtl/kl_slot_lane.sv
 rtl/kl_slot_flip_order.sv
 rtl/kl_slot_scheduler.sv
 rtl/kl_slot_port_mux.sv
+rtl/kl_scrubber.sv
 rtl/kl_free_list.sv
 rtl/kl_alloc_mux.sv
 rtl/kl_node_alloc.sv

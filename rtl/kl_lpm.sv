@@ -276,6 +276,7 @@ module kl_lpm
   logic descriptor_slot_rvalid;
   descriptor_t descriptor_slot_rdata;
   logic descriptor_slot_rerror;
+  logic descriptor_slot_rcorrected;
   logic root_fence_slot_valid;
   logic root_fence_slot_write;
   logic [$clog2(ROOT_FENCE_LINES)-1:0] root_fence_slot_addr;
@@ -285,6 +286,7 @@ module kl_lpm
   logic root_fence_slot_rvalid;
   root_fence_line_t root_fence_slot_rdata;
   logic [NODE_WORDS-1:0] root_fence_slot_rerror;
+  logic [NODE_WORDS-1:0] root_fence_slot_rcorrected;
   logic root_run_slot_valid;
   logic root_run_slot_write;
   logic [$clog2(ROOT_RUN_LINES)-1:0] root_run_slot_addr;
@@ -294,6 +296,7 @@ module kl_lpm
   logic root_run_slot_rvalid;
   logic [ROOT_RUN_LINE_W-1:0] root_run_slot_rdata;
   logic [NODE_WORDS-1:0] root_run_slot_rerror;
+  logic [NODE_WORDS-1:0] root_run_slot_rcorrected;
   logic direct_slot_valid;
   logic [DIRECT_ROOT_W-1:0] direct_slot_root;
   logic direct_slot_write;
@@ -304,6 +307,7 @@ module kl_lpm
   logic direct_slot_rvalid;
   direct_entry_t direct_slot_rdata;
   logic direct_slot_rerror;
+  logic direct_slot_rcorrected;
   logic [NUM_WALK_STAGES-1:0] fence_slot_valid;
   logic [NUM_WALK_STAGES-1:0] fence_slot_write;
   logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] fence_slot_addr;
@@ -313,6 +317,7 @@ module kl_lpm
   logic [NUM_WALK_STAGES-1:0] fence_slot_rvalid;
   logic [NUM_WALK_STAGES-1:0][FENCE_LINE_W-1:0] fence_slot_rdata;
   logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] fence_slot_rerror;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] fence_slot_rcorrected;
   logic [NUM_WALK_STAGES-1:0] run_slot_valid;
   logic [NUM_WALK_STAGES-1:0] run_slot_write;
   logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] run_slot_addr;
@@ -322,6 +327,7 @@ module kl_lpm
   logic [NUM_WALK_STAGES-1:0] run_slot_rvalid;
   logic [NUM_WALK_STAGES-1:0][RUN_LINE_W-1:0] run_slot_rdata;
   logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] run_slot_rerror;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] run_slot_rcorrected;
   logic [NUM_WALK_STAGES-1:0] leaf_slot_valid;
   logic [NUM_WALK_STAGES-1:0] leaf_slot_write;
   logic [NUM_WALK_STAGES-1:0][LINE_W-1:0] leaf_slot_addr;
@@ -331,6 +337,7 @@ module kl_lpm
   logic [NUM_WALK_STAGES-1:0] leaf_slot_rvalid;
   logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] leaf_slot_rdata;
   logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_slot_rerror;
+  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] leaf_slot_rcorrected;
   logic ecmp_slot_valid;
   logic ecmp_slot_write;
   logic [ECMP_GROUP_W-1:0] ecmp_slot_addr;
@@ -340,6 +347,7 @@ module kl_lpm
   logic ecmp_slot_rvalid;
   ecmp_line_t ecmp_slot_rdata;
   logic [SLOT_WORDS-1:0] ecmp_slot_rerror;
+  logic [SLOT_WORDS-1:0] ecmp_slot_rcorrected;
   logic next_hop_slot_valid;
   logic next_hop_slot_write;
   logic [NEXT_HOP_W-1:0] next_hop_slot_addr;
@@ -349,6 +357,7 @@ module kl_lpm
   logic next_hop_slot_rvalid;
   next_hop_entry_t next_hop_slot_rdata;
   logic next_hop_slot_rerror;
+  logic next_hop_slot_rcorrected;
 
   // node allocator, shared by the engine (index 0) and the publisher (index 1)
   logic [1:0] reserve_valid;
@@ -450,53 +459,57 @@ module kl_lpm
     .ROOT_FENCE_LINES(ROOT_FENCE_LINES),
     .ROOT_RUN_LINES  (ROOT_RUN_LINES)
   ) u_root_stage (
-    .i_clk                   (i_clk),
-    .i_rst_n                 (i_rst_n),
-    .i_slot                  (slot),
-    .i_init_active           (init_active),
-    .i_init_index            (init_index),
-    .i_lookup                (admitted),
-    .o_token                 (root_token),
-    .i_flip_valid            (flip_valid),
-    .i_flip_vrf              (flip_vrf),
-    .i_descriptor_slot_valid (descriptor_slot_valid),
-    .i_descriptor_slot_write (descriptor_slot_write),
-    .i_descriptor_slot_addr  (descriptor_slot_addr),
-    .i_descriptor_slot_wdata (descriptor_slot_wdata),
-    .i_descriptor_slot_wmask (descriptor_slot_wmask),
-    .i_descriptor_slot_poison(descriptor_slot_poison),
-    .o_descriptor_slot_rvalid(descriptor_slot_rvalid),
-    .o_descriptor_slot_rdata (descriptor_slot_rdata),
-    .o_descriptor_slot_rerror(descriptor_slot_rerror),
-    .i_root_fence_slot_valid (root_fence_slot_valid),
-    .i_root_fence_slot_write (root_fence_slot_write),
-    .i_root_fence_slot_addr  (root_fence_slot_addr),
-    .i_root_fence_slot_wdata (root_fence_slot_wdata),
-    .i_root_fence_slot_wmask (root_fence_slot_wmask),
-    .i_root_fence_slot_poison(root_fence_slot_poison),
-    .o_root_fence_slot_rvalid(root_fence_slot_rvalid),
-    .o_root_fence_slot_rdata (root_fence_slot_rdata),
-    .o_root_fence_slot_rerror(root_fence_slot_rerror),
-    .i_root_run_slot_valid   (root_run_slot_valid),
-    .i_root_run_slot_write   (root_run_slot_write),
-    .i_root_run_slot_addr    (root_run_slot_addr),
-    .i_root_run_slot_wdata   (root_run_slot_wdata),
-    .i_root_run_slot_wmask   (root_run_slot_wmask),
-    .i_root_run_slot_poison  (root_run_slot_poison),
-    .o_root_run_slot_rvalid  (root_run_slot_rvalid),
-    .o_root_run_slot_rdata   (root_run_slot_rdata),
-    .o_root_run_slot_rerror  (root_run_slot_rerror),
-    .i_direct_slot_valid     (direct_slot_valid),
-    .i_direct_slot_root      (direct_slot_root),
-    .i_direct_slot_write     (direct_slot_write),
-    .i_direct_slot_addr      (direct_slot_addr),
-    .i_direct_slot_wdata     (direct_slot_wdata),
-    .i_direct_slot_wmask     (direct_slot_wmask),
-    .i_direct_slot_poison    (direct_slot_poison),
-    .o_direct_slot_rvalid    (direct_slot_rvalid),
-    .o_direct_slot_rdata     (direct_slot_rdata),
-    .o_direct_slot_rerror    (direct_slot_rerror),
-    .o_ecc                   (root_ecc)
+    .i_clk                       (i_clk),
+    .i_rst_n                     (i_rst_n),
+    .i_slot                      (slot),
+    .i_init_active               (init_active),
+    .i_init_index                (init_index),
+    .i_lookup                    (admitted),
+    .o_token                     (root_token),
+    .i_flip_valid                (flip_valid),
+    .i_flip_vrf                  (flip_vrf),
+    .i_descriptor_slot_valid     (descriptor_slot_valid),
+    .i_descriptor_slot_write     (descriptor_slot_write),
+    .i_descriptor_slot_addr      (descriptor_slot_addr),
+    .i_descriptor_slot_wdata     (descriptor_slot_wdata),
+    .i_descriptor_slot_wmask     (descriptor_slot_wmask),
+    .i_descriptor_slot_poison    (descriptor_slot_poison),
+    .o_descriptor_slot_rvalid    (descriptor_slot_rvalid),
+    .o_descriptor_slot_rdata     (descriptor_slot_rdata),
+    .o_descriptor_slot_rerror    (descriptor_slot_rerror),
+    .o_descriptor_slot_rcorrected(descriptor_slot_rcorrected),
+    .i_root_fence_slot_valid     (root_fence_slot_valid),
+    .i_root_fence_slot_write     (root_fence_slot_write),
+    .i_root_fence_slot_addr      (root_fence_slot_addr),
+    .i_root_fence_slot_wdata     (root_fence_slot_wdata),
+    .i_root_fence_slot_wmask     (root_fence_slot_wmask),
+    .i_root_fence_slot_poison    (root_fence_slot_poison),
+    .o_root_fence_slot_rvalid    (root_fence_slot_rvalid),
+    .o_root_fence_slot_rdata     (root_fence_slot_rdata),
+    .o_root_fence_slot_rerror    (root_fence_slot_rerror),
+    .o_root_fence_slot_rcorrected(root_fence_slot_rcorrected),
+    .i_root_run_slot_valid       (root_run_slot_valid),
+    .i_root_run_slot_write       (root_run_slot_write),
+    .i_root_run_slot_addr        (root_run_slot_addr),
+    .i_root_run_slot_wdata       (root_run_slot_wdata),
+    .i_root_run_slot_wmask       (root_run_slot_wmask),
+    .i_root_run_slot_poison      (root_run_slot_poison),
+    .o_root_run_slot_rvalid      (root_run_slot_rvalid),
+    .o_root_run_slot_rdata       (root_run_slot_rdata),
+    .o_root_run_slot_rerror      (root_run_slot_rerror),
+    .o_root_run_slot_rcorrected  (root_run_slot_rcorrected),
+    .i_direct_slot_valid         (direct_slot_valid),
+    .i_direct_slot_root          (direct_slot_root),
+    .i_direct_slot_write         (direct_slot_write),
+    .i_direct_slot_addr          (direct_slot_addr),
+    .i_direct_slot_wdata         (direct_slot_wdata),
+    .i_direct_slot_wmask         (direct_slot_wmask),
+    .i_direct_slot_poison        (direct_slot_poison),
+    .o_direct_slot_rvalid        (direct_slot_rvalid),
+    .o_direct_slot_rdata         (direct_slot_rdata),
+    .o_direct_slot_rerror        (direct_slot_rerror),
+    .o_direct_slot_rcorrected    (direct_slot_rcorrected),
+    .o_ecc                       (root_ecc)
   );
 
   // walk stages
@@ -514,41 +527,44 @@ module kl_lpm
       .RUN_LINES  (STAGE_RUN_LINES[stage]),
       .LEAF_LINES (STAGE_LEAF_LINES[stage])
     ) u_walk_stage (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_slot             (slot),
-      .i_init_active      (init_active),
-      .i_init_index       (init_index),
-      .i_token            (walk_token[stage]),
-      .o_token            (walk_token[stage+1]),
-      .i_fence_slot_valid (fence_slot_valid[stage]),
-      .i_fence_slot_write (fence_slot_write[stage]),
-      .i_fence_slot_addr  (fence_slot_addr[stage][FENCE_ADDR_W-1:0]),
-      .i_fence_slot_wdata (fence_slot_wdata[stage]),
-      .i_fence_slot_wmask (fence_slot_wmask[stage]),
-      .i_fence_slot_poison(fence_slot_poison[stage]),
-      .o_fence_slot_rvalid(fence_slot_rvalid[stage]),
-      .o_fence_slot_rdata (fence_slot_rdata[stage]),
-      .o_fence_slot_rerror(fence_slot_rerror[stage]),
-      .i_run_slot_valid   (run_slot_valid[stage]),
-      .i_run_slot_write   (run_slot_write[stage]),
-      .i_run_slot_addr    (run_slot_addr[stage][RUN_ADDR_W-1:0]),
-      .i_run_slot_wdata   (run_slot_wdata[stage]),
-      .i_run_slot_wmask   (run_slot_wmask[stage]),
-      .i_run_slot_poison  (run_slot_poison[stage]),
-      .o_run_slot_rvalid  (run_slot_rvalid[stage]),
-      .o_run_slot_rdata   (run_slot_rdata[stage]),
-      .o_run_slot_rerror  (run_slot_rerror[stage]),
-      .i_leaf_slot_valid  (leaf_slot_valid[stage]),
-      .i_leaf_slot_write  (leaf_slot_write[stage]),
-      .i_leaf_slot_addr   (leaf_slot_addr[stage]),
-      .i_leaf_slot_wdata  (leaf_slot_wdata[stage]),
-      .i_leaf_slot_wmask  (leaf_slot_wmask[stage]),
-      .i_leaf_slot_poison (leaf_slot_poison[stage]),
-      .o_leaf_slot_rvalid (leaf_slot_rvalid[stage]),
-      .o_leaf_slot_rdata  (leaf_slot_rdata[stage]),
-      .o_leaf_slot_rerror (leaf_slot_rerror[stage]),
-      .o_ecc              (walk_ecc[stage])
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_slot                 (slot),
+      .i_init_active          (init_active),
+      .i_init_index           (init_index),
+      .i_token                (walk_token[stage]),
+      .o_token                (walk_token[stage+1]),
+      .i_fence_slot_valid     (fence_slot_valid[stage]),
+      .i_fence_slot_write     (fence_slot_write[stage]),
+      .i_fence_slot_addr      (fence_slot_addr[stage][FENCE_ADDR_W-1:0]),
+      .i_fence_slot_wdata     (fence_slot_wdata[stage]),
+      .i_fence_slot_wmask     (fence_slot_wmask[stage]),
+      .i_fence_slot_poison    (fence_slot_poison[stage]),
+      .o_fence_slot_rvalid    (fence_slot_rvalid[stage]),
+      .o_fence_slot_rdata     (fence_slot_rdata[stage]),
+      .o_fence_slot_rerror    (fence_slot_rerror[stage]),
+      .o_fence_slot_rcorrected(fence_slot_rcorrected[stage]),
+      .i_run_slot_valid       (run_slot_valid[stage]),
+      .i_run_slot_write       (run_slot_write[stage]),
+      .i_run_slot_addr        (run_slot_addr[stage][RUN_ADDR_W-1:0]),
+      .i_run_slot_wdata       (run_slot_wdata[stage]),
+      .i_run_slot_wmask       (run_slot_wmask[stage]),
+      .i_run_slot_poison      (run_slot_poison[stage]),
+      .o_run_slot_rvalid      (run_slot_rvalid[stage]),
+      .o_run_slot_rdata       (run_slot_rdata[stage]),
+      .o_run_slot_rerror      (run_slot_rerror[stage]),
+      .o_run_slot_rcorrected  (run_slot_rcorrected[stage]),
+      .i_leaf_slot_valid      (leaf_slot_valid[stage]),
+      .i_leaf_slot_write      (leaf_slot_write[stage]),
+      .i_leaf_slot_addr       (leaf_slot_addr[stage]),
+      .i_leaf_slot_wdata      (leaf_slot_wdata[stage]),
+      .i_leaf_slot_wmask      (leaf_slot_wmask[stage]),
+      .i_leaf_slot_poison     (leaf_slot_poison[stage]),
+      .o_leaf_slot_rvalid     (leaf_slot_rvalid[stage]),
+      .o_leaf_slot_rdata      (leaf_slot_rdata[stage]),
+      .o_leaf_slot_rerror     (leaf_slot_rerror[stage]),
+      .o_leaf_slot_rcorrected (leaf_slot_rcorrected[stage]),
+      .o_ecc                  (walk_ecc[stage])
     );
   end
 
@@ -559,36 +575,38 @@ module kl_lpm
   end
 
   kl_result_stage u_result_stage (
-    .i_clk                 (i_clk),
-    .i_rst_n               (i_rst_n),
-    .i_slot                (slot),
-    .i_init_active         (init_active),
-    .i_init_index          (init_index),
-    .i_token               (result_token),
-    .o_cb_write_valid      (cb_write_valid),
-    .o_cb_write_index      (cb_write_index),
-    .o_cb_write_response   (cb_write_response),
-    .o_release             (release_valid),
-    .o_release_epoch       (release_epoch),
-    .i_ecmp_slot_valid     (ecmp_slot_valid),
-    .i_ecmp_slot_write     (ecmp_slot_write),
-    .i_ecmp_slot_addr      (ecmp_slot_addr),
-    .i_ecmp_slot_wdata     (ecmp_slot_wdata),
-    .i_ecmp_slot_wmask     (ecmp_slot_wmask),
-    .i_ecmp_slot_poison    (ecmp_slot_poison),
-    .o_ecmp_slot_rvalid    (ecmp_slot_rvalid),
-    .o_ecmp_slot_rdata     (ecmp_slot_rdata),
-    .o_ecmp_slot_rerror    (ecmp_slot_rerror),
-    .i_next_hop_slot_valid (next_hop_slot_valid),
-    .i_next_hop_slot_write (next_hop_slot_write),
-    .i_next_hop_slot_addr  (next_hop_slot_addr),
-    .i_next_hop_slot_wdata (next_hop_slot_wdata),
-    .i_next_hop_slot_wmask (next_hop_slot_wmask),
-    .i_next_hop_slot_poison(next_hop_slot_poison),
-    .o_next_hop_slot_rvalid(next_hop_slot_rvalid),
-    .o_next_hop_slot_rdata (next_hop_slot_rdata),
-    .o_next_hop_slot_rerror(next_hop_slot_rerror),
-    .o_ecc                 (result_ecc)
+    .i_clk                     (i_clk),
+    .i_rst_n                   (i_rst_n),
+    .i_slot                    (slot),
+    .i_init_active             (init_active),
+    .i_init_index              (init_index),
+    .i_token                   (result_token),
+    .o_cb_write_valid          (cb_write_valid),
+    .o_cb_write_index          (cb_write_index),
+    .o_cb_write_response       (cb_write_response),
+    .o_release                 (release_valid),
+    .o_release_epoch           (release_epoch),
+    .i_ecmp_slot_valid         (ecmp_slot_valid),
+    .i_ecmp_slot_write         (ecmp_slot_write),
+    .i_ecmp_slot_addr          (ecmp_slot_addr),
+    .i_ecmp_slot_wdata         (ecmp_slot_wdata),
+    .i_ecmp_slot_wmask         (ecmp_slot_wmask),
+    .i_ecmp_slot_poison        (ecmp_slot_poison),
+    .o_ecmp_slot_rvalid        (ecmp_slot_rvalid),
+    .o_ecmp_slot_rdata         (ecmp_slot_rdata),
+    .o_ecmp_slot_rerror        (ecmp_slot_rerror),
+    .o_ecmp_slot_rcorrected    (ecmp_slot_rcorrected),
+    .i_next_hop_slot_valid     (next_hop_slot_valid),
+    .i_next_hop_slot_write     (next_hop_slot_write),
+    .i_next_hop_slot_addr      (next_hop_slot_addr),
+    .i_next_hop_slot_wdata     (next_hop_slot_wdata),
+    .i_next_hop_slot_wmask     (next_hop_slot_wmask),
+    .i_next_hop_slot_poison    (next_hop_slot_poison),
+    .o_next_hop_slot_rvalid    (next_hop_slot_rvalid),
+    .o_next_hop_slot_rdata     (next_hop_slot_rdata),
+    .o_next_hop_slot_rerror    (next_hop_slot_rerror),
+    .o_next_hop_slot_rcorrected(next_hop_slot_rcorrected),
+    .o_ecc                     (result_ecc)
   );
 
   assign ecc_events = {
@@ -922,9 +940,25 @@ module kl_lpm
     .o_req  (slot_req[SLOT_PORT_NODE])
   );
 
-  // scrubber port idle
-  assign slot_req_valid[SLOT_PORT_SCRUB] = 1'b0;
-  assign slot_req[SLOT_PORT_SCRUB] = '0;
+  // scrubber
+  kl_scrubber #(
+    .ROOT_FENCE_LINES (ROOT_FENCE_LINES),
+    .ROOT_RUN_LINES   (ROOT_RUN_LINES),
+    .STAGE_FENCE_LINES(STAGE_FENCE_LINES),
+    .STAGE_RUN_LINES  (STAGE_RUN_LINES),
+    .STAGE_LEAF_LINES (STAGE_LEAF_LINES)
+  ) u_scrubber (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_slot     (slot),
+    .i_init_done(init_done),
+    .i_enable   (scrub_enable),
+    .o_req_valid(slot_req_valid[SLOT_PORT_SCRUB]),
+    .i_req_ready(slot_req_ready[SLOT_PORT_SCRUB]),
+    .o_req      (slot_req[SLOT_PORT_SCRUB]),
+    .i_rsp_valid(slot_rsp_valid[SLOT_PORT_SCRUB]),
+    .i_rsp      (slot_rsp[SLOT_PORT_SCRUB])
+  );
 
   // write slots
   kl_slot_scheduler #(
@@ -934,103 +968,112 @@ module kl_lpm
     .STAGE_RUN_LINES  (STAGE_RUN_LINES),
     .STAGE_LEAF_LINES (STAGE_LEAF_LINES)
   ) u_slot_scheduler (
-    .i_clk                   (i_clk),
-    .i_rst_n                 (i_rst_n),
-    .i_slot                  (slot),
-    .i_init_active           (init_active),
-    .i_req_valid             (slot_req_valid),
-    .o_req_ready             (slot_req_ready),
-    .i_req                   (slot_req),
-    .o_rsp_valid             (slot_rsp_valid),
-    .o_rsp                   (slot_rsp),
-    .i_flip_req_valid        (flip_req_valid),
-    .o_flip_req_ready        (flip_req_ready),
-    .i_flip_req_vrf          (flip_req_vrf),
-    .o_flip_valid            (flip_valid),
-    .o_flip_vrf              (flip_vrf),
-    .o_descriptor_slot_valid (descriptor_slot_valid),
-    .o_descriptor_slot_write (descriptor_slot_write),
-    .o_descriptor_slot_addr  (descriptor_slot_addr),
-    .o_descriptor_slot_wdata (descriptor_slot_wdata),
-    .o_descriptor_slot_wmask (descriptor_slot_wmask),
-    .o_descriptor_slot_poison(descriptor_slot_poison),
-    .i_descriptor_slot_rvalid(descriptor_slot_rvalid),
-    .i_descriptor_slot_rdata (descriptor_slot_rdata),
-    .i_descriptor_slot_rerror(descriptor_slot_rerror),
-    .o_root_fence_slot_valid (root_fence_slot_valid),
-    .o_root_fence_slot_write (root_fence_slot_write),
-    .o_root_fence_slot_addr  (root_fence_slot_addr),
-    .o_root_fence_slot_wdata (root_fence_slot_wdata),
-    .o_root_fence_slot_wmask (root_fence_slot_wmask),
-    .o_root_fence_slot_poison(root_fence_slot_poison),
-    .i_root_fence_slot_rvalid(root_fence_slot_rvalid),
-    .i_root_fence_slot_rdata (root_fence_slot_rdata),
-    .i_root_fence_slot_rerror(root_fence_slot_rerror),
-    .o_root_run_slot_valid   (root_run_slot_valid),
-    .o_root_run_slot_write   (root_run_slot_write),
-    .o_root_run_slot_addr    (root_run_slot_addr),
-    .o_root_run_slot_wdata   (root_run_slot_wdata),
-    .o_root_run_slot_wmask   (root_run_slot_wmask),
-    .o_root_run_slot_poison  (root_run_slot_poison),
-    .i_root_run_slot_rvalid  (root_run_slot_rvalid),
-    .i_root_run_slot_rdata   (root_run_slot_rdata),
-    .i_root_run_slot_rerror  (root_run_slot_rerror),
-    .o_direct_slot_valid     (direct_slot_valid),
-    .o_direct_slot_root      (direct_slot_root),
-    .o_direct_slot_write     (direct_slot_write),
-    .o_direct_slot_addr      (direct_slot_addr),
-    .o_direct_slot_wdata     (direct_slot_wdata),
-    .o_direct_slot_wmask     (direct_slot_wmask),
-    .o_direct_slot_poison    (direct_slot_poison),
-    .i_direct_slot_rvalid    (direct_slot_rvalid),
-    .i_direct_slot_rdata     (direct_slot_rdata),
-    .i_direct_slot_rerror    (direct_slot_rerror),
-    .o_walk_fence_slot_valid (fence_slot_valid),
-    .o_walk_fence_slot_write (fence_slot_write),
-    .o_walk_fence_slot_addr  (fence_slot_addr),
-    .o_walk_fence_slot_wdata (fence_slot_wdata),
-    .o_walk_fence_slot_wmask (fence_slot_wmask),
-    .o_walk_fence_slot_poison(fence_slot_poison),
-    .i_walk_fence_slot_rvalid(fence_slot_rvalid),
-    .i_walk_fence_slot_rdata (fence_slot_rdata),
-    .i_walk_fence_slot_rerror(fence_slot_rerror),
-    .o_walk_run_slot_valid   (run_slot_valid),
-    .o_walk_run_slot_write   (run_slot_write),
-    .o_walk_run_slot_addr    (run_slot_addr),
-    .o_walk_run_slot_wdata   (run_slot_wdata),
-    .o_walk_run_slot_wmask   (run_slot_wmask),
-    .o_walk_run_slot_poison  (run_slot_poison),
-    .i_walk_run_slot_rvalid  (run_slot_rvalid),
-    .i_walk_run_slot_rdata   (run_slot_rdata),
-    .i_walk_run_slot_rerror  (run_slot_rerror),
-    .o_walk_leaf_slot_valid  (leaf_slot_valid),
-    .o_walk_leaf_slot_write  (leaf_slot_write),
-    .o_walk_leaf_slot_addr   (leaf_slot_addr),
-    .o_walk_leaf_slot_wdata  (leaf_slot_wdata),
-    .o_walk_leaf_slot_wmask  (leaf_slot_wmask),
-    .o_walk_leaf_slot_poison (leaf_slot_poison),
-    .i_walk_leaf_slot_rvalid (leaf_slot_rvalid),
-    .i_walk_leaf_slot_rdata  (leaf_slot_rdata),
-    .i_walk_leaf_slot_rerror (leaf_slot_rerror),
-    .o_ecmp_slot_valid       (ecmp_slot_valid),
-    .o_ecmp_slot_write       (ecmp_slot_write),
-    .o_ecmp_slot_addr        (ecmp_slot_addr),
-    .o_ecmp_slot_wdata       (ecmp_slot_wdata),
-    .o_ecmp_slot_wmask       (ecmp_slot_wmask),
-    .o_ecmp_slot_poison      (ecmp_slot_poison),
-    .i_ecmp_slot_rvalid      (ecmp_slot_rvalid),
-    .i_ecmp_slot_rdata       (ecmp_slot_rdata),
-    .i_ecmp_slot_rerror      (ecmp_slot_rerror),
-    .o_next_hop_slot_valid   (next_hop_slot_valid),
-    .o_next_hop_slot_write   (next_hop_slot_write),
-    .o_next_hop_slot_addr    (next_hop_slot_addr),
-    .o_next_hop_slot_wdata   (next_hop_slot_wdata),
-    .o_next_hop_slot_wmask   (next_hop_slot_wmask),
-    .o_next_hop_slot_poison  (next_hop_slot_poison),
-    .i_next_hop_slot_rvalid  (next_hop_slot_rvalid),
-    .i_next_hop_slot_rdata   (next_hop_slot_rdata),
-    .i_next_hop_slot_rerror  (next_hop_slot_rerror),
-    .o_ecc                   (slot_ecc)
+    .i_clk                       (i_clk),
+    .i_rst_n                     (i_rst_n),
+    .i_slot                      (slot),
+    .i_init_active               (init_active),
+    .i_req_valid                 (slot_req_valid),
+    .o_req_ready                 (slot_req_ready),
+    .i_req                       (slot_req),
+    .o_rsp_valid                 (slot_rsp_valid),
+    .o_rsp                       (slot_rsp),
+    .i_flip_req_valid            (flip_req_valid),
+    .o_flip_req_ready            (flip_req_ready),
+    .i_flip_req_vrf              (flip_req_vrf),
+    .o_flip_valid                (flip_valid),
+    .o_flip_vrf                  (flip_vrf),
+    .o_descriptor_slot_valid     (descriptor_slot_valid),
+    .o_descriptor_slot_write     (descriptor_slot_write),
+    .o_descriptor_slot_addr      (descriptor_slot_addr),
+    .o_descriptor_slot_wdata     (descriptor_slot_wdata),
+    .o_descriptor_slot_wmask     (descriptor_slot_wmask),
+    .o_descriptor_slot_poison    (descriptor_slot_poison),
+    .i_descriptor_slot_rvalid    (descriptor_slot_rvalid),
+    .i_descriptor_slot_rdata     (descriptor_slot_rdata),
+    .i_descriptor_slot_rerror    (descriptor_slot_rerror),
+    .i_descriptor_slot_rcorrected(descriptor_slot_rcorrected),
+    .o_root_fence_slot_valid     (root_fence_slot_valid),
+    .o_root_fence_slot_write     (root_fence_slot_write),
+    .o_root_fence_slot_addr      (root_fence_slot_addr),
+    .o_root_fence_slot_wdata     (root_fence_slot_wdata),
+    .o_root_fence_slot_wmask     (root_fence_slot_wmask),
+    .o_root_fence_slot_poison    (root_fence_slot_poison),
+    .i_root_fence_slot_rvalid    (root_fence_slot_rvalid),
+    .i_root_fence_slot_rdata     (root_fence_slot_rdata),
+    .i_root_fence_slot_rerror    (root_fence_slot_rerror),
+    .i_root_fence_slot_rcorrected(root_fence_slot_rcorrected),
+    .o_root_run_slot_valid       (root_run_slot_valid),
+    .o_root_run_slot_write       (root_run_slot_write),
+    .o_root_run_slot_addr        (root_run_slot_addr),
+    .o_root_run_slot_wdata       (root_run_slot_wdata),
+    .o_root_run_slot_wmask       (root_run_slot_wmask),
+    .o_root_run_slot_poison      (root_run_slot_poison),
+    .i_root_run_slot_rvalid      (root_run_slot_rvalid),
+    .i_root_run_slot_rdata       (root_run_slot_rdata),
+    .i_root_run_slot_rerror      (root_run_slot_rerror),
+    .i_root_run_slot_rcorrected  (root_run_slot_rcorrected),
+    .o_direct_slot_valid         (direct_slot_valid),
+    .o_direct_slot_root          (direct_slot_root),
+    .o_direct_slot_write         (direct_slot_write),
+    .o_direct_slot_addr          (direct_slot_addr),
+    .o_direct_slot_wdata         (direct_slot_wdata),
+    .o_direct_slot_wmask         (direct_slot_wmask),
+    .o_direct_slot_poison        (direct_slot_poison),
+    .i_direct_slot_rvalid        (direct_slot_rvalid),
+    .i_direct_slot_rdata         (direct_slot_rdata),
+    .i_direct_slot_rerror        (direct_slot_rerror),
+    .i_direct_slot_rcorrected    (direct_slot_rcorrected),
+    .o_walk_fence_slot_valid     (fence_slot_valid),
+    .o_walk_fence_slot_write     (fence_slot_write),
+    .o_walk_fence_slot_addr      (fence_slot_addr),
+    .o_walk_fence_slot_wdata     (fence_slot_wdata),
+    .o_walk_fence_slot_wmask     (fence_slot_wmask),
+    .o_walk_fence_slot_poison    (fence_slot_poison),
+    .i_walk_fence_slot_rvalid    (fence_slot_rvalid),
+    .i_walk_fence_slot_rdata     (fence_slot_rdata),
+    .i_walk_fence_slot_rerror    (fence_slot_rerror),
+    .i_walk_fence_slot_rcorrected(fence_slot_rcorrected),
+    .o_walk_run_slot_valid       (run_slot_valid),
+    .o_walk_run_slot_write       (run_slot_write),
+    .o_walk_run_slot_addr        (run_slot_addr),
+    .o_walk_run_slot_wdata       (run_slot_wdata),
+    .o_walk_run_slot_wmask       (run_slot_wmask),
+    .o_walk_run_slot_poison      (run_slot_poison),
+    .i_walk_run_slot_rvalid      (run_slot_rvalid),
+    .i_walk_run_slot_rdata       (run_slot_rdata),
+    .i_walk_run_slot_rerror      (run_slot_rerror),
+    .i_walk_run_slot_rcorrected  (run_slot_rcorrected),
+    .o_walk_leaf_slot_valid      (leaf_slot_valid),
+    .o_walk_leaf_slot_write      (leaf_slot_write),
+    .o_walk_leaf_slot_addr       (leaf_slot_addr),
+    .o_walk_leaf_slot_wdata      (leaf_slot_wdata),
+    .o_walk_leaf_slot_wmask      (leaf_slot_wmask),
+    .o_walk_leaf_slot_poison     (leaf_slot_poison),
+    .i_walk_leaf_slot_rvalid     (leaf_slot_rvalid),
+    .i_walk_leaf_slot_rdata      (leaf_slot_rdata),
+    .i_walk_leaf_slot_rerror     (leaf_slot_rerror),
+    .i_walk_leaf_slot_rcorrected (leaf_slot_rcorrected),
+    .o_ecmp_slot_valid           (ecmp_slot_valid),
+    .o_ecmp_slot_write           (ecmp_slot_write),
+    .o_ecmp_slot_addr            (ecmp_slot_addr),
+    .o_ecmp_slot_wdata           (ecmp_slot_wdata),
+    .o_ecmp_slot_wmask           (ecmp_slot_wmask),
+    .o_ecmp_slot_poison          (ecmp_slot_poison),
+    .i_ecmp_slot_rvalid          (ecmp_slot_rvalid),
+    .i_ecmp_slot_rdata           (ecmp_slot_rdata),
+    .i_ecmp_slot_rerror          (ecmp_slot_rerror),
+    .i_ecmp_slot_rcorrected      (ecmp_slot_rcorrected),
+    .o_next_hop_slot_valid       (next_hop_slot_valid),
+    .o_next_hop_slot_write       (next_hop_slot_write),
+    .o_next_hop_slot_addr        (next_hop_slot_addr),
+    .o_next_hop_slot_wdata       (next_hop_slot_wdata),
+    .o_next_hop_slot_wmask       (next_hop_slot_wmask),
+    .o_next_hop_slot_poison      (next_hop_slot_poison),
+    .i_next_hop_slot_rvalid      (next_hop_slot_rvalid),
+    .i_next_hop_slot_rdata       (next_hop_slot_rdata),
+    .i_next_hop_slot_rerror      (next_hop_slot_rerror),
+    .i_next_hop_slot_rcorrected  (next_hop_slot_rcorrected),
+    .o_ecc                       (slot_ecc)
   );
 
   // node allocator

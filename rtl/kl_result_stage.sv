@@ -28,6 +28,7 @@ module kl_result_stage
     output logic o_ecmp_slot_rvalid,
     output ecmp_line_t o_ecmp_slot_rdata,
     output logic [ECMP_WORDS-1:0] o_ecmp_slot_rerror,
+    output logic [ECMP_WORDS-1:0] o_ecmp_slot_rcorrected,
 
     input logic i_next_hop_slot_valid,
     input logic i_next_hop_slot_write,
@@ -38,6 +39,7 @@ module kl_result_stage
     output logic o_next_hop_slot_rvalid,
     output next_hop_entry_t o_next_hop_slot_rdata,
     output logic o_next_hop_slot_rerror,
+    output logic o_next_hop_slot_rcorrected,
 
     output ecc_event_t [2:0] o_ecc
 );
@@ -421,9 +423,11 @@ module kl_result_stage
   assign o_ecmp_slot_rvalid = ecmp_slot_data_r;
   assign o_ecmp_slot_rdata = ecmp_line;
   assign o_ecmp_slot_rerror = {boundary_uncorrectable, member_uncorrectable};
+  assign o_ecmp_slot_rcorrected = {boundary_corrected, member_corrected};
   assign o_next_hop_slot_rvalid = hop_slot_data_r;
   assign o_next_hop_slot_rdata = hop_rdata;
   assign o_next_hop_slot_rerror = hop_uncorrectable;
+  assign o_next_hop_slot_rcorrected = hop_corrected;
 
   // ecc events
   always_comb begin

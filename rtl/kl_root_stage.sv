@@ -33,6 +33,7 @@ module kl_root_stage
     output logic                                o_descriptor_slot_rvalid,
     output descriptor_t                         o_descriptor_slot_rdata,
     output logic                                o_descriptor_slot_rerror,
+    output logic                                o_descriptor_slot_rcorrected,
 
     input  logic                                i_root_fence_slot_valid,
     input  logic                                i_root_fence_slot_write,
@@ -43,6 +44,7 @@ module kl_root_stage
     output logic                                o_root_fence_slot_rvalid,
     output root_fence_line_t                    o_root_fence_slot_rdata,
     output logic             [  NODE_WORDS-1:0] o_root_fence_slot_rerror,
+    output logic             [  NODE_WORDS-1:0] o_root_fence_slot_rcorrected,
 
     input  logic                       i_root_run_slot_valid,
     input  logic                       i_root_run_slot_write,
@@ -53,6 +55,7 @@ module kl_root_stage
     output logic                       o_root_run_slot_rvalid,
     output logic [ROOT_RUN_LINE_W-1:0] o_root_run_slot_rdata,
     output logic [     NODE_WORDS-1:0] o_root_run_slot_rerror,
+    output logic [     NODE_WORDS-1:0] o_root_run_slot_rcorrected,
 
     input  logic                                i_direct_slot_valid,
     input  logic          [DIRECT_SELECT_W-1:0] i_direct_slot_root,
@@ -64,6 +67,7 @@ module kl_root_stage
     output logic                                o_direct_slot_rvalid,
     output direct_entry_t                       o_direct_slot_rdata,
     output logic                                o_direct_slot_rerror,
+    output logic                                o_direct_slot_rcorrected,
 
     output ecc_event_t [ECC_EVENTS-1:0] o_ecc
 );
@@ -658,15 +662,19 @@ module kl_root_stage
   assign o_descriptor_slot_rvalid = descriptor_slot_return_r;
   assign o_descriptor_slot_rdata = descriptor_rdata;
   assign o_descriptor_slot_rerror = descriptor_uncorrectable;
+  assign o_descriptor_slot_rcorrected = descriptor_corrected;
   assign o_root_fence_slot_rvalid = root_fence_slot_return_r;
   assign o_root_fence_slot_rdata = root_fence_rdata;
   assign o_root_fence_slot_rerror = root_fence_uncorrectable;
+  assign o_root_fence_slot_rcorrected = root_fence_corrected;
   assign o_root_run_slot_rvalid = root_run_slot_return_r;
   assign o_root_run_slot_rdata = root_run_rdata;
   assign o_root_run_slot_rerror = root_run_uncorrectable;
+  assign o_root_run_slot_rcorrected = root_run_corrected;
   assign o_direct_slot_rvalid = direct_slot_return_r;
   assign o_direct_slot_rdata = direct_rdata[direct_slot_root_return_r];
   assign o_direct_slot_rerror = direct_uncorrectable[direct_slot_root_return_r];
+  assign o_direct_slot_rcorrected = direct_corrected[direct_slot_root_return_r];
 
   // ecc events
   always_comb begin

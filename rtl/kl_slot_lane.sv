@@ -57,6 +57,7 @@ module kl_slot_lane
     input  logic [    MEMBERS-1:0]             i_slot_rvalid,
     input  logic [    MEMBERS-1:0][DATA_W-1:0] i_slot_rdata,
     input  logic [    MEMBERS-1:0][MASK_W-1:0] i_slot_rerror,
+    input  logic [    MEMBERS-1:0][MASK_W-1:0] i_slot_rcorrected,
 
     // read responses
     output logic                   o_response_valid,
@@ -64,6 +65,7 @@ module kl_slot_lane
     output logic [ SLOT_TAG_W-1:0] o_response_tag,
     output logic [     DATA_W-1:0] o_response_rdata,
     output logic [     MASK_W-1:0] o_response_rerror,
+    output logic [     MASK_W-1:0] o_response_rcorrected,
 
     output ecc_event_t o_ecc
 );
@@ -166,11 +168,13 @@ module kl_slot_lane
   logic [SLOT_TAG_W-1:0] read_return_tag_r;
   logic [DATA_W-1:0] return_rdata;
   logic [MASK_W-1:0] return_rerror;
+  logic [MASK_W-1:0] return_rcorrected;
   logic response_valid_r;
   logic [SLOT_PORT_W-1:0] response_port_r;
   logic [SLOT_TAG_W-1:0] response_tag_r;
   logic [DATA_W-1:0] response_rdata_r;
   logic [MASK_W-1:0] response_rerror_r;
+  logic [MASK_W-1:0] response_rcorrected_r;
 
   // A write's payload is read three cycles before its slot, two for the ram and one for the output
   // register. Only a request already at the head of its queue then goes out in that slot.
@@ -348,12 +352,14 @@ module kl_slot_lane
 
   // read data comes back two edges after the slot edge
   always_comb begin
-    return_rdata  = '0;
+    return_rdata = '0;
     return_rerror = '0;
+    return_rcorrected = '0;
     for (int unsigned j = 0; j < MEMBERS; j++) begin
       if (read_return_member_r[j]) begin
-        return_rdata  = return_rdata | i_slot_rdata[j];
+        return_rdata = return_rdata | i_slot_rdata[j];
         return_rerror = return_rerror | i_slot_rerror[j];
+        return_rcorrected = return_rcorrected | i_slot_rcorrected[j];
       end
     end
   end
@@ -382,6 +388,7 @@ module kl_slot_lane
       response_tag_r    <= read_return_tag_r;
       response_rdata_r  <= return_rdata;
       response_rerror_r <= return_rerror;
+      response_rcorrected_r <= return_rcorrected;
     end
   end
 
@@ -390,6 +397,7 @@ module kl_slot_lane
   assign o_response_tag    = response_tag_r;
   assign o_response_rdata  = response_rdata_r;
   assign o_response_rerror = response_rerror_r;
+  assign o_response_rcorrected = response_rcorrected_r;
 
   // payload ecc events, in the cycle the payload is decoded
   always_ff @(posedge i_clk) begin

@@ -85,6 +85,7 @@ package kl_slot_pkg;
   typedef struct packed {
     logic [SLOT_TAG_W-1:0]  tag;
     logic [SLOT_WORDS-1:0]  rerror;
+    logic [SLOT_WORDS-1:0]  rcorrected;
     logic [SLOT_DATA_W-1:0] rdata;
   } slot_response_t;
 

@@ -74,6 +74,7 @@ module kl_slot_scheduler
     input  logic                                i_descriptor_slot_rvalid,
     input  descriptor_t                         i_descriptor_slot_rdata,
     input  logic                                i_descriptor_slot_rerror,
+    input  logic                                i_descriptor_slot_rcorrected,
 
     // root fence lines
     output logic                                     o_root_fence_slot_valid,
@@ -85,6 +86,7 @@ module kl_slot_scheduler
     input  logic                                     i_root_fence_slot_rvalid,
     input  root_fence_line_t                         i_root_fence_slot_rdata,
     input  logic             [       NODE_WORDS-1:0] i_root_fence_slot_rerror,
+    input  logic             [       NODE_WORDS-1:0] i_root_fence_slot_rcorrected,
 
     // root run lines
     output logic                       o_root_run_slot_valid,
@@ -96,6 +98,7 @@ module kl_slot_scheduler
     input  logic                       i_root_run_slot_rvalid,
     input  logic [ROOT_RUN_LINE_W-1:0] i_root_run_slot_rdata,
     input  logic [     NODE_WORDS-1:0] i_root_run_slot_rerror,
+    input  logic [     NODE_WORDS-1:0] i_root_run_slot_rcorrected,
 
     // direct roots
     output logic                              o_direct_slot_valid,
@@ -108,6 +111,7 @@ module kl_slot_scheduler
     input  logic                              i_direct_slot_rvalid,
     input  direct_entry_t                     i_direct_slot_rdata,
     input  logic                              i_direct_slot_rerror,
+    input  logic                              i_direct_slot_rcorrected,
 
     // walk stage fence lines, index k for stage k + 1
     output logic [NUM_WALK_STAGES-1:0]                   o_walk_fence_slot_valid,
@@ -119,6 +123,7 @@ module kl_slot_scheduler
     input  logic [NUM_WALK_STAGES-1:0]                   i_walk_fence_slot_rvalid,
     input  logic [NUM_WALK_STAGES-1:0][FENCE_LINE_W-1:0] i_walk_fence_slot_rdata,
     input  logic [NUM_WALK_STAGES-1:0][  NODE_WORDS-1:0] i_walk_fence_slot_rerror,
+    input  logic [NUM_WALK_STAGES-1:0][  NODE_WORDS-1:0] i_walk_fence_slot_rcorrected,
 
     // walk stage run lines
     output logic [NUM_WALK_STAGES-1:0]                 o_walk_run_slot_valid,
@@ -130,6 +135,7 @@ module kl_slot_scheduler
     input  logic [NUM_WALK_STAGES-1:0]                 i_walk_run_slot_rvalid,
     input  logic [NUM_WALK_STAGES-1:0][RUN_LINE_W-1:0] i_walk_run_slot_rdata,
     input  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] i_walk_run_slot_rerror,
+    input  logic [NUM_WALK_STAGES-1:0][NODE_WORDS-1:0] i_walk_run_slot_rcorrected,
 
     // walk stage leaf lines
     output logic [NUM_WALK_STAGES-1:0]                  o_walk_leaf_slot_valid,
@@ -141,6 +147,7 @@ module kl_slot_scheduler
     input  logic [NUM_WALK_STAGES-1:0]                  i_walk_leaf_slot_rvalid,
     input  logic [NUM_WALK_STAGES-1:0][LEAF_LINE_W-1:0] i_walk_leaf_slot_rdata,
     input  logic [NUM_WALK_STAGES-1:0][ NODE_WORDS-1:0] i_walk_leaf_slot_rerror,
+    input  logic [NUM_WALK_STAGES-1:0][ NODE_WORDS-1:0] i_walk_leaf_slot_rcorrected,
 
     // ecmp groups
     output logic                          o_ecmp_slot_valid,
@@ -152,6 +159,7 @@ module kl_slot_scheduler
     input  logic                          i_ecmp_slot_rvalid,
     input  ecmp_line_t                    i_ecmp_slot_rdata,
     input  logic       [  ECMP_WORDS-1:0] i_ecmp_slot_rerror,
+    input  logic       [  ECMP_WORDS-1:0] i_ecmp_slot_rcorrected,
 
     // next hops
     output logic                             o_next_hop_slot_valid,
@@ -163,6 +171,7 @@ module kl_slot_scheduler
     input  logic                             i_next_hop_slot_rvalid,
     input  next_hop_entry_t                  i_next_hop_slot_rdata,
     input  logic                             i_next_hop_slot_rerror,
+    input  logic                             i_next_hop_slot_rcorrected,
 
     output ecc_event_t [SLOT_LANES-1:0] o_ecc
 );
@@ -226,7 +235,7 @@ module kl_slot_scheduler
 
   // A queue takes one request per cycle, from the highest-priority port presenting one for it, and
   // a lane's payload ram takes one write per cycle. The scrubber enters only an empty queue, so it
-  // uses slots that nothing else wants.
+  // uses slots that nothing else wants. Its request is an offer that it may withdraw when refused.
   always_comb begin
     for (int unsigned p = 0; p < SLOT_PORTS; p++) begin
       {request_lane[p], request_member[p]} = slot_place(i_req[p].memory);
@@ -361,6 +370,7 @@ module kl_slot_scheduler
     logic [NODE_WORDS-1:0] slot_poison;
     logic [FENCE_LANE_MEMBERS-1:0][NARROW_PAYLOAD_W-1:0] rdata;
     logic [FENCE_LANE_MEMBERS-1:0][NODE_WORDS-1:0] rerror;
+    logic [FENCE_LANE_MEMBERS-1:0][NODE_WORDS-1:0] rcorrected;
     logic [FENCE_LANE_MEMBERS-1:0] rvalid;
     logic [SLOT_PORTS-1:0][LINE_W-1:0] addr;
     logic [SLOT_PORTS-1:0][NARROW_PAYLOAD_W-1:0] wdata;
@@ -368,6 +378,7 @@ module kl_slot_scheduler
     logic [SLOT_PORTS-1:0][NODE_WORDS-1:0] poison;
     logic [NARROW_PAYLOAD_W-1:0] response_rdata;
     logic [NODE_WORDS-1:0] response_rerror;
+    logic [NODE_WORDS-1:0] response_rcorrected;
 
     for (genvar p = 0; p < SLOT_PORTS; p++) begin : g_port
       assign addr[p]   = i_req[p].addr[LINE_W-1:0];
@@ -388,6 +399,7 @@ module kl_slot_scheduler
       assign rvalid[j] = i_walk_fence_slot_rvalid[STAGE];
       assign rdata[j] = i_walk_fence_slot_rdata[STAGE];
       assign rerror[j] = i_walk_fence_slot_rerror[STAGE];
+      assign rcorrected[j] = i_walk_fence_slot_rcorrected[STAGE];
     end
 
     for (genvar j = FENCE_LANE_FENCES; j < FENCE_LANE_MEMBERS; j++) begin : g_leaf_member
@@ -402,6 +414,7 @@ module kl_slot_scheduler
       assign rvalid[j] = i_walk_leaf_slot_rvalid[STAGE];
       assign rdata[j] = NARROW_PAYLOAD_W'(i_walk_leaf_slot_rdata[STAGE]);
       assign rerror[j] = i_walk_leaf_slot_rerror[STAGE];
+      assign rcorrected[j] = i_walk_leaf_slot_rcorrected[STAGE];
     end
 
     kl_slot_lane #(
@@ -416,46 +429,49 @@ module kl_slot_scheduler
         .MEMBER_SLOT  (MEMBER_SLOT[FENCE_LANE_MEMBERS-1:0]),
         .ERROR_MAP    (MAP[FENCE_LANE_MEMBERS-1:0])
     ) u_lane (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_slot           (i_slot),
-        .i_init_active    (i_init_active),
-        .i_request_write  (request_write),
-        .i_request_addr   (addr),
-        .i_request_tag    (request_tag),
-        .i_request_wmask  (wmask),
-        .i_request_poison (poison),
-        .i_request_wdata  (wdata),
-        .i_push           (lane_push[LANE][FENCE_LANE_MEMBERS-1:0]),
-        .i_push_port      (lane_push_port[LANE][FENCE_LANE_MEMBERS-1:0]),
-        .i_push_group     (open_group),
-        .o_full           (lane_full[LANE][FENCE_LANE_MEMBERS-1:0]),
-        .o_empty          (lane_empty[LANE][FENCE_LANE_MEMBERS-1:0]),
-        .o_payload_busy   (lane_busy[LANE]),
-        .o_read_request   (lane_read_request[LANE]),
-        .o_read_port      (lane_read_port[LANE]),
-        .i_read_grant     (lane_read_grant[LANE]),
-        .o_write_pop      (lane_write_pop[LANE][FENCE_LANE_MEMBERS-1:0]),
-        .o_write_pop_group(lane_write_pop_group[LANE]),
-        .o_slot_valid     (slot_valid),
-        .o_slot_write     (slot_write),
-        .o_slot_addr      (slot_addr),
-        .o_slot_wdata     (slot_wdata),
-        .o_slot_wmask     (slot_wmask),
-        .o_slot_poison    (slot_poison),
-        .i_slot_rvalid    (rvalid),
-        .i_slot_rdata     (rdata),
-        .i_slot_rerror    (rerror),
-        .o_response_valid (lane_response_valid[LANE]),
-        .o_response_port  (lane_response_port[LANE]),
-        .o_response_tag   (lane_response[LANE].tag),
-        .o_response_rdata (response_rdata),
-        .o_response_rerror(response_rerror),
-        .o_ecc            (o_ecc[LANE])
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_slot               (i_slot),
+        .i_init_active        (i_init_active),
+        .i_request_write      (request_write),
+        .i_request_addr       (addr),
+        .i_request_tag        (request_tag),
+        .i_request_wmask      (wmask),
+        .i_request_poison     (poison),
+        .i_request_wdata      (wdata),
+        .i_push               (lane_push[LANE][FENCE_LANE_MEMBERS-1:0]),
+        .i_push_port          (lane_push_port[LANE][FENCE_LANE_MEMBERS-1:0]),
+        .i_push_group         (open_group),
+        .o_full               (lane_full[LANE][FENCE_LANE_MEMBERS-1:0]),
+        .o_empty              (lane_empty[LANE][FENCE_LANE_MEMBERS-1:0]),
+        .o_payload_busy       (lane_busy[LANE]),
+        .o_read_request       (lane_read_request[LANE]),
+        .o_read_port          (lane_read_port[LANE]),
+        .i_read_grant         (lane_read_grant[LANE]),
+        .o_write_pop          (lane_write_pop[LANE][FENCE_LANE_MEMBERS-1:0]),
+        .o_write_pop_group    (lane_write_pop_group[LANE]),
+        .o_slot_valid         (slot_valid),
+        .o_slot_write         (slot_write),
+        .o_slot_addr          (slot_addr),
+        .o_slot_wdata         (slot_wdata),
+        .o_slot_wmask         (slot_wmask),
+        .o_slot_poison        (slot_poison),
+        .i_slot_rvalid        (rvalid),
+        .i_slot_rdata         (rdata),
+        .i_slot_rerror        (rerror),
+        .i_slot_rcorrected    (rcorrected),
+        .o_response_valid     (lane_response_valid[LANE]),
+        .o_response_port      (lane_response_port[LANE]),
+        .o_response_tag       (lane_response[LANE].tag),
+        .o_response_rdata     (response_rdata),
+        .o_response_rerror    (response_rerror),
+        .o_response_rcorrected(response_rcorrected),
+        .o_ecc                (o_ecc[LANE])
     );
 
-    assign lane_response[LANE].rdata  = SLOT_DATA_W'(response_rdata);
+    assign lane_response[LANE].rdata = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
+    assign lane_response[LANE].rcorrected = SLOT_WORDS'(response_rcorrected);
   end
 
   // walk run lanes, with the root fence lines and the direct roots in the fifth place
@@ -474,6 +490,7 @@ module kl_slot_scheduler
     logic [NODE_WORDS-1:0] slot_poison;
     logic [RUN_LANE_MEMBERS-1:0][NARROW_PAYLOAD_W-1:0] rdata;
     logic [RUN_LANE_MEMBERS-1:0][NODE_WORDS-1:0] rerror;
+    logic [RUN_LANE_MEMBERS-1:0][NODE_WORDS-1:0] rcorrected;
     logic [RUN_LANE_MEMBERS-1:0] rvalid;
     logic [SLOT_PORTS-1:0][RUN_ADDR_W-1:0] addr;
     logic [SLOT_PORTS-1:0][NARROW_PAYLOAD_W-1:0] wdata;
@@ -481,6 +498,7 @@ module kl_slot_scheduler
     logic [SLOT_PORTS-1:0][NODE_WORDS-1:0] poison;
     logic [NARROW_PAYLOAD_W-1:0] response_rdata;
     logic [NODE_WORDS-1:0] response_rerror;
+    logic [NODE_WORDS-1:0] response_rcorrected;
 
     for (genvar p = 0; p < SLOT_PORTS; p++) begin : g_port
       assign addr[p]   = i_req[p].addr[RUN_ADDR_W-1:0];
@@ -501,6 +519,7 @@ module kl_slot_scheduler
       assign rvalid[j] = i_walk_run_slot_rvalid[STAGE];
       assign rdata[j] = i_walk_run_slot_rdata[STAGE];
       assign rerror[j] = i_walk_run_slot_rerror[STAGE];
+      assign rcorrected[j] = i_walk_run_slot_rcorrected[STAGE];
     end
 
     if (h == 0) begin : g_root_fence
@@ -513,6 +532,7 @@ module kl_slot_scheduler
       assign rvalid[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rvalid;
       assign rdata[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rdata;
       assign rerror[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rerror;
+      assign rcorrected[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rcorrected;
     end else begin : g_direct
       assign o_direct_slot_valid = slot_valid[RUN_LANE_MEMBERS-1];
       assign o_direct_slot_root = slot_addr[ROOT_BITS+:DIRECT_ROOT_W];
@@ -524,6 +544,7 @@ module kl_slot_scheduler
       assign rvalid[RUN_LANE_MEMBERS-1] = i_direct_slot_rvalid;
       assign rdata[RUN_LANE_MEMBERS-1] = NARROW_PAYLOAD_W'(i_direct_slot_rdata);
       assign rerror[RUN_LANE_MEMBERS-1] = NODE_WORDS'(i_direct_slot_rerror);
+      assign rcorrected[RUN_LANE_MEMBERS-1] = NODE_WORDS'(i_direct_slot_rcorrected);
     end
 
     kl_slot_lane #(
@@ -538,42 +559,44 @@ module kl_slot_scheduler
         .MEMBER_SLOT  (MEMBER_SLOT[RUN_LANE_MEMBERS-1:0]),
         .ERROR_MAP    (MAP[RUN_LANE_MEMBERS-1:0])
     ) u_lane (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_slot           (i_slot),
-        .i_init_active    (i_init_active),
-        .i_request_write  (request_write),
-        .i_request_addr   (addr),
-        .i_request_tag    (request_tag),
-        .i_request_wmask  (wmask),
-        .i_request_poison (poison),
-        .i_request_wdata  (wdata),
-        .i_push           (lane_push[LANE][RUN_LANE_MEMBERS-1:0]),
-        .i_push_port      (lane_push_port[LANE][RUN_LANE_MEMBERS-1:0]),
-        .i_push_group     (open_group),
-        .o_full           (lane_full[LANE][RUN_LANE_MEMBERS-1:0]),
-        .o_empty          (lane_empty[LANE][RUN_LANE_MEMBERS-1:0]),
-        .o_payload_busy   (lane_busy[LANE]),
-        .o_read_request   (lane_read_request[LANE]),
-        .o_read_port      (lane_read_port[LANE]),
-        .i_read_grant     (lane_read_grant[LANE]),
-        .o_write_pop      (lane_write_pop[LANE][RUN_LANE_MEMBERS-1:0]),
-        .o_write_pop_group(lane_write_pop_group[LANE]),
-        .o_slot_valid     (slot_valid),
-        .o_slot_write     (slot_write),
-        .o_slot_addr      (slot_addr),
-        .o_slot_wdata     (slot_wdata),
-        .o_slot_wmask     (slot_wmask),
-        .o_slot_poison    (slot_poison),
-        .i_slot_rvalid    (rvalid),
-        .i_slot_rdata     (rdata),
-        .i_slot_rerror    (rerror),
-        .o_response_valid (lane_response_valid[LANE]),
-        .o_response_port  (lane_response_port[LANE]),
-        .o_response_tag   (lane_response[LANE].tag),
-        .o_response_rdata (response_rdata),
-        .o_response_rerror(response_rerror),
-        .o_ecc            (o_ecc[LANE])
+        .i_clk                (i_clk),
+        .i_rst_n              (i_rst_n),
+        .i_slot               (i_slot),
+        .i_init_active        (i_init_active),
+        .i_request_write      (request_write),
+        .i_request_addr       (addr),
+        .i_request_tag        (request_tag),
+        .i_request_wmask      (wmask),
+        .i_request_poison     (poison),
+        .i_request_wdata      (wdata),
+        .i_push               (lane_push[LANE][RUN_LANE_MEMBERS-1:0]),
+        .i_push_port          (lane_push_port[LANE][RUN_LANE_MEMBERS-1:0]),
+        .i_push_group         (open_group),
+        .o_full               (lane_full[LANE][RUN_LANE_MEMBERS-1:0]),
+        .o_empty              (lane_empty[LANE][RUN_LANE_MEMBERS-1:0]),
+        .o_payload_busy       (lane_busy[LANE]),
+        .o_read_request       (lane_read_request[LANE]),
+        .o_read_port          (lane_read_port[LANE]),
+        .i_read_grant         (lane_read_grant[LANE]),
+        .o_write_pop          (lane_write_pop[LANE][RUN_LANE_MEMBERS-1:0]),
+        .o_write_pop_group    (lane_write_pop_group[LANE]),
+        .o_slot_valid         (slot_valid),
+        .o_slot_write         (slot_write),
+        .o_slot_addr          (slot_addr),
+        .o_slot_wdata         (slot_wdata),
+        .o_slot_wmask         (slot_wmask),
+        .o_slot_poison        (slot_poison),
+        .i_slot_rvalid        (rvalid),
+        .i_slot_rdata         (rdata),
+        .i_slot_rerror        (rerror),
+        .i_slot_rcorrected    (rcorrected),
+        .o_response_valid     (lane_response_valid[LANE]),
+        .o_response_port      (lane_response_port[LANE]),
+        .o_response_tag       (lane_response[LANE].tag),
+        .o_response_rdata     (response_rdata),
+        .o_response_rerror    (response_rerror),
+        .o_response_rcorrected(response_rcorrected),
+        .o_ecc                (o_ecc[LANE])
     );
 
     assign lane_full[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '1;
@@ -581,6 +604,7 @@ module kl_slot_scheduler
     assign lane_write_pop[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
     assign lane_response[LANE].rdata = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
+    assign lane_response[LANE].rcorrected = SLOT_WORDS'(response_rcorrected);
   end
 
   // descriptors, root run lines, ecmp groups and next hops
@@ -597,6 +621,7 @@ module kl_slot_scheduler
   logic [ECMP_WORDS-1:0] wide_slot_poison;
   logic [WIDE_LANE_MEMBERS-1:0][SLOT_DATA_W-1:0] wide_rdata;
   logic [WIDE_LANE_MEMBERS-1:0][ECMP_WORDS-1:0] wide_rerror;
+  logic [WIDE_LANE_MEMBERS-1:0][ECMP_WORDS-1:0] wide_rcorrected;
   logic [WIDE_LANE_MEMBERS-1:0] wide_rvalid;
   logic [SLOT_PORTS-1:0][WIDE_ADDR_W-1:0] wide_addr;
   logic [SLOT_PORTS-1:0][SLOT_DATA_W-1:0] wide_wdata;
@@ -619,6 +644,7 @@ module kl_slot_scheduler
   assign wide_rvalid[0] = i_descriptor_slot_rvalid;
   assign wide_rdata[0] = SLOT_DATA_W'(i_descriptor_slot_rdata);
   assign wide_rerror[0] = ECMP_WORDS'(i_descriptor_slot_rerror);
+  assign wide_rcorrected[0] = ECMP_WORDS'(i_descriptor_slot_rcorrected);
 
   assign o_root_run_slot_valid = wide_slot_valid[1];
   assign o_root_run_slot_write = wide_slot_write;
@@ -629,6 +655,7 @@ module kl_slot_scheduler
   assign wide_rvalid[1] = i_root_run_slot_rvalid;
   assign wide_rdata[1] = SLOT_DATA_W'(i_root_run_slot_rdata);
   assign wide_rerror[1] = ECMP_WORDS'(i_root_run_slot_rerror);
+  assign wide_rcorrected[1] = ECMP_WORDS'(i_root_run_slot_rcorrected);
 
   assign o_ecmp_slot_valid = wide_slot_valid[2];
   assign o_ecmp_slot_write = wide_slot_write;
@@ -639,6 +666,7 @@ module kl_slot_scheduler
   assign wide_rvalid[2] = i_ecmp_slot_rvalid;
   assign wide_rdata[2] = i_ecmp_slot_rdata;
   assign wide_rerror[2] = i_ecmp_slot_rerror;
+  assign wide_rcorrected[2] = i_ecmp_slot_rcorrected;
 
   assign o_next_hop_slot_valid = wide_slot_valid[3];
   assign o_next_hop_slot_write = wide_slot_write;
@@ -649,6 +677,7 @@ module kl_slot_scheduler
   assign wide_rvalid[3] = i_next_hop_slot_rvalid;
   assign wide_rdata[3] = SLOT_DATA_W'(i_next_hop_slot_rdata);
   assign wide_rerror[3] = ECMP_WORDS'(i_next_hop_slot_rerror);
+  assign wide_rcorrected[3] = ECMP_WORDS'(i_next_hop_slot_rcorrected);
 
   kl_slot_lane #(
       .MEMBERS      (WIDE_LANE_MEMBERS),
@@ -662,42 +691,44 @@ module kl_slot_scheduler
       .MEMBER_SLOT  (WIDE_MEMBER_SLOT[WIDE_LANE_MEMBERS-1:0]),
       .ERROR_MAP    (WIDE_MAP)
   ) u_wide_lane (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_slot           (i_slot),
-      .i_init_active    (i_init_active),
-      .i_request_write  (request_write),
-      .i_request_addr   (wide_addr),
-      .i_request_tag    (request_tag),
-      .i_request_wmask  (wide_wmask),
-      .i_request_poison (wide_poison),
-      .i_request_wdata  (wide_wdata),
-      .i_push           (lane_push[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
-      .i_push_port      (lane_push_port[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
-      .i_push_group     (open_group),
-      .o_full           (lane_full[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
-      .o_empty          (lane_empty[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
-      .o_payload_busy   (lane_busy[LANE_WIDE]),
-      .o_read_request   (lane_read_request[LANE_WIDE]),
-      .o_read_port      (lane_read_port[LANE_WIDE]),
-      .i_read_grant     (lane_read_grant[LANE_WIDE]),
-      .o_write_pop      (lane_write_pop[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
-      .o_write_pop_group(lane_write_pop_group[LANE_WIDE]),
-      .o_slot_valid     (wide_slot_valid),
-      .o_slot_write     (wide_slot_write),
-      .o_slot_addr      (wide_slot_addr),
-      .o_slot_wdata     (wide_slot_wdata),
-      .o_slot_wmask     (wide_slot_wmask),
-      .o_slot_poison    (wide_slot_poison),
-      .i_slot_rvalid    (wide_rvalid),
-      .i_slot_rdata     (wide_rdata),
-      .i_slot_rerror    (wide_rerror),
-      .o_response_valid (lane_response_valid[LANE_WIDE]),
-      .o_response_port  (lane_response_port[LANE_WIDE]),
-      .o_response_tag   (lane_response[LANE_WIDE].tag),
-      .o_response_rdata (lane_response[LANE_WIDE].rdata),
-      .o_response_rerror(lane_response[LANE_WIDE].rerror),
-      .o_ecc            (o_ecc[LANE_WIDE])
+      .i_clk                (i_clk),
+      .i_rst_n              (i_rst_n),
+      .i_slot               (i_slot),
+      .i_init_active        (i_init_active),
+      .i_request_write      (request_write),
+      .i_request_addr       (wide_addr),
+      .i_request_tag        (request_tag),
+      .i_request_wmask      (wide_wmask),
+      .i_request_poison     (wide_poison),
+      .i_request_wdata      (wide_wdata),
+      .i_push               (lane_push[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
+      .i_push_port          (lane_push_port[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
+      .i_push_group         (open_group),
+      .o_full               (lane_full[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
+      .o_empty              (lane_empty[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
+      .o_payload_busy       (lane_busy[LANE_WIDE]),
+      .o_read_request       (lane_read_request[LANE_WIDE]),
+      .o_read_port          (lane_read_port[LANE_WIDE]),
+      .i_read_grant         (lane_read_grant[LANE_WIDE]),
+      .o_write_pop          (lane_write_pop[LANE_WIDE][WIDE_LANE_MEMBERS-1:0]),
+      .o_write_pop_group    (lane_write_pop_group[LANE_WIDE]),
+      .o_slot_valid         (wide_slot_valid),
+      .o_slot_write         (wide_slot_write),
+      .o_slot_addr          (wide_slot_addr),
+      .o_slot_wdata         (wide_slot_wdata),
+      .o_slot_wmask         (wide_slot_wmask),
+      .o_slot_poison        (wide_slot_poison),
+      .i_slot_rvalid        (wide_rvalid),
+      .i_slot_rdata         (wide_rdata),
+      .i_slot_rerror        (wide_rerror),
+      .i_slot_rcorrected    (wide_rcorrected),
+      .o_response_valid     (lane_response_valid[LANE_WIDE]),
+      .o_response_port      (lane_response_port[LANE_WIDE]),
+      .o_response_tag       (lane_response[LANE_WIDE].tag),
+      .o_response_rdata     (lane_response[LANE_WIDE].rdata),
+      .o_response_rerror    (lane_response[LANE_WIDE].rerror),
+      .o_response_rcorrected(lane_response[LANE_WIDE].rcorrected),
+      .o_ecc                (o_ecc[LANE_WIDE])
   );
 
   assign lane_full[LANE_WIDE][SLOT_MAX_MEMBERS-1:WIDE_LANE_MEMBERS] = '1;
@@ -724,11 +755,14 @@ module kl_slot_scheduler
         i_req[p].memory
     )) == '0));
 
-    a_request_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid[p] && !o_req_ready[p] |=> i_req_valid[p] && $stable(
-        i_req[p]
-    ));
+    // the scrubber offers a request for one cycle only
+    if (p != SLOT_PORT_SCRUB) begin : g_stable
+      a_request_stable :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[p] && !o_req_ready[p] |=> i_req_valid[p] && $stable(
+          i_req[p]
+      ));
+    end
 
     a_one_response :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

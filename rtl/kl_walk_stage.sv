@@ -28,6 +28,7 @@ module kl_walk_stage
     output logic                    o_fence_slot_rvalid,
     output logic [FENCE_LINE_W-1:0] o_fence_slot_rdata,
     output logic [    QUARTERS-1:0] o_fence_slot_rerror,
+    output logic [    QUARTERS-1:0] o_fence_slot_rcorrected,
 
     input  logic                  i_run_slot_valid,
     input  logic                  i_run_slot_write,
@@ -38,6 +39,7 @@ module kl_walk_stage
     output logic                  o_run_slot_rvalid,
     output logic [RUN_LINE_W-1:0] o_run_slot_rdata,
     output logic [  QUARTERS-1:0] o_run_slot_rerror,
+    output logic [  QUARTERS-1:0] o_run_slot_rcorrected,
 
     input  logic                   i_leaf_slot_valid,
     input  logic                   i_leaf_slot_write,
@@ -51,6 +53,7 @@ module kl_walk_stage
     output logic                   o_leaf_slot_rvalid,
     output logic [LEAF_LINE_W-1:0] o_leaf_slot_rdata,
     output logic [   QUARTERS-1:0] o_leaf_slot_rerror,
+    output logic [   QUARTERS-1:0] o_leaf_slot_rcorrected,
 
     output ecc_event_t [2:0] o_ecc
 );
@@ -555,12 +558,15 @@ module kl_walk_stage
   assign o_fence_slot_rvalid = fence_slot_rvalid_r;
   assign o_fence_slot_rdata = fence_ram_rdata;
   assign o_fence_slot_rerror = fence_ram_uncorrectable;
+  assign o_fence_slot_rcorrected = fence_ram_corrected;
   assign o_run_slot_rvalid = run_slot_rvalid_r;
   assign o_run_slot_rdata = run_ram_rdata;
   assign o_run_slot_rerror = run_ram_uncorrectable;
+  assign o_run_slot_rcorrected = run_ram_corrected;
   assign o_leaf_slot_rvalid = leaf_slot_rvalid_r;
   assign o_leaf_slot_rdata = leaf_ram_rdata;
   assign o_leaf_slot_rerror = leaf_ram_uncorrectable;
+  assign o_leaf_slot_rcorrected = leaf_ram_corrected;
 
   always_comb begin
     o_ecc[ECC_FENCE].corrected = fence_decoded && (fence_ram_corrected != '0);

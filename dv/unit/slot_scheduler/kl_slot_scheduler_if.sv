@@ -32,6 +32,7 @@ interface kl_slot_scheduler_if (
   logic [SLOT_MEMORIES-1:0] mem_rvalid;
   logic [SLOT_MEMORIES-1:0][SLOT_DATA_W-1:0] mem_rdata;
   logic [SLOT_MEMORIES-1:0][SLOT_WORDS-1:0] mem_rerror;
+  logic [SLOT_MEMORIES-1:0][SLOT_WORDS-1:0] mem_rcorrected;
 
   ecc_event_t [SLOT_LANES-1:0] ecc;
 

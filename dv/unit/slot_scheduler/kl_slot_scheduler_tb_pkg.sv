@@ -257,6 +257,7 @@ package kl_slot_scheduler_tb_pkg;
     bit [SLOT_TAG_W-1:0] tag;
     line_t rdata;
     words_t rerror;
+    words_t rcorrected;
   } response_expect_t;
 
   typedef struct {
@@ -276,6 +277,7 @@ package kl_slot_scheduler_tb_pkg;
   typedef struct {
     line_t  rdata;
     words_t rerror;
+    words_t rcorrected;
   } read_data_t;
 
   // payload rams, reached through the testbench top
@@ -342,6 +344,8 @@ package kl_slot_scheduler_tb_pkg;
       if ($urandom_range(99, 0) < error_rate) begin
         value.rerror[$urandom_range(memory_words(memory)-1, 0)] = 1'b1;
       end
+      value.rcorrected = words_t'({$urandom, $urandom, $urandom}) &
+          all_words(memory) & ~value.rerror;
       reads++;
       return value;
     endfunction
@@ -493,8 +497,9 @@ package kl_slot_scheduler_tb_pkg;
             response.port  = expected.entry.port;
             response.tag   = request.tag;
             if (reads.exists(m)) begin
-              response.rdata  = reads[m].rdata;
+              response.rdata = reads[m].rdata;
               response.rerror = reads[m].rerror;
+              response.rcorrected = reads[m].rcorrected;
             end
             responses.push_back(response);
           end
@@ -536,6 +541,12 @@ package kl_slot_scheduler_tb_pkg;
                        "port %0d: read data differs", p));
           report.check(vif.rsp[p].rerror == expected.rerror, cycle, $sformatf(
                        "port %0d: read error %h, expected %h", p, vif.rsp[p].rerror, expected.rerror
+                       ));
+          report.check(vif.rsp[p].rcorrected == expected.rcorrected, cycle, $sformatf(
+                       "port %0d: corrected words %h, expected %h",
+                       p,
+                       vif.rsp[p].rcorrected,
+                       expected.rcorrected
                        ));
         end
       end
@@ -1065,12 +1076,14 @@ package kl_slot_scheduler_tb_pkg;
       for (int unsigned m = 0; m < MEMORIES; m++) begin
         if (memories.returns.exists(cycle) && memories.returns[cycle].exists(m)) begin
           vif.mem_rvalid[m] = 1'b1;
-          vif.mem_rdata[m]  = memories.returns[cycle][m].rdata;
+          vif.mem_rdata[m] = memories.returns[cycle][m].rdata;
           vif.mem_rerror[m] = memories.returns[cycle][m].rerror;
+          vif.mem_rcorrected[m] = memories.returns[cycle][m].rcorrected;
         end else begin
           vif.mem_rvalid[m] = 1'b0;
-          vif.mem_rdata[m]  = random_line();
+          vif.mem_rdata[m] = random_line();
           vif.mem_rerror[m] = words_t'($urandom);
+          vif.mem_rcorrected[m] = words_t'($urandom);
         end
       end
       if (memories.returns.exists(cycle)) memories.returns.delete(cycle);
