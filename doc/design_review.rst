@@ -47,10 +47,13 @@ issues).
        garbage next hop.
      - High
      - Readers other than lookups get a per-word uncorrectable flag, and a rewrite carries such a
-       word poisoned or rebuilds it from the records.
+       word poisoned or rebuilds it from the records. The scrubber writes back only the words that
+       its read corrected.
      - ``ram_default`` (poison always decodes as uncorrectable), ``root_stage``, ``result_stage``
-       and ``walk_stage`` (per-word flags on slot reads), ``ecc_punt``. Planned: ECMP member replace
-       over a bad word, drain over a bad direct entry, scrubber write-back.
+       and ``walk_stage`` (per-word flags on slot reads), ``ecc_punt``, ``scrubber`` (no write-back
+       of a word that read uncorrectable), ``scrub_correct`` (an uncorrectable word beside a
+       corrected one in the same line stays uncorrectable). Planned: ECMP member replace over a bad
+       word, drain over a bad direct entry.
    * - 5
      - A next-hop rewrite released before lookups that matched the old route had passed it.
      - High

@@ -384,7 +384,9 @@ value and are cleared by a write of any value.
      - ``CONTROL``
      - RW
      - 0x1
-     - Bit 0 scrubber enable.
+     - Bit 0 scrubber enable. While it is set and the initialization pass has ended, the
+       scrubber reads every line of the lookup memories in idle write slots and rewrites the words
+       that had a single-bit error.
    * - 0x010
      - ``IRQ_STATUS``
      - RW1C
@@ -513,9 +515,13 @@ checked against the FIFO level before the push, so a command taken by the dispat
 does not make room for it. A push written while the initialization pass is still clearing the command
 FIFO's RAM is answered once that RAM is clear (64 cycles after reset).
 
-The ECC counters and ``ECC_LAST`` count every read of every internal RAM, by lookups and by the
-update side alike, including the command FIFO's own RAM. ``ECC_CORRECTED`` counts reads in which a word
-was corrected. Memory numbers are the following.
+The ECC counters and ``ECC_LAST`` count every read of every internal RAM, by lookups, the update
+side and the scrubber alike, including the command FIFO's own RAM. ``ECC_CORRECTED`` counts reads in
+which a word was corrected. With the scrubber enabled, a single-bit error in a lookup memory is
+rewritten within one scrubber pass, and no read counts it after that. An uncorrectable word is never
+rewritten by the scrubber, so it is counted, and sets ``ECC_LAST`` and ``IRQ_STATUS`` bit 1, once in
+every pass for as long as it stays, and lookups that use it keep punting. Memory numbers are the
+following.
 
 .. list-table::
    :header-rows: 1

@@ -319,8 +319,8 @@ Write-slot ports
 
 Every memory of the lookup side has a write-slot port, driven by the write-slot scheduler. An access
 on it must be presented in the memory's write-slot cycle and is sampled at the edge that ends that
-cycle. A read's data, corrected, with a per-word uncorrectable flag, is returned in the cycle after
-the next edge, together with a valid strobe.
+cycle. A read's data, corrected, with per-word uncorrectable and corrected flags, is returned in the
+cycle after the next edge, together with a valid strobe.
 
 .. list-table::
    :header-rows: 1
@@ -355,6 +355,9 @@ the next edge, together with a valid strobe.
    * - ``rerror`` (out)
      - words
      - Per-word uncorrectable flag.
+   * - ``rcorrected`` (out)
+     - words
+     - Per-word flag of a single-bit error corrected in this read.
 
 Write-slot scheduler
 --------------------
@@ -369,13 +372,111 @@ data bits 84w + 83 down to 84w, and its write enable and poison are bit w of the
 fields. A request
 issues at the earliest four cycles after it is accepted, and a read returns three cycles after its
 slot cycle. All reads of one slot cycle return together, so a port gets at most one read per slot
-cycle and the lane that goes first rotates every frame. A scrubber write-back is dropped unless the
-scrubber's last read of that memory was the same line and nothing else wrote the line since.
+cycle and the lane that goes first rotates every frame. A read response (``slot_response_t``)
+carries the tag, the data and the per-word ``rerror`` and ``rcorrected`` flags of the memory. A
+scrubber write-back is dropped unless the scrubber's last read of that memory was the same line and
+nothing else wrote the line since. Every other port must hold a refused request, while the
+scrubber's request is an offer that it withdraws when it is refused.
 
 Every write carries the group of the next flip. A flip leaves in the descriptor slot once every write
 of its group has issued, so a flip never overtakes a write accepted before it, writes accepted at the
 same edge count as earlier, and flips can follow each other every 16 cycles. The flip pulse drives
 both the root stage's bank select and the epoch tracker.
+
+Scrubber
+--------
+
+``kl_scrubber`` reads every line of every memory that has a write-slot port and writes back the
+words that the read corrected. It keeps one cursor for each of the eight write-slot cycles of the
+frame, and each cursor walks the memories of its cycle in turn, in ``slot_memory_e`` order, one
+line per frame. The cursor of the memories whose slot is cycle s offers its request in cycle s - 4,
+the last cycle from which a request still goes out in that slot, and withdraws it if the scheduler
+refuses it. The read data returns in cycle s + 3.
+
+The write mask of a write-back holds the words whose ``rcorrected`` flag was set and whose
+``rerror`` flag was clear, so a word that read uncorrectable keeps its stored check bits and goes on
+reading uncorrectable. A line without corrected words is not written. A line with corrected words is
+held in the scrubber's single write-back buffer and offered as a write in the cursor's next frame,
+with the corrected data of the read, no poison, and the tag of the cursor. The scheduler drops the
+write-back if anything wrote the line since the read, which leaves the line's newer content in
+place. When the buffer is taken by another cursor, the line is read again in the next frame. The
+cursor moves to the next line once the write-back has been taken or when no write-back was needed.
+
+A cursor that has finished its memories waits until every cursor has finished, and then all
+cursors start again at line 0, so one pass reads every line once. The scrubber offers nothing while
+``CONTROL`` bit 0 is clear or before the initialization pass has ended. Clearing the bit stops the
+offers from the next cycle, leaves the cursors and the write-back buffer as they are, and the pass
+goes on where it stopped when the bit is set again. A reset puts every cursor back at line 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``i_slot``
+     - in
+     - Slot counter.
+   * - ``i_init_done``
+     - in
+     - The initialization pass has ended.
+   * - ``i_enable``
+     - in
+     - ``CONTROL`` bit 0.
+   * - ``o_req_valid``, ``i_req_ready``, ``o_req``
+     - out, in, out
+     - Scheduler port ``SLOT_PORT_SCRUB``. The request is offered for one cycle.
+   * - ``i_rsp_valid``, ``i_rsp``
+     - in
+     - Read responses of that port.
+
+Memories are grouped by write-slot cycle as follows, with their line counts at the full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot cycle
+     - Memories
+     - Lines
+   * - 0
+     - Descriptors, walk run and leaf lines of stages 3 and 7
+     - 50,176
+   * - 2
+     - Root fence lines, direct roots, walk fence lines of stages 4 and 8
+     - 269,312
+   * - 4
+     - Root run lines, walk run and leaf lines of stages 4 and 8
+     - 62,464
+   * - 6
+     - Walk fence lines of stages 1 and 5, ECMP groups
+     - 29,696
+   * - 8
+     - Walk run and leaf lines of stages 1 and 5, next hops
+     - 185,344
+   * - 10
+     - Walk fence lines of stages 2 and 6
+     - 9,216
+   * - 12
+     - Walk run and leaf lines of stages 2 and 6
+     - 46,080
+   * - 14
+     - Walk fence lines of stages 3 and 7
+     - 5,120
+
+A pass therefore lasts as long as slot cycle 2 needs for its lines. With no changes it takes
+269,312 frames, 4,308,992 cycles or 11.97 ms at 360 MHz. Every slot of cycle 2 that the update side
+uses, and every write-back in that cycle, adds one frame. At 250,000 changes per second there are 90
+frames per change, so a change that uses u slots of cycle 2 stretches the pass to
+269,312 x 90 / (90 - u) frames. With u = 2 (a root fence line and a drain write per change, which
+is an allowance and not a measurement) the pass takes 275,433 frames, 4,406,928 cycles or 12.24 ms.
+At the testbench's sizes the slowest cycle is again cycle 2, with 262,912 lines.
+
+Update traffic loses no slot to the scrubber. A request of another port that can still go out in
+slot s must be accepted by cycle s - 4. If it was accepted earlier, the queue is not empty and the
+scrubber's offer is refused. If it arrives in cycle s - 4, it outranks the scrubber's offer. A
+request accepted later cannot go out before slot s + 16, whether or not the scrubber used slot s.
+A scrubber write also loses the lane's payload RAM to a write of any other port in the same cycle.
+Lookups are not affected, because the scrubber uses write slots only.
 
 Initialization
 --------------
