@@ -343,7 +343,9 @@ module kl_slot_lane
     end
   end
 
-  assign o_slot_valid  = slot_valid_r;
+  // Gated with the reset, because the first edge after power-up samples the register before any
+  // reset edge has cleared it, and a random access there would write a memory.
+  assign o_slot_valid  = slot_valid_r & {MEMBERS{i_rst_n}};
   assign o_slot_write  = slot_write_r;
   assign o_slot_addr   = slot_addr_r;
   assign o_slot_wdata  = slot_wdata_r;
