@@ -180,4 +180,23 @@ interface kl_tb_backdoor_if;
     kl_tb_top.u_dut.u_root_stage.bank_select_r[vrf] <= !kl_tb_top.u_dut.u_root_stage.bank_select_r[vrf];
   endfunction
 
+  // scrubber passes, timed in cycles in which the scrubber may run
+  int unsigned scrub_passes;
+  int unsigned scrub_pass_cycles;
+  int unsigned scrub_running_cycles;
+
+  always @(posedge kl_tb_top.clk) begin
+    if (!kl_tb_top.u_dut.i_rst_n) begin
+      scrub_passes = 0;
+      scrub_pass_cycles = 0;
+      scrub_running_cycles = 0;
+    end else if (kl_tb_top.u_dut.u_scrubber.pass_end) begin
+      scrub_passes++;
+      scrub_pass_cycles = scrub_running_cycles + 1;
+      scrub_running_cycles = 0;
+    end else if (kl_tb_top.u_dut.scrub_enable && kl_tb_top.u_dut.init_done) begin
+      scrub_running_cycles++;
+    end
+  end
+
 endinterface

@@ -137,6 +137,7 @@ package kl_tb_pkg;
   `include "kl_tb_test.svh"
   `include "kl_tb_tests_lookup.svh"
   `include "kl_tb_tests_ipv6.svh"
+  `include "kl_tb_tests_scrub.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

@@ -470,6 +470,10 @@ class kl_tb_tests;
         kl_tb_test_dense_clusters test = new(env);
         return test;
       end
+      "scrub_correct": begin
+        kl_tb_test_scrub_correct test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
