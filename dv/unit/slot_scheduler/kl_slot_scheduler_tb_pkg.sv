@@ -438,12 +438,14 @@ package kl_slot_scheduler_tb_pkg;
     endfunction
 
     // compare what the scheduler presents in this cycle with the predictions
-    function void check_outputs(int unsigned cycle, int unsigned slot,
+    function void check_outputs(int unsigned cycle, int unsigned slot, bit rst_n,
                                 read_data_t reads[int unsigned]);
       for (int unsigned m = 0; m < MEMORIES; m++) begin
         access_t expected;
         bit valid;
         expected = next_access[m];
+        // no access goes out in a cycle with the reset low
+        if (!rst_n) expected.valid = 1'b0;
         valid = vif.mem_valid[m];
         report.check(valid == expected.valid, cycle, $sformatf(
                      "%s: access %0d, expected %0d", memory_name(m), valid, expected.valid));
@@ -841,7 +843,7 @@ package kl_slot_scheduler_tb_pkg;
     endfunction
 
     function void step(int unsigned cycle, bit rst_n, read_data_t reads[int unsigned]);
-      check_outputs(cycle, int'(vif.slot), reads);
+      check_outputs(cycle, int'(vif.slot), rst_n, reads);
       predict_ready(cycle, rst_n);
       if (!rst_n) begin
         clear();
