@@ -194,7 +194,8 @@ Tests
 -----
 
 Every test below passes on seeds 1 to 15, except ``ipv6_recirculation``, ``ipv6_backpressure`` and
-``ipv6_admission``, which have been run on seeds 1 to 6 only.
+``ipv6_admission``, which have been run on seeds 1 to 6 only, and ``scrub_correct``, which has been
+run on seed 1 only because one pass takes over four million cycles.
 
 .. list-table::
    :header-rows: 1
@@ -266,6 +267,15 @@ Every test below passes on seeds 1 to 15, except ``ipv6_recirculation``, ``ipv6_
        ``o_irq`` follow. A double-bit error in an unused quarter beside a node, or in a descriptor
        of the pending bank, gives correct answers. A single-bit error in each kind gives correct answers and counts in
        ``ECC_CORRECTED``.
+   * - ``scrub_correct``
+     - With the scrubber stopped from the initialization pass on, single-bit errors in a used word
+       of each memory kind and in unused lines of five memories, and a double-bit error beside a
+       single-bit one in a used run line. One scrubber pass, timed in cycles with the scrubber
+       enabled and printed, with full-rate lookups over its first and last 200,000 cycles and a
+       trickle of one percent in between to keep the run short: every single-bit error rewritten in the array,
+       ``ECC_CORRECTED`` at least the number of corrected lines and zero on later reads, the
+       double-bit word unchanged, counted in ``ECC_UNCORRECTABLE`` and ``IRQ_STATUS`` bit 1, and
+       still punting. Every response checked by the scoreboard.
    * - ``version_flip``
      - Two compact VRFs and a direct-root VRF changed by 460 backdoor versions under full-rate
        traffic, at random spacing and then with a flip in every write slot, lookups aimed at the

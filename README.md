@@ -60,6 +60,8 @@ asap7 platform for synthesis.
   over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - SECDED on every RAM, punt with the ECC-error flag on an uncorrectable word a lookup uses, and
   poison writes. Error counters and the last uncorrectable location in the CSRs.
+- The scrubber (`kl_scrubber`), which reads every line of every lookup memory in idle write slots
+  and writes back only the words that a read corrected, under `CONTROL` bit 0.
 - The initialization pass after reset, the CSR map, the command FIFO (commands are held there, see
   known issues), the completion FIFO and the interrupt.
 - Murphi models of the publication and reclamation protocol: every design configuration passes
@@ -81,6 +83,7 @@ asap7 platform for synthesis.
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Worst setup slack at the slow corner, 1K-line stage memories | 0 ps or more at 2.78 ns | +950 ps after pre-placement buffering with ideal wires (355,858 cells, 2,740 macros) | `make synth-small` |
+| Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups, four write-backs included | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Cycles per change over a 2,000-change burst | at most 1,440 | not measured (update path not built) | |
 | Mutants | 30 rows, at most two waived | 27 killed, 2 waived, 1 does not build | `make mutants` |
 
@@ -98,7 +101,7 @@ asap7 platform for synthesis.
   `doc/verification.rst` and not written.
 - The root publisher does not serve direct roots yet: `VRF_CONFIGURE` with the direct bit fails with
   `BUSY`, and the overlay drain is not built.
-- The scrubber and build B (host-route table) are not built.
+- Build B (host-route table) is not built.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
