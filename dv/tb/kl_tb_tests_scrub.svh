@@ -88,6 +88,13 @@ class kl_tb_test_scrub_correct extends kl_tb_test;
     return env.image.backdoor.read_raw(int'(word.memory), int'(word.unit), int'(word.line));
   endfunction
 
+  // one stored codeword of a line
+  local function kl_tb_raw_t codeword(kl_tb_word_ref_t word);
+    int unsigned code_w;
+    code_w = kl_tb_image::codeword_w(kl_tb_memory_e'(word.memory));
+    return (raw(word) >> (word.word * code_w)) & ~(~kl_tb_raw_t'(0) << code_w);
+  endfunction
+
   // the stored codeword against a fresh encoding of the testbench's copy
   local function bit word_clean(kl_tb_word_ref_t word);
     kl_tb_memory_e memory;
@@ -173,7 +180,7 @@ class kl_tb_test_scrub_correct extends kl_tb_test;
     word = double_word;
     word.word = 7'((double_word.word + 1) % tb_words(TB_WALK_RUN));
     add_single(word, double_request);
-    double_raw = raw(double_word);
+    double_raw = codeword(double_word);
 
     // and in lines that no lookup reads
     no_request = null;
@@ -247,7 +254,7 @@ class kl_tb_test_scrub_correct extends kl_tb_test;
         $sformatf("ECC_CORRECTED %0d for %0d injected single-bit errors", value, singles.size()));
 
     // the uncorrectable word stays as it was and keeps punting
-    if (raw(double_word) != double_raw) kl_tb_report::fail("uncorrectable word rewritten");
+    if (codeword(double_word) != double_raw) kl_tb_report::fail("uncorrectable word rewritten");
     if (word_clean(double_word)) kl_tb_report::fail("uncorrectable word reads clean");
     env.read_ok(REG_ECC_UNCORRECTABLE, value);
     if (value == 0) kl_tb_report::fail("ECC_UNCORRECTABLE zero with an uncorrectable word");
