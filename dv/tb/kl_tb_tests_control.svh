@@ -530,6 +530,10 @@ class kl_tb_tests;
         kl_tb_test_cmd_burst test = new(env);
         return test;
       end
+      "scrub_correct": begin
+        kl_tb_test_scrub_correct test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -257,6 +257,7 @@ package kl_slot_scheduler_tb_pkg;
     bit [SLOT_TAG_W-1:0] tag;
     line_t rdata;
     words_t rerror;
+    words_t rcorrected;
   } response_expect_t;
 
   typedef struct {
@@ -276,6 +277,7 @@ package kl_slot_scheduler_tb_pkg;
   typedef struct {
     line_t  rdata;
     words_t rerror;
+    words_t rcorrected;
   } read_data_t;
 
   // payload rams, reached through the testbench top
@@ -342,6 +344,8 @@ package kl_slot_scheduler_tb_pkg;
       if ($urandom_range(99, 0) < error_rate) begin
         value.rerror[$urandom_range(memory_words(memory)-1, 0)] = 1'b1;
       end
+      value.rcorrected = words_t'({$urandom, $urandom, $urandom}) &
+          all_words(memory) & ~value.rerror;
       reads++;
       return value;
     endfunction
@@ -434,12 +438,14 @@ package kl_slot_scheduler_tb_pkg;
     endfunction
 
     // compare what the scheduler presents in this cycle with the predictions
-    function void check_outputs(int unsigned cycle, int unsigned slot,
+    function void check_outputs(int unsigned cycle, int unsigned slot, bit rst_n,
                                 read_data_t reads[int unsigned]);
       for (int unsigned m = 0; m < MEMORIES; m++) begin
         access_t expected;
         bit valid;
         expected = next_access[m];
+        // no access goes out in a cycle with the reset low
+        if (!rst_n) expected.valid = 1'b0;
         valid = vif.mem_valid[m];
         report.check(valid == expected.valid, cycle, $sformatf(
                      "%s: access %0d, expected %0d", memory_name(m), valid, expected.valid));
@@ -493,8 +499,9 @@ package kl_slot_scheduler_tb_pkg;
             response.port  = expected.entry.port;
             response.tag   = request.tag;
             if (reads.exists(m)) begin
-              response.rdata  = reads[m].rdata;
+              response.rdata = reads[m].rdata;
               response.rerror = reads[m].rerror;
+              response.rcorrected = reads[m].rcorrected;
             end
             responses.push_back(response);
           end
@@ -536,6 +543,12 @@ package kl_slot_scheduler_tb_pkg;
                        "port %0d: read data differs", p));
           report.check(vif.rsp[p].rerror == expected.rerror, cycle, $sformatf(
                        "port %0d: read error %h, expected %h", p, vif.rsp[p].rerror, expected.rerror
+                       ));
+          report.check(vif.rsp[p].rcorrected == expected.rcorrected, cycle, $sformatf(
+                       "port %0d: corrected words %h, expected %h",
+                       p,
+                       vif.rsp[p].rcorrected,
+                       expected.rcorrected
                        ));
         end
       end
@@ -830,7 +843,7 @@ package kl_slot_scheduler_tb_pkg;
     endfunction
 
     function void step(int unsigned cycle, bit rst_n, read_data_t reads[int unsigned]);
-      check_outputs(cycle, int'(vif.slot), reads);
+      check_outputs(cycle, int'(vif.slot), rst_n, reads);
       predict_ready(cycle, rst_n);
       if (!rst_n) begin
         clear();
@@ -1065,12 +1078,14 @@ package kl_slot_scheduler_tb_pkg;
       for (int unsigned m = 0; m < MEMORIES; m++) begin
         if (memories.returns.exists(cycle) && memories.returns[cycle].exists(m)) begin
           vif.mem_rvalid[m] = 1'b1;
-          vif.mem_rdata[m]  = memories.returns[cycle][m].rdata;
+          vif.mem_rdata[m] = memories.returns[cycle][m].rdata;
           vif.mem_rerror[m] = memories.returns[cycle][m].rerror;
+          vif.mem_rcorrected[m] = memories.returns[cycle][m].rcorrected;
         end else begin
           vif.mem_rvalid[m] = 1'b0;
-          vif.mem_rdata[m]  = random_line();
+          vif.mem_rdata[m] = random_line();
           vif.mem_rerror[m] = words_t'($urandom);
+          vif.mem_rcorrected[m] = words_t'($urandom);
         end
       end
       if (memories.returns.exists(cycle)) memories.returns.delete(cycle);
