@@ -10,6 +10,9 @@ YOSYS ?= yosys
 RTL_F := rtl/kl_lpm.f
 RTL := $(shell cat $(RTL_F))
 
+# BUILD_B values checked by lint and elab: 0 is build A, 1 adds the host-route table
+BUILDS ?= 0 1
+
 # size casts stay because they keep widths right when the memory size parameters change
 SLANG_WARNINGS := -Wextra -Wno-useless-cast -Werror
 
@@ -25,14 +28,24 @@ all: lint test elab
 
 # ---------------------------------------------------------------- lint
 lint:
-	$(VERILATOR) --lint-only -Wall --top-module kl_lpm syn/lint_waivers.vlt -f $(RTL_F)
-	$(SLANG) --top kl_lpm $(SLANG_WARNINGS) -f $(RTL_F) -q
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: BUILD_B=$$b"; \
+	  $(VERILATOR) --lint-only -Wall --top-module kl_lpm -GBUILD_B=$$b syn/lint_waivers.vlt \
+	    -f $(RTL_F); \
+	  $(SLANG) --top kl_lpm -G BUILD_B=$$b $(SLANG_WARNINGS) -f $(RTL_F) -q; \
+	done
 
 # ---------------------------------------------------------------- elab
+ELAB_MACROS := $(wildcard syn/macros/*.sv)
+
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@set -e; for b in $(BUILDS); do \
+	  $(YOSYS) -q -l $(BUILD)/elab/yosys_$$b.log \
+	    -p "read_slang -DSYNTHESIS --top kl_lpm -G BUILD_B=$$b -f $(RTL_F) $(ELAB_MACROS)" \
+	    -s syn/elab.ys; \
+	  echo "elab BUILD_B=$$b: no latch, loop, undriven or multiply driven net"; \
+	done
 
 # ---------------------------------------------------------------- tests
 include mk/tests.mk

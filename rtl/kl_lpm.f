@@ -2,6 +2,7 @@ rtl/kl_pkg.sv
 rtl/kl_record_pkg.sv
 rtl/kl_slot_pkg.sv
 rtl/kl_update_pkg.sv
+rtl/kl_host_pkg.sv
 rtl/kl_secded_enc.sv
 rtl/kl_secded_dec.sv
 rtl/kl_ram.sv
@@ -14,6 +15,9 @@ rtl/kl_root_stage.sv
 rtl/kl_walk_select.sv
 rtl/kl_walk_stage.sv
 rtl/kl_result_stage.sv
+rtl/kl_host_update.sv
+rtl/kl_host_rewrite.sv
+rtl/kl_host_table.sv
 rtl/kl_axil_slave.sv
 rtl/kl_command_fifo.sv
 rtl/kl_completion_fifo.sv

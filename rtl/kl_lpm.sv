@@ -3,6 +3,7 @@ module kl_lpm
   import kl_record_pkg::*;
   import kl_slot_pkg::*;
   import kl_update_pkg::*;
+  import kl_host_pkg::*;
 #(
   parameter int unsigned ROOT_FENCE_LINES = 2048,
   parameter int unsigned ROOT_RUN_LINES = 16384,
@@ -107,7 +108,9 @@ module kl_lpm
   input  logic [  1:0] i_m_axi_bresp
 );
 
-  localparam int unsigned NUM_ECC_SOURCES = 7 + 3 * NUM_WALK_STAGES + 3 + SLOT_LANES + 4;
+  localparam int unsigned HOST_ECC_SOURCES = BUILD_B ? HOST_WAYS + 1 : 0;
+  localparam int unsigned NUM_ECC_SOURCES = 7 + 3 * NUM_WALK_STAGES + 3 + SLOT_LANES + 4 +
+      HOST_ECC_SOURCES;
 
   // allocation classes and their sizes
   typedef int unsigned capacity_t[NUM_CLASSES];
@@ -170,6 +173,7 @@ module kl_lpm
   walk_token_t walk_token[NUM_WALK_STAGES+1];
   logic recirculate;
   walk_token_t reentry_token;
+  walk_token_t last_token;
   walk_token_t result_token;
 
   // ecc events
@@ -402,7 +406,7 @@ module kl_lpm
     .o_admit         (admit),
     .i_epoch         (epoch),
     .o_lookup        (admitted),
-    .i_last_token    (walk_token[NUM_WALK_STAGES]),
+    .i_last_token    (last_token),
     .o_recirculate   (recirculate),
     .o_reentry_token (reentry_token),
     .o_slot          (slot),
@@ -552,10 +556,60 @@ module kl_lpm
     );
   end
 
+  // host routes, searched beside walk stage 8
+  if (BUILD_B) begin : g_host
+    ecc_event_t [HOST_WAYS:0] host_ecc;
+
+    // The request port and the flip and generation inputs wait for the dispatcher and the
+    // publisher, which do not route host routes or count generations yet, so they are held idle.
+    kl_host_table u_host_table (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_slot           (slot),
+      .i_init_active    (init_active),
+      .i_init_index     (init_index),
+      .i_token          (walk_token[NUM_WALK_STAGES-1]),
+      .i_last_token     (walk_token[NUM_WALK_STAGES]),
+      .o_last_token     (last_token),
+      .i_request_valid  (1'b0),
+      .o_request_ready  (),
+      .i_request        ('0),
+      .o_done_valid     (),
+      .i_done_ready     (1'b1),
+      .o_done_tag       (),
+      .o_done_status    (),
+      .i_flip_valid     (1'b0),
+      .i_flip_vrf       ('0),
+      .i_flip_generation('0),
+      .i_epoch          (epoch),
+      .i_drain_valid    (drain_valid),
+      .i_drain_epoch    (drain_epoch),
+      .o_idle           (),
+      .o_ecc            (host_ecc)
+    );
+
+    assign ecc_events = {
+      host_ecc,
+      alloc_ecc,
+      publisher_ecc,
+      engine_ecc,
+      record_ecc,
+      slot_ecc,
+      result_ecc,
+      walk_ecc,
+      root_ecc
+    };
+  end else begin : g_no_host
+    assign last_token = walk_token[NUM_WALK_STAGES];
+    assign ecc_events = {
+      alloc_ecc, publisher_ecc, engine_ecc, record_ecc, slot_ecc, result_ecc, walk_ecc, root_ecc
+    };
+  end
+
   // result stage, which never sees a lookup that recirculates
   always_comb begin
-    result_token = walk_token[NUM_WALK_STAGES];
-    result_token.lookup.valid = walk_token[NUM_WALK_STAGES].lookup.valid && !recirculate;
+    result_token = last_token;
+    result_token.lookup.valid = last_token.lookup.valid && !recirculate;
   end
 
   kl_result_stage u_result_stage (
@@ -590,10 +644,6 @@ module kl_lpm
     .o_next_hop_slot_rerror(next_hop_slot_rerror),
     .o_ecc                 (result_ecc)
   );
-
-  assign ecc_events = {
-    alloc_ecc, publisher_ecc, engine_ecc, record_ecc, slot_ecc, result_ecc, walk_ecc, root_ecc
-  };
 
   // host control
   kl_csr #(

@@ -278,6 +278,7 @@ package kl_pkg;
     logic walk_active;
     node_ptr_t node;
     logic ecc_error;
+    logic [GENERATION_W-1:0] generation;
   } walk_token_t;
 
   // lookup state held while a lookup recirculates

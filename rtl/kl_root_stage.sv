@@ -163,10 +163,7 @@ module kl_root_stage
   lookup_t lookup_1_r;
   lookup_t lookup_2_r;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // the generation field is for build B and is not read here
   descriptor_t descriptor;
-  // verilator lint_on UNUSEDSIGNAL
   logic descriptor_live;
   logic root_read_nxt;
   logic direct_read_nxt;
@@ -179,6 +176,7 @@ module kl_root_stage
   logic direct_read_3_r;
   logic [DIRECT_SELECT_W-1:0] direct_index_3_r;
   logic ecc_error_3_r;
+  logic [GENERATION_W-1:0] generation_3_r;
   lookup_t lookup_4_r;
   action_e miss_action_4_r;
   best_match_t default_best_4_r;
@@ -187,6 +185,7 @@ module kl_root_stage
   logic direct_read_4_r;
   logic [DIRECT_SELECT_W-1:0] direct_index_4_r;
   logic ecc_error_4_r;
+  logic [GENERATION_W-1:0] generation_4_r;
 
   logic root_is_fence;
   logic fence_error;
@@ -208,6 +207,7 @@ module kl_root_stage
   // verilator lint_on UNUSEDSIGNAL
   logic [ENTRIES_PER_LINE-1:0] run_entry_used_5_r;
   logic ecc_error_5_r;
+  logic [GENERATION_W-1:0] generation_5_r;
 
   best_match_t pass_best_nxt;
   lookup_t lookup_6_r;
@@ -220,6 +220,7 @@ module kl_root_stage
   node_ptr_t direct_child_6_r;
   logic [ENTRIES_PER_LINE-1:0] run_entry_used_6_r;
   logic ecc_error_6_r;
+  logic [GENERATION_W-1:0] generation_6_r;
 
   logic [NODE_WORDS-1:0] run_words_used;
   logic run_error;
@@ -324,6 +325,7 @@ module kl_root_stage
     direct_read_3_r <= direct_read_nxt;
     direct_index_3_r <= descriptor.direct_index;
     ecc_error_3_r <= lookup_2_r.valid && descriptor_uncorrectable;
+    generation_3_r <= descriptor.generation;
     lookup_4_r <= lookup_3_r;
     miss_action_4_r <= miss_action_3_r;
     default_best_4_r <= default_best_3_r;
@@ -332,6 +334,7 @@ module kl_root_stage
     direct_read_4_r <= direct_read_3_r;
     direct_index_4_r <= direct_index_3_r;
     ecc_error_4_r <= ecc_error_3_r;
+    generation_4_r <= generation_3_r;
     if (!i_rst_n) begin
       lookup_3_r.valid <= 1'b0;
       default_best_3_r.valid <= 1'b0;
@@ -523,6 +526,7 @@ module kl_root_stage
     direct_entry_5_r <= direct_entry_nxt;
     run_entry_used_5_r <= run_entry_used_nxt;
     ecc_error_5_r <= ecc_error_5_nxt;
+    generation_5_r <= generation_4_r;
     if (!i_rst_n) begin
       lookup_5_r.valid <= 1'b0;
       default_best_5_r.valid <= 1'b0;
@@ -609,6 +613,7 @@ module kl_root_stage
     direct_child_6_r <= direct_entry_5_r.child;
     run_entry_used_6_r <= run_entry_used_5_r;
     ecc_error_6_r <= ecc_error_5_r;
+    generation_6_r <= generation_5_r;
     if (!i_rst_n) begin
       lookup_6_r.valid <= 1'b0;
       default_best_6_r.valid <= 1'b0;
@@ -652,6 +657,7 @@ module kl_root_stage
     o_token.walk_active = combined_child_valid && !token_ecc_error;
     o_token.node = combined_child;
     o_token.ecc_error = token_ecc_error;
+    o_token.generation = generation_6_r;
   end
 
   // slot read data

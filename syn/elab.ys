@@ -1,5 +1,5 @@
-# whole-design elaboration check at the full size, macros as black boxes
-read_slang -DSYNTHESIS --top kl_lpm -f rtl/kl_lpm.f syn/macros/fakeram7_2048x39.sv syn/macros/fakeram7_256x256.sv syn/macros/fakeram_256x128.sv syn/macros/fakeram_256x64.sv syn/macros/fakeram7_256x32.sv syn/macros/fakeram7_128x64.sv syn/macros/fakeram_512x8.sv syn/macros/fakeram7_64x28.sv
+# whole-design elaboration check at the full size, macros as black boxes; the makefile reads the
+# design first, once per build
 hierarchy -check -top kl_lpm
 proc
 opt_clean

@@ -5,6 +5,14 @@ lint_off -rule UNUSEDPARAM -file "*/kl_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/kl_update_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/kl_slot_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/kl_record_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/kl_host_pkg.sv"
+
+// the host-route functions take whole slot words and read the fields that their test needs
+lint_off -rule UNUSEDSIGNAL -file "*/kl_host_pkg.sv"
+
+// the lookup's generation is read only by the host-route table of build B
+lint_off -rule UNUSEDSIGNAL -file "*/kl_result_stage.sv" -match "*'i_token'[17:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/kl_recirculation.sv" -match "*'i_token'[17:0]*"
 
 // the node port carries writes only and the scrubber port is idle until the scrubber lands, so
 // their read responses and the scrubber's ready have no reader
