@@ -24,6 +24,8 @@ $(eval $(call unit_tb,walk2,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb
 $(eval $(call unit_tb,cmd_dispatch,kl_cmd_dispatch_tb,dv/unit/cmd_dispatch/kl_cmd_dispatch_tb.f,))
 $(eval $(call unit_tb,result_writer,kl_result_writer_tb,dv/unit/result_writer/kl_result_writer_tb.f,))
 $(eval $(call unit_tb,root_publisher,kl_root_publisher_tb,dv/unit/root_publisher/kl_root_publisher_tb.f,--timescale 1ns/1ps))
+$(eval $(call unit_tb,host_table,kl_host_table_tb,dv/unit/host_table/kl_host_table_tb.f,))
+$(eval $(call unit_tb,host_table_wrap,kl_host_table_tb,dv/unit/host_table/kl_host_table_tb.f,-GGENERATION_BITS=4))
 
 # top-level testbench: one build, one run per line of dv/tests/top.list (name seed [known])
 TOP_BIN := $(BUILD)/top/Vkl_tb_top
