@@ -134,8 +134,10 @@ issues).
        routes.
      - High
      - After an add's or removal's flip and grace period the entry is rewritten as permanently
-       visible or cleared, within 2^16 flips.
-     - Planned with build B.
+       visible or cleared, within 32,768 cycles of the flip (at most 2,048 flips), so flips never
+       wait.
+     - Unit tests ``host_table_wrap_1`` and ``host_table_wrap_2`` (4-bit generations, 20 wraps under
+       lookups, every route settled at the end). A build without the settle rewrite fails them.
    * - 17
      - A begin captures an earlier change still waiting for host memory, which then stays hidden
        until commit.

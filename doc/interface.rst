@@ -111,8 +111,8 @@ Recirculation
 
 The walk covers the first 80 address bits in one pass. An IPv6 lookup recirculates when the table
 version it reads holds a prefix longer than 80 bits whose first 80 bits equal those of the address,
-unless an uncorrectable error ends its walk earlier. Every other lookup, and every IPv4 lookup, is
-single-pass. A lookup admitted at edge n that recirculates re-enters at edge n + 48. It takes that
+unless an uncorrectable error ends its walk earlier or, in build B, its address matches a visible /128
+route of the host-route table. Every other lookup, and every IPv4 lookup, is single-pass. A lookup admitted at edge n that recirculates re-enters at edge n + 48. It takes that
 edge's admission, so ``o_req_ready`` is low in the cycle before it whatever else happens, and it
 never waits for a free completion-buffer entry or for the response port.
 
@@ -552,6 +552,10 @@ was corrected. Memory numbers are the following.
      - Root publisher's run-list buffer
    * - 46
      - Root publisher's transaction chains
+   * - 47 to 50
+     - Host-route table ways 0 to 3 (build B)
+   * - 51
+     - Host-route table's published generations (build B)
 
 Commands
 --------
@@ -775,6 +779,35 @@ Every rule below holds while lookups run at full rate.
 A lookup's response equals the longest match in some version of its VRF's table that existed between
 its admission and its response.
 
+Host routes (build B)
+---------------------
+
+Build B keeps every IPv4 /32 and IPv6 /128 route in an exact-match host-route table of 65,536
+slots, searched beside the trie by every lookup. A /32 takes one slot and a /128 two. A host route
+is added to the table when one of the four slots (or slot pairs) that its key hashes to is free, or
+can be made free by moving at most eight other host routes to another of their own places. When no
+such place exists the route is added to the trie as in build A, and the add fails with ``CAPACITY``
+only when the trie has no room either. A host route lives in exactly one of the two. Modify and
+delete act on it where it lives, and a modify that needs a new slot and finds none moves the route
+to the trie in the same publication. Where a host route lives is not visible at the ports.
+
+The lookup side treats the table as part of the VRF's table version.
+
+- A visible host route that equals the address is the longest match, with ``o_rsp_length`` 32 or 128.
+- A host route becomes visible and invisible at the same bank flip as the trie changes published
+  with it, so the ordering rules above hold unchanged. In particular a host route deleted and added
+  again, or modified twice, before the previous version has left the pipeline is never seen out of
+  version order.
+- A host route stays visible for as long as it is in the table, whatever the number of later flips
+  of its VRF. The table rewrites every added route as permanently visible, and clears every removed
+  one, after the grace period of the flip that publishes the change and within 32,768 cycles of that
+  flip, long before its 18-bit generation could wrap.
+- An IPv6 lookup that matches a /128 in the table does not recirculate, so it responds like a
+  single-pass lookup.
+- Every lookup reads the eight slot words of its four candidate places. An uncorrectable error in
+  any of them turns the response into a punt with ``o_rsp_ecc_error`` set, because the lookup cannot
+  tell whether the damaged word held its route.
+
 Reset and initialization
 ------------------------
 
@@ -816,3 +849,5 @@ Limits
      - 64, 64
    * - Lookups in flight (completion buffer)
      - 96
+   * - Host-route slots (build B), relocations per add
+     - 65,536 (a /128 takes two), 8

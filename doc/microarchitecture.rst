@@ -46,6 +46,9 @@ compared and selected, and the result is the address that the next RAM samples a
    * - Next hops
      - 41
      - 8
+   * - Host-route ways (build B)
+     - 36
+     - 3
 
 The admission register is loaded at edge n. The response register is loaded at edge n + 43, and the
 response transfers at edge n + 44. The completion buffer holds a response whose turn has not come.
@@ -62,7 +65,9 @@ Token
 A ``walk_token_t`` leaves each stage in the cycle before the next stage's first sampling edge. It
 holds the lookup (``lookup_t``: completion-buffer index, epoch, VRF, family, pass, key, hash), the
 VRF's miss action, the best match so far (valid, result, length), the pointer of the next node (with
-``walk_active``) and the ECC-error flag. A stage whose token has ``walk_active`` low, or has the ECC
+``walk_active``), the ECC-error flag and the descriptor's generation. The root stage copies the
+generation from the descriptor it read, and only the host-route table reads it. A recirculated token
+carries generation 0, which nothing reads. A stage whose token has ``walk_active`` low, or has the ECC
 error set, reads nothing and passes the token on unchanged.
 
 Recirculation
@@ -232,6 +237,236 @@ boundary words and the chosen member word of an ECMP line, and the next-hop word
 error in any of them turns the response into a punt with the ECC-error flag. The lookup's in-flight
 count is released at edge n + 43, after its next-hop read, or at edge n + 91 for a recirculated
 lookup.
+
+Host-route table (build B)
+--------------------------
+
+``kl_host_table`` holds the /32 and /128 routes of build B in four ways of ``LINES`` lines (8,192 at
+the full size). A line is two slot words of 99 bits with SECDED each, so a way holds 16,384 slots. A
+/32 takes either word of a line and a /128 takes the whole line, its first word in word 0. The ways
+are searched by every lookup in one fixed cycle pair, and a visible hit replaces the trie's best
+match. With ``BUILD_B`` = 0 the generate block of ``kl_lpm`` leaves the unit out and the token leaving
+walk stage 8 goes straight to the front end and the result stage.
+
+.. list-table:: Slot words
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Head word (IPv4, or IPv6 word 0)
+     - Tail word (IPv6 word 1)
+   * - Kind
+     - 98:97
+     - 1 IPv4, 2 IPv6 head (0 empty)
+     - 3 IPv6 tail
+   * - VRF
+     - 96:87
+     - VRF
+     - address bits 95:0 in bits 95:0, bit 96 reserved
+   * - Permanent
+     - 86
+     - visible in every generation once added
+     -
+   * - Removed
+     - 85
+     - a remove generation is set
+     -
+   * - Add generation
+     - 84:67
+     - generation that adds the route
+     -
+   * - Remove generation
+     - 66:49
+     - generation that removes the route
+     -
+   * - Result
+     - 48:32
+     - ``result_t``
+     -
+   * - Address
+     - 31:0
+     - IPv4 address, or IPv6 address bits 127:96
+     -
+
+Hashes
+~~~~~~
+
+The key is the 139-bit value ``{vrf, family, address}``, with address bits 95:0 zero for IPv4. Bit j
+of the line index in way w (j = 0 to 15, of which the low log2(``LINES``) are used) is the parity of
+the key bits selected by the mask M[w][j]. The masks come from xorshift32 (``x ^= x << 13; x ^= x >>
+17; x ^= x << 5``) started at 0x2545F491 + w. For each way the sequence is run for j = 0 to 15 in
+order, and each mask takes five successive outputs, the first in mask bits 31:0 and the fifth in bits
+138:128 (its upper 21 bits dropped). Parity trees of at most 139 inputs fit one cycle, and the
+testbench computes the same masks from this text.
+
+Lookup
+~~~~~~
+
+The unit registers the token entering walk stage 8 at edge n + 35 and computes the four line indices
+from it. The ways sample them at edge n + 36 (write-slot cycle, slot counter 3), and the codewords
+are registered at edge n + 37. In the next cycle the words are corrected and every way is checked
+for a word with the lookup's kind, VRF and address that is visible at the token's generation. The
+hit, its result and any uncorrectable word are registered at edge n + 38 and applied to the token
+that leaves walk stage 8 in the cycle before edge n + 39.
+
+A head word is visible at generation L when it is permanent or L has reached its add generation,
+and it is not removed with L at or past its remove generation. Generations compare modulo 2^18,
+where a reaches b when (a - b) mod 2^18 is below 2^17. A hit sets the best match (result, length 32
+or 128) and clears ``walk_active``, so an IPv6 hit does not recirculate. Any uncorrectable word among
+the eight read sets the ECC-error flag and clears ``walk_active``. A token that arrives with the
+ECC-error flag set, or in its second pass, is left alone. Two copies of one route can be visible for
+a few frames while a relocation is written, and they are equal.
+
+Update side
+~~~~~~~~~~~
+
+The table has its own write-slot cycle (slot counter 3, the ways' offset) and its own writer, so it
+does not use the write-slot scheduler. The slot memories would need a sixth lane and a new member
+order in ``kl_slot_pkg`` and the scheduler's tests, and nothing else writes the ways. In every write
+slot the unit makes at most one access: a read of one line in each way, or a write of one line of
+one way with a mask per word. A read returns its corrected words and a per-word uncorrectable flag two
+edges later. ``kl_host_update`` serves one request or one rewrite at a time, and
+``kl_host_rewrite`` keeps the rewrites owed and the generations published.
+
+.. list-table:: Request port (``host_request_t``)
+   :header-rows: 1
+
+   * - Signal or field
+     - Meaning
+   * - ``i_request_valid``, ``o_request_ready``
+     - Transfer at an edge with both high. Ready is high only while the updater is idle, no rewrite
+       is offered, the initialization pass is over and the rewrite queue has two free entries.
+   * - ``tag``
+     - 3 bits returned with the completion, such as the change context.
+   * - ``op``
+     - Insert, modify or delete.
+   * - ``vrf``, ``family``, ``address``
+     - The route's key. IPv4 address bits 95:0 must be zero.
+   * - ``result``
+     - Result of an insert or modify.
+   * - ``staged``
+     - Carried for the integrator. The table does not use it, because the generation alone decides
+       visibility.
+   * - ``generation``
+     - Generation of the flip that will publish the change, the VRF's current generation plus one.
+   * - ``o_done_valid``, ``i_done_ready``, ``o_done_tag``, ``o_done_status``
+     - Completion, held until taken, after every write of the request has been performed.
+
+.. list-table:: Outcomes (g is the request's generation)
+   :header-rows: 1
+
+   * - Request
+     - Status
+     - Writes
+   * - Insert of a key visible at g
+     - ``EXISTS``
+     - None
+   * - Modify or delete of a key not visible at g
+     - ``NOT_FOUND``
+     - None
+   * - Insert
+     - ``OK``
+     - New head with add generation g, after any relocations. A settle rewrite is queued.
+   * - Delete
+     - ``OK``
+     - Removed bit and remove generation g in the head. A clear rewrite is queued.
+   * - Modify of a route whose add generation is g and not yet permanent
+     - ``OK``
+     - New result in place, since no lookup can see it yet
+   * - Other modify
+     - ``OK``
+     - A new copy with add generation g is placed first, then the old head is marked removed at g.
+       Both rewrites are queued.
+   * - Insert or modify with no place within ``RELOCATIONS`` moves
+     - ``CAPACITY``
+     - None
+
+The change engine must call the table before the trie for a host route: an insert that ends with
+``CAPACITY`` goes to the trie, and a modify or delete that ends with ``NOT_FOUND`` is tried in the
+trie. A modify that ends with ``CAPACITY`` becomes a delete in the table and an add in the trie under
+the same generation. The flip that publishes g may be requested only after the completion, and the
+publisher must present the VRF and its new generation to the table with that flip.
+
+Relocation
+~~~~~~~~~~
+
+An insert reads the four candidate lines of the new route. A free place is an empty word for a /32
+and an empty line for a /128, not reserved by the path so far and not read uncorrectable. When none
+exists, a victim is chosen in one of the four lines, starting at a way picked by an LFSR. A /32
+displaces a settled /32. A /128 displaces a settled /128, or a settled /32 whose line partner is
+empty. The victim's key is taken from its words, its own candidate lines (except the way it leaves)
+are read in the next write slot, and the search goes on with the victim as the route to place. Only
+settled routes (permanent and not removed) move, so a route that still owes a rewrite stays where the
+rewrite queue recorded it, and the route that a modify replaces is reserved as well. Places already
+on the path are reserved, so no route is moved twice.
+
+Once a free place is found, the path is written back from its end: the last victim is copied to the
+free place, each earlier victim over the place of the victim it displaced, and the new route last.
+Every route is therefore written to its new place before the write that clears its old one, and a
+lookup, which reads all four ways in one cycle, finds it in one or the other. The path holds at most
+``RELOCATIONS`` (8) moves. An insert without relocation takes two write slots, and one with k moves
+takes 2k + 2, so a request ends within about (2 x 8 + 3) x 16 cycles.
+
+Rewrites and generation wrap
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Generations are 18 bits and wrap, so an entry must not keep its add or remove generation for long. A
+settle rewrite sets the permanent bit of an added route, and a clear rewrite empties a removed route's
+word (both words for a /128). Each is made once its generation is published and the grace period of
+that publication has passed, so no lookup that read an older descriptor can still reach the table.
+The rewrite reads the line and writes only when the word still holds the route that it was queued
+for (kind, VRF, and the permanent bit clear with the same add generation, or the removed bit set with
+the same remove generation), so a cleared and reused slot is never touched. A word read uncorrectable
+is neither rewritten nor moved. It punts every lookup that reads it until a reset.
+
+``kl_host_rewrite`` holds up to ``REWRITES`` (32) rewrites in a ring of flops. Its own memory of 1,024
+generations, written by every flip from ``i_flip_valid``, ``i_flip_vrf`` and ``i_flip_generation``,
+says which generations are published. The head of the ring is examined in three cycles: when its
+generation has been published it is stamped with the number of flips seen so far, and when the grace
+period of that flip count has passed it is offered to the updater. Any other head goes back to the
+tail, so rewrites of different VRFs never wait behind each other. Grace periods are tracked by flip
+count: each flip records its number against the epoch current at the flip (``i_epoch``), and a drain
+report of an epoch (``i_drain_valid``, ``i_drain_epoch``) marks every flip up to that epoch's last one
+as past its grace period. Epochs advance only after a flip, so every drained epoch has one. Offered
+rewrites go ahead of requests.
+
+A freed slot therefore becomes free only after the grace period of the removal that freed it. A
+relocation frees no slot: the place that a moved route leaves is taken by the next route of the path
+in a later write slot, and the one copy of the route that a lookup can find carries the same
+generations, so no lookup sees it vanish.
+
+Every rewrite is made within 32,768 cycles of the flip that publishes its generation, which is at
+most 2,048 flips of any VRF and far below the 2^17 flips at which a generation compare would fail,
+so flips never wait for rewrites. A pass of the ring takes at most about 11,400 cycles: 32
+examinations, after each of which a request of at most 320 cycles may start, and 32 rewrites of two
+write slots each. A rewrite is stamped in the first pass after its flip, its grace period ends within
+about 200 cycles of the stamp, and it is offered in the next pass. The bound is derived, not
+measured. A generation published while a staged transaction stays open is not a risk, since
+a route's add or remove generation is never reached before its flip. The unit's ``GENERATION_BITS``
+parameter narrows every compare for tests, which run with 4-bit generations through 20 wraps.
+
+.. list-table:: Ports besides the request port
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_slot``, ``i_init_active``, ``i_init_index``
+     - Slot counter and initialization pass, as for the other units. The ways and the generation
+       memory are written with zeros during the pass.
+   * - ``i_token``, ``i_last_token``, ``o_last_token``
+     - Tokens entering and leaving walk stage 8, and the token leaving it with the host hit applied
+   * - ``i_flip_valid``, ``i_flip_vrf``, ``i_flip_generation``
+     - Every descriptor flip with the generation it makes current
+   * - ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
+     - The epoch tracker's current epoch and drain reports
+   * - ``o_idle``
+     - No request in progress and no rewrite owed
+   * - ``o_ecc``
+     - Events of the four ways (memory numbers 47 to 50) and of the generation memory (51)
+
+In ``kl_lpm`` the request port, the done port and the flip inputs are tied idle, because the
+dispatcher does not route host routes and the publisher does not count generations yet. The ways are
+``g_host.u_host_table.g_way[w].u_way_ram`` (``LINES`` lines of 2 x 99 bits) for backdoor access.
 
 Memories and the RAM wrapper
 ----------------------------
@@ -795,11 +1030,9 @@ the VRF's root kind, before then fails with ``BUSY``.
 Host routes (build B)
 ~~~~~~~~~~~~~~~~~~~~~
 
-A host-route entry carries the generation that added it and, once removed, the one that removed it.
-Generations are 18 bits and wrap, so an entry is not left in that form. After an add's flip and grace
-period the entry is rewritten as permanently visible, and after a removal's it is cleared. Both
-rewrites finish within 2^16 flips of the VRF, well before half the generation range has passed, and a
-VRF's flips wait for the oldest unfinished rewrite when that bound would be reached.
+Host routes are versioned by generation instead of by copying, as the host-route table section
+describes. Each flip of a VRF in build B advances the generation of both its descriptors by one, and
+a host-route change is written under the generation of the flip that will publish it.
 
 Cluster formats and leaf lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -286,6 +286,46 @@ Every test below passes on seeds 1 to 15, except ``ipv6_recirculation``, ``ipv6_
        after each push, the 65th push answered SLVERR and counted in ``CMD_OVERFLOW``, the staging
        words kept, ``IRQ_STATUS`` bit 3 and ``o_irq``, and the FIFO held full until the pass ends.
 
+Host-route table
+----------------
+
+``kl_host_table`` has its own testbench in ``dv/unit/host_table``, built twice by ``make test-bins``:
+with 18-bit generations and with ``GENERATION_BITS`` = 4. It uses 64 lines per way (512 slots) and a
+real epoch tracker fed by the testbench's lookups. The model keeps, for every key, the spans of
+generations in which each of its results is visible, with generations as unbounded integers, and
+computes the four hashes from the text of the microarchitecture. Lookups are admitted in 15 of 16
+cycles, carry the generation that their VRF had at admission, enter at walk stage 8's input and are
+checked exactly at its output: the host hit for the lookup's own generation, the trie's token
+unchanged otherwise, and a punt when any word of the key's four lines was injected uncorrectable.
+Every request's status is compared with the model. A ``CAPACITY`` is accepted only for an insert or
+modify that the model allows, and only while none of the key's four lines has room, read through the
+backdoor. After every successful insert or modify the key must sit in one of its four lines. At the
+end of every test all VRFs flip, the unit must become idle, and every route in the ways must be
+permanent and not removed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``random``
+     - 400 inserts, modifies and deletes of IPv4 and IPv6 host routes in three VRFs, flips after a
+       third of them, lookups that hit and miss in both families, second-pass and errored tokens
+       that the table must leave alone.
+   * - ``full``
+     - Eight /128 routes and then /32 routes in one VRF until twelve inserts are refused. Relocation
+       chains up to the bound of eight occur, and the first refusal must come above 80% of the
+       slots (seeds 1 and 2: 92% and 91%).
+   * - ``readd``
+     - Sixty routes, each added, deleted and added again, then modified twice, with flips between,
+       all inside the grace period of the delete, under lookups aimed at them.
+   * - ``wrap``
+     - 4-bit generations: routes of both families in one VRF kept, changed and removed over 330
+       flips (20 generation wraps), with every lookup checked at its generation.
+   * - ``ecc``
+     - Double-bit errors in four words and single-bit errors in four others of lines holding
+       routes: lookups through the damaged lines punt, the corrected ones answer normally.
+
 Planned tests
 -------------
 
@@ -337,8 +377,9 @@ memory model on the AXI4 master port.
      - Add 10.1.1.0/24, begin, add 10.2.1.0/24 on one VRF with the first add delayed in host
        memory: the first add is visible once completed, the second only after the commit.
    * - ``host_route_generations``
-     - Build B: a host route added and never removed stays visible over more than 2^18 flips of its
-       VRF, run with a shortened generation width in the testbench.
+     - Build B at the top level: host routes installed through the request port once the dispatcher
+       routes them, longest match over the trie and the table, an IPv6 /128 hit without
+       recirculation, and a route that stays visible over more than 2^18 flips of its VRF.
    * - ``dense_cluster``
      - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
        256 alternating /32 routes under a /24, built by the update side: both fit, the first with a

@@ -34,8 +34,8 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on build A, with the waivers in `syn/lint_waivers.vlt` |
-| `make elab` | Yosys (read_slang) elaborates build A at full size and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on builds A and B (`BUILDS="0 1"`, the values of `BUILD_B`), with the waivers in `syn/lint_waivers.vlt` |
+| `make elab` | Yosys (read_slang) elaborates builds A and B at full size and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches and top-level tests from `dv/tests/*.list`, ending with a line `N passed, N failed` |
 | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs) |
@@ -98,7 +98,12 @@ asap7 platform for synthesis.
   `doc/verification.rst` and not written.
 - The root publisher does not serve direct roots yet: `VRF_CONFIGURE` with the direct bit fails with
   `BUSY`, and the overlay drain is not built.
-- The scrubber and build B (host-route table) are not built.
+- The scrubber is not built.
+- Build B's host-route table (`kl_host_table`) is built and tested as a unit and searched by every
+  lookup, but its request port and flip inputs are tied idle in `kl_lpm`: the dispatcher does not
+  route host routes to it, the change engine does not fall back to the trie on `CAPACITY`, and the
+  publisher does not advance descriptor generations. No command places a route in the table yet, and
+  no top-level test runs build B.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
