@@ -42,8 +42,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	@set -e; for b in $(BUILDS); do \
 	  $(YOSYS) -q -l $(BUILD)/elab/yosys_$$b.log \
-	    -p "read_slang -DSYNTHESIS --top kl_lpm -G BUILD_B=$$b -f $(RTL_F) $(ELAB_MACROS)" \
-	    -s syn/elab.ys; \
+	    -p "read_slang -DSYNTHESIS --top kl_lpm -G BUILD_B=$$b -f $(RTL_F) $(ELAB_MACROS); \
+	    script syn/elab.ys"; \
 	  echo "elab BUILD_B=$$b: no latch, loop, undriven or multiply driven net"; \
 	done
 

@@ -145,7 +145,7 @@ package kl_host_pkg;
                                         int unsigned bits);
     logic added;
     logic removed;
-    added = head.permanent || generation_reached(generation, head.add_generation, bits);
+    added   = head.permanent || generation_reached(generation, head.add_generation, bits);
     removed = head.removed && generation_reached(generation, head.remove_generation, bits);
     return added && !removed;
   endfunction

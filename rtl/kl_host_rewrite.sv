@@ -18,12 +18,12 @@ module kl_host_rewrite
     input  logic          i_job_ready,
     output host_rewrite_t o_job,
 
-    input logic                    i_flip_valid,
-    input logic [       VRF_W-1:0] i_flip_vrf,
-    input logic [GENERATION_W-1:0] i_flip_generation,
-    input epoch_t                  i_epoch,
-    input logic                    i_drain_valid,
-    input epoch_t                  i_drain_epoch,
+    input logic                      i_flip_valid,
+    input logic   [       VRF_W-1:0] i_flip_vrf,
+    input logic   [GENERATION_W-1:0] i_flip_generation,
+    input epoch_t                    i_epoch,
+    input logic                      i_drain_valid,
+    input epoch_t                    i_drain_epoch,
 
     output logic       o_empty,
     output ecc_event_t o_ecc
@@ -150,8 +150,8 @@ module kl_host_rewrite
   queued_t rotated;
 
   always_comb begin
-    published = head.published || (!generation_uncorrectable &&
-        generation_reached(generation_rdata, head.rewrite.generation, GENERATION_BITS));
+    published = head.published || (!generation_uncorrectable && generation_reached(
+                                   generation_rdata, head.rewrite.generation, GENERATION_BITS));
     stamp = head.published ? head.stamp : flip_sequence_r;
     ready = published && sequence_reached(drained_sequence_r, stamp);
     offer = (examine_r == EXAMINE_DECIDE) && ready;
@@ -202,11 +202,11 @@ module kl_host_rewrite
   assign o_empty = count_r == '0;
 
   assign o_ecc = '{
-      corrected: generation_return_r && generation_corrected,
-      uncorrectable: generation_return_r && generation_uncorrectable,
-      memory: MEM_HOST_GENERATION,
-      line: 24'(generation_line_return_r)
-  };
+          corrected: generation_return_r && generation_corrected,
+          uncorrectable: generation_return_r && generation_uncorrectable,
+          memory: MEM_HOST_GENERATION,
+          line: 24'(generation_line_return_r)
+      };
 
   // assertions
 `ifndef SYNTHESIS
@@ -219,7 +219,9 @@ module kl_host_rewrite
 
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_job_valid && !i_job_ready |=> o_job_valid && $stable(o_job));
+    o_job_valid && !i_job_ready |=> o_job_valid && $stable(
+      o_job
+  ));
 
   a_examine_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(examine_r));

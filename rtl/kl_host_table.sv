@@ -18,20 +18,20 @@ module kl_host_table
     input  walk_token_t i_last_token,
     output walk_token_t o_last_token,
 
-    input  logic                  i_request_valid,
-    output logic                  o_request_ready,
-    input  host_request_t         i_request,
-    output logic                  o_done_valid,
-    input  logic                  i_done_ready,
-    output logic [HOST_TAG_W-1:0] o_done_tag,
-    output status_e               o_done_status,
+    input  logic                           i_request_valid,
+    output logic                           o_request_ready,
+    input  host_request_t                  i_request,
+    output logic                           o_done_valid,
+    input  logic                           i_done_ready,
+    output logic          [HOST_TAG_W-1:0] o_done_tag,
+    output status_e                        o_done_status,
 
-    input logic                    i_flip_valid,
-    input logic [       VRF_W-1:0] i_flip_vrf,
-    input logic [GENERATION_W-1:0] i_flip_generation,
-    input epoch_t                  i_epoch,
-    input logic                    i_drain_valid,
-    input epoch_t                  i_drain_epoch,
+    input logic                      i_flip_valid,
+    input logic   [       VRF_W-1:0] i_flip_vrf,
+    input logic   [GENERATION_W-1:0] i_flip_generation,
+    input epoch_t                    i_epoch,
+    input logic                      i_drain_valid,
+    input epoch_t                    i_drain_epoch,
 
     output logic o_idle,
     output ecc_event_t [HOST_WAYS:0] o_ecc
@@ -40,8 +40,7 @@ module kl_host_table
   localparam logic [SLOT_W-1:0] WRITE_SLOT = write_slot(OFFSET_HOST);
   localparam int unsigned ECC_LINE_W = $bits(o_ecc[0].line);
 
-  if (LINES < 2 || LINES > (1 << HOST_HASH_W) || (LINES & (LINES - 1)) != 0)
-  begin : g_lines_check
+  if (LINES < 2 || LINES > (1 << HOST_HASH_W) || (LINES & (LINES - 1)) != 0) begin : g_lines_check
     $error("LINES must be a power of two from 2 to 2^16");
   end
 
@@ -131,8 +130,8 @@ module kl_host_table
         ram_wdata = '0;
         ram_wmask = '1;
       end else if (access_valid) begin
-        ram_en = access_ways[w];
-        ram_we = access_write;
+        ram_en   = access_ways[w];
+        ram_we   = access_write;
         ram_addr = access_line[w];
       end
     end
@@ -206,13 +205,13 @@ module kl_host_table
         word_hit[0] = host_match_ipv6(way_rdata[w], token_c_r.lookup.vrf, token_c_r.lookup.key) &&
             host_visible(head[0], token_c_r.generation, GENERATION_BITS);
       end
-      way_hit[w] = word_hit != '0;
+      way_hit[w]   = word_hit != '0;
       way_error[w] = way_uncorrectable[w] != '0;
       for (int unsigned k = 0; k < HOST_LINE_WORDS; k++) begin
         result_nxt |= {RESULT_W{word_hit[k]}} & head[k].result;
       end
     end
-    hit_nxt = way_hit != '0;
+    hit_nxt   = way_hit != '0;
     error_nxt = way_error != '0;
   end
 
@@ -239,7 +238,7 @@ module kl_host_table
     o_last_token = i_last_token;
     if (hit_valid_r && !i_last_token.ecc_error) begin
       if (error_r) begin
-        o_last_token.ecc_error = 1'b1;
+        o_last_token.ecc_error   = 1'b1;
         o_last_token.walk_active = 1'b0;
       end else if (hit_r) begin
         o_last_token.best = '{
@@ -325,22 +324,20 @@ module kl_host_table
   // ecc events of the ways, lookups and updater alike
   for (genvar w = 0; w < HOST_WAYS; w++) begin : g_way_ecc
     assign o_ecc[w] = '{
-        corrected: way_return_r[w] && (way_corrected[w] != '0),
-        uncorrectable: way_return_r[w] && (way_uncorrectable[w] != '0),
-        memory: MEM_HOST_WAY_0 + 8'(w),
-        line: ECC_LINE_W'(way_line_return_r[w])
-    };
+            corrected: way_return_r[w] && (way_corrected[w] != '0),
+            uncorrectable: way_return_r[w] && (way_uncorrectable[w] != '0),
+            memory: MEM_HOST_WAY_0 + 8'(w),
+            line: ECC_LINE_W'(way_line_return_r[w])
+        };
   end
 
   // assertions
 `ifndef SYNTHESIS
   a_access_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    access_valid |-> (i_slot == WRITE_SLOT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access_valid |-> (i_slot == WRITE_SLOT));
 
   a_lookup_outside_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lookup_a_r |-> (i_slot != WRITE_SLOT));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_a_r |-> (i_slot != WRITE_SLOT));
 
   a_no_access_during_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

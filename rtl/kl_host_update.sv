@@ -12,13 +12,13 @@ module kl_host_update
     input logic [SLOT_W-1:0] i_slot,
     input logic i_init_active,
 
-    input  logic                  i_request_valid,
-    output logic                  o_request_ready,
-    input  host_request_t         i_request,
-    output logic                  o_done_valid,
-    input  logic                  i_done_ready,
-    output logic [HOST_TAG_W-1:0] o_done_tag,
-    output status_e               o_done_status,
+    input  logic                           i_request_valid,
+    output logic                           o_request_ready,
+    input  host_request_t                  i_request,
+    output logic                           o_done_valid,
+    input  logic                           i_done_ready,
+    output logic          [HOST_TAG_W-1:0] o_done_tag,
+    output status_e                        o_done_status,
 
     input  logic          i_job_valid,
     output logic          o_job_ready,
@@ -27,15 +27,15 @@ module kl_host_update
     output host_rewrite_t o_push,
     input  logic          i_push_space,
 
-    output logic                                    o_access_valid,
-    output logic                                    o_access_write,
-    output logic       [HOST_WAYS-1:0]              o_access_ways,
-    output logic       [HOST_WAYS-1:0][LINE_ADDR_W-1:0] o_access_line,
-    output host_line_t                              o_access_wdata,
-    output logic       [HOST_LINE_WORDS-1:0]        o_access_wmask,
-    input  logic                                    i_access_rvalid,
-    input  host_line_t [HOST_WAYS-1:0]              i_access_rdata,
-    input  logic       [HOST_WAYS-1:0][HOST_LINE_WORDS-1:0] i_access_rerror,
+    output logic                                                  o_access_valid,
+    output logic                                                  o_access_write,
+    output logic       [      HOST_WAYS-1:0]                      o_access_ways,
+    output logic       [      HOST_WAYS-1:0][    LINE_ADDR_W-1:0] o_access_line,
+    output host_line_t                                            o_access_wdata,
+    output logic       [HOST_LINE_WORDS-1:0]                      o_access_wmask,
+    input  logic                                                  i_access_rvalid,
+    input  host_line_t [      HOST_WAYS-1:0]                      i_access_rdata,
+    input  logic       [      HOST_WAYS-1:0][HOST_LINE_WORDS-1:0] i_access_rerror,
 
     output logic o_idle
 );
@@ -152,7 +152,7 @@ module kl_host_update
       tail.address = request.address[HOST_TAIL_ADDR_W-1:0];
     end
     route.family = request.family;
-    route.line = {host_word_t'(tail), host_word_t'(head)};
+    route.line   = {host_word_t'(tail), host_word_t'(head)};
     return route;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -184,7 +184,7 @@ module kl_host_update
     logic [HOST_LINE_WORDS-1:0] present;
     logic line_clean;
     for (int unsigned w = 0; w < HOST_WAYS; w++) begin
-      way = HOST_WAY_W'(w);
+      way  = HOST_WAY_W'(w);
       line = line_r[w];
       for (int unsigned k = 0; k < HOST_LINE_WORDS; k++) begin
         head[k] = host_head_t'(read_line_r[w][k]);
@@ -332,8 +332,8 @@ module kl_host_update
   always_comb begin
     o_access_valid = read_issue || write_issue;
     o_access_write = write_issue;
-    o_access_ways = '0;
-    o_access_line = line_r;
+    o_access_ways  = '0;
+    o_access_line  = line_r;
     o_access_wdata = single_data_r;
     o_access_wmask = single_mask_r;
     if (read_issue) begin
@@ -359,7 +359,7 @@ module kl_host_update
   host_line_t job_data;
   logic [HOST_LINE_WORDS-1:0] job_mask;
 
-  assign job_head = host_head_t'(read_line_r[job_r.way][job_r.word]);
+  assign job_head  = host_head_t'(read_line_r[job_r.way][job_r.word]);
   assign job_clean = (read_error_r[job_r.way] == '0);
 
   always_comb begin
@@ -369,9 +369,16 @@ module kl_host_update
     job_mask = job_r.word ? 2'b10 : 2'b01;
     if (job_r.kind == REWRITE_SETTLE) begin
       job_applies &= !job_head.permanent && (job_head.add_generation == job_r.generation);
-      job_data[job_r.word] = host_word_t'({job_head.kind, job_head.vrf, 1'b1, job_head.removed,
-                                           GENERATION_W'(0), job_head.remove_generation,
-                                           job_head.result, job_head.address});
+      job_data[job_r.word] = host_word_t'({
+        job_head.kind,
+        job_head.vrf,
+        1'b1,
+        job_head.removed,
+        GENERATION_W'(0),
+        job_head.remove_generation,
+        job_head.result,
+        job_head.address
+      });
     end else begin
       job_applies &= job_head.removed && (job_head.remove_generation == job_r.generation);
       job_data = '0;
@@ -470,12 +477,12 @@ module kl_host_update
       lfsr_r <= 16'hace1;
     end else begin
       state_r <= state_nxt;
-      lfsr_r <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
+      lfsr_r  <= {lfsr_r[14:0], lfsr_r[15] ^ lfsr_r[13] ^ lfsr_r[12] ^ lfsr_r[10]};
 
       if (take_job) begin
         rewrite_r <= 1'b1;
-        chain_r <= 1'b0;
-        single_r <= 1'b0;
+        chain_r   <= 1'b0;
+        single_r  <= 1'b0;
       end
 
       if (take_request) begin
@@ -539,7 +546,7 @@ module kl_host_update
 
   always_ff @(posedge i_clk) begin
     if (take_request) begin
-      request_r <= i_request;
+      request_r  <= i_request;
       mover_r[0] <= request_mover(i_request);
     end
 
@@ -558,7 +565,7 @@ module kl_host_update
     if (state_r == STATE_ANALYZE) summary_r <= summary_nxt;
 
     if (state_r == STATE_SETTLE) begin
-      single_way_r <= job_r.way;
+      single_way_r  <= job_r.way;
       single_line_r <= job_r.line[LINE_ADDR_W-1:0];
       single_data_r <= job_data;
       single_mask_r <= job_mask;
@@ -590,12 +597,12 @@ module kl_host_update
     o_push.generation = request_r.generation;
     if (push_settle_r) begin
       o_push.kind = REWRITE_SETTLE;
-      o_push.way = place_r[0].way;
+      o_push.way  = place_r[0].way;
       o_push.line = HOST_HASH_W'(place_r[0].line);
       o_push.word = place_r[0].word && !place_r[0].whole;
     end else begin
       o_push.kind = REWRITE_CLEAR;
-      o_push.way = clear_place_r.way;
+      o_push.way  = clear_place_r.way;
       o_push.line = HOST_HASH_W'(clear_place_r.line);
       o_push.word = clear_place_r.word && !clear_place_r.whole;
     end
@@ -620,15 +627,18 @@ module kl_host_update
 
   a_write_one_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_access_valid && o_access_write |-> $onehot(o_access_ways) && (o_access_wmask != '0));
+    o_access_valid && o_access_write |-> $onehot(
+      o_access_ways
+  ) && (o_access_wmask != '0));
 
   a_push_has_space :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_request |-> i_push_space);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_request |-> i_push_space);
 
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done_valid && !i_done_ready |=> o_done_valid && $stable(o_done_status));
+    o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      o_done_status
+  ));
 
   a_moves_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(moves_r) <= RELOCATIONS);

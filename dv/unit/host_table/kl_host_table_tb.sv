@@ -128,8 +128,8 @@ module kl_host_table_tb;
           if (env.bad.exists(w) && env.bad[w].exists(line) && env.bad[w][line][k]) continue;
           head = env.word_data(w, line, k);
           if ((head[98:97] inside {2'd1, 2'd2}) && (!head[86] || head[85])) begin
-            env.error($sformatf("way %0d line %0d word %0d not settled after its grace period",
-                                w, line, k));
+            env.error($sformatf(
+                      "way %0d line %0d word %0d not settled after its grace period", w, line, k));
           end
         end
       end
@@ -141,12 +141,12 @@ module kl_host_table_tb;
     int unsigned v;
     int unsigned f;
     if ((env.keys.size() != 0) && ($urandom_range(99) < 60)) begin
-      key = env.keys[$urandom_range(env.keys.size() - 1)];
+      key = env.keys[$urandom_range(env.keys.size()-1)];
       void'($sscanf(key, "%d/%d/%h", v, f, address));
       family = f[0];
       if (int'(v) == vrf) return;
     end
-    family = $urandom_range(1);
+    family  = $urandom_range(1);
     address = host_env::random_address(family);
   endtask
 
@@ -164,7 +164,7 @@ module kl_host_table_tb;
       vrf = env.vrfs[$urandom_range(2)];
       pick_key(vrf, family, address);
       pick = $urandom_range(99);
-      op = (pick < 55) ? HOST_INSERT : (pick < 75) ? HOST_MODIFY : HOST_DELETE;
+      op   = (pick < 55) ? HOST_INSERT : (pick < 75) ? HOST_MODIFY : HOST_DELETE;
       change_counted(op, vrf, family, address, random_result(), status);
       if ($urandom_range(2) == 0) env.flip(vrf);
     end
@@ -182,13 +182,11 @@ module kl_host_table_tb;
     env.lookup_percent = 30;
     first_refusal = 0;
     for (int i = 0; i < 8; i++) begin
-      change_counted(HOST_INSERT, 4, 1'b1, host_env::random_address(1'b1), random_result(),
-                     status);
+      change_counted(HOST_INSERT, 4, 1'b1, host_env::random_address(1'b1), random_result(), status);
     end
     env.flip(4);
     for (int i = 0; (i < 4 * int'(LINES) * 2) && (env.capacity < 12); i++) begin
-      change_counted(HOST_INSERT, 4, 1'b0, host_env::random_address(1'b0), random_result(),
-                     status);
+      change_counted(HOST_INSERT, 4, 1'b0, host_env::random_address(1'b0), random_result(), status);
       if ((status == STATUS_CAPACITY) && (first_refusal == 0)) first_refusal = used_slots;
       if (i % 4 == 3) env.flip(4);
     end
@@ -198,8 +196,8 @@ module kl_host_table_tb;
              first_refusal);
     if (env.longest_chain < 2) env.error("no relocation chain of two moves or more");
     if ((first_refusal != 0) && (first_refusal * 10 < 8 * LINES * 8)) begin
-      env.error($sformatf("first refusal at %0d slots, below 80%% of %0d", first_refusal,
-                          8 * LINES));
+      env.error($sformatf("first refusal at %0d slots, below 80%% of %0d", first_refusal, 8 * LINES
+                ));
     end
     if (env.capacity == 0) env.error("the table never filled");
     env.wait_cycles(2000);
@@ -260,7 +258,7 @@ module kl_host_table_tb;
       if ($urandom_range(1) == 0) begin
         pick_key(7, family, address);
         pick = $urandom_range(99);
-        op = (pick < 40) ? HOST_INSERT : (pick < 70) ? HOST_MODIFY : HOST_DELETE;
+        op   = (pick < 40) ? HOST_INSERT : (pick < 70) ? HOST_MODIFY : HOST_DELETE;
         change_counted(op, 7, family, address, random_result(), status);
       end
       env.flip(7);

@@ -50,7 +50,7 @@ package kl_host_table_tb_pkg;
 
     function bit lookup(string key, longint generation, output result_t result);
       int index;
-      index = find(key, generation);
+      index  = find(key, generation);
       result = '0;
       if (index < 0) return 1'b0;
       result = spans[key][index].result;
@@ -68,20 +68,20 @@ package kl_host_table_tb_pkg;
       int index;
       span_t span;
       index = find(key, generation);
-      span = '{from_gen: generation, to_gen: 0, open: 1'b1, result: result};
+      span  = '{from_gen: generation, to_gen: 0, open: 1'b1, result: result};
       case (op)
         HOST_INSERT: spans[key].push_back(span);
         HOST_MODIFY: begin
           if (spans[key][index].from_gen == generation) begin
             spans[key][index].result = result;
           end else begin
-            spans[key][index].open = 1'b0;
+            spans[key][index].open   = 1'b0;
             spans[key][index].to_gen = generation;
             spans[key].push_back(span);
           end
         end
         default: begin
-          spans[key][index].open = 1'b0;
+          spans[key][index].open   = 1'b0;
           spans[key][index].to_gen = generation;
         end
       endcase
@@ -93,7 +93,7 @@ package kl_host_table_tb_pkg;
     logic [KEY_W-1:0] masks[WAYS][16];
 
     function new();
-      logic [31:0] x;
+      logic [ 31:0] x;
       logic [159:0] bits;
       for (int w = 0; w < WAYS; w++) begin
         x = 32'h2545f491 + 32'(w);
@@ -263,20 +263,21 @@ package kl_host_table_tb_pkg;
         string key;
         int unsigned v;
         int unsigned f;
-        key = keys[$urandom_range(keys.size() - 1)];
+        key = keys[$urandom_range(keys.size()-1)];
         void'($sscanf(key, "%d/%d/%h", v, f, address));
         vrf = int'(v);
         family = f[0];
       end else begin
-        vrf = (vrfs.size() != 0) ? vrfs[$urandom_range(vrfs.size() - 1)] : 0;
+        vrf = (vrfs.size() != 0) ? vrfs[$urandom_range(vrfs.size()-1)] : 0;
         family = $urandom_range(1);
         address = {$urandom, $urandom, $urandom, $urandom};
         if (!family) address[95:0] = '0;
       end
       item.admitted = cycle;
       item.generation = generation_of(vrf);
-      item.token = walk_token_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                  $urandom, $urandom});
+      item.token = walk_token_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
       item.token.lookup.valid = 1'b1;
       item.token.lookup.cb_index = cb_index++;
       item.token.lookup.epoch = vif.epoch;
@@ -317,22 +318,37 @@ package kl_host_table_tb_pkg;
                                  item.token.lookup.key);
       if (!item.token.lookup.pass && !item.token.ecc_error && !item.last.ecc_error) begin
         if (line_bad(item.token.lookup.vrf, item.token.lookup.family, item.token.lookup.key)) begin
-          want.ecc_error = 1'b1;
+          want.ecc_error   = 1'b1;
           want.walk_active = 1'b0;
           punts++;
         end else if (model.lookup(key, item.generation, result)) begin
-          want.best = '{valid: 1'b1, result: result,
-                        length: item.token.lookup.family ? 8'd128 : 8'd32};
+          want.best = '{
+              valid: 1'b1,
+              result: result,
+              length: item.token.lookup.family ? 8'd128 : 8'd32
+          };
           want.walk_active = 1'b0;
           hits++;
         end
       end
       checks++;
       if (got !== want) begin
-        error($sformatf("lookup %s generation %0d admitted %0d: best %0d/%h/%0d active %0d ecc %0d, expected %0d/%h/%0d active %0d ecc %0d",
-                        key, item.generation, item.admitted, got.best.valid, got.best.result,
-                        got.best.length, got.walk_active, got.ecc_error, want.best.valid,
-                        want.best.result, want.best.length, want.walk_active, want.ecc_error));
+        error($sformatf(
+              "lookup %s generation %0d admitted %0d: best %0d/%h/%0d active %0d ecc %0d, expected %0d/%h/%0d active %0d ecc %0d",
+              key,
+              item.generation,
+              item.admitted,
+              got.best.valid,
+              got.best.result,
+              got.best.length,
+              got.walk_active,
+              got.ecc_error,
+              want.best.valid,
+              want.best.result,
+              want.best.length,
+              want.walk_active,
+              want.ecc_error
+              ));
       end
     endfunction
 
@@ -345,7 +361,7 @@ package kl_host_table_tb_pkg;
 
     function bit word_empty(int way, int line, int word);
       if (bad.exists(way) && bad[way].exists(line) && bad[way][line][word]) return 1'b0;
-      return word_data(way, line, word)[WORD_W-1-:2] == 2'd0;
+      return word_data(way, line, word) [WORD_W-1-:2] == 2'd0;
     endfunction
 
     // the route's key found in one of its four lines
@@ -417,8 +433,8 @@ package kl_host_table_tb_pkg;
       end while (!vif.done_valid);
       status = vif.done_status;
       requests++;
-      if (vif.done_tag != request.tag) error($sformatf("%s: done tag %0d, expected %0d", key,
-                                                       vif.done_tag, request.tag));
+      if (vif.done_tag != request.tag)
+        error($sformatf("%s: done tag %0d, expected %0d", key, vif.done_tag, request.tag));
       if (depth != 0) begin
         chains++;
         if (depth > longest_chain) longest_chain = depth;
@@ -431,8 +447,14 @@ package kl_host_table_tb_pkg;
         return;
       end
       if (status != predicted) begin
-        error($sformatf("%s op %0d generation %0d: status %0d, expected %0d", key, op,
-                        generation, status, predicted));
+        error($sformatf(
+              "%s op %0d generation %0d: status %0d, expected %0d",
+              key,
+              op,
+              generation,
+              status,
+              predicted
+              ));
         return;
       end
       if (status == STATUS_OK) begin
@@ -486,8 +508,8 @@ package kl_host_table_tb_pkg;
     endfunction
 
     function void report(string name);
-      $display("%s: %0d lookups checked, %0d host hits, %0d punts, %0d requests, %0d flips",
-               name, checks, hits, punts, requests, flips);
+      $display("%s: %0d lookups checked, %0d host hits, %0d punts, %0d requests, %0d flips", name,
+               checks, hits, punts, requests, flips);
       $display("%s: %0d relocating requests, longest chain %0d, %0d capacity refusals", name,
                chains, longest_chain, capacity);
     endfunction

@@ -1012,7 +1012,9 @@ package kl_walk_stage_tb_pkg;
 
     static function walk_token_t random_token();
       walk_token_t token;
-      token = walk_token_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      token = walk_token_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
       token.miss_action = action_e'($urandom_range(2, 0));
       if (token.node.format == FORMAT_HALF) token.node.quarter[0] = 1'b0;
       return token;
