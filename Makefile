@@ -63,7 +63,7 @@ clean:
 .PHONY: mutants
 mutants: $(BUILD)/test/top.list
 	@mkdir -p $(BUILD)/test
-	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
+	@cat dv/tests/unit.list $(BUILD)/test/top.list >$(BUILD)/test/all.list
 	python3 scripts/mutants.py run --parallel $(JOBS) --jobs 1
 
 # ---------------------------------------------------------------- formal

@@ -34,18 +34,32 @@ $(TOP_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
 	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -f dv/tb/tb.f \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# the same testbench on build B, whose host-route table stays empty until the request port is
+# connected, so every response must equal build A's
+TOP_B_BIN := $(BUILD)/top_b/Vkl_tb_top
+$(TOP_B_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -GBUILD_B=1 \
+	  -f dv/tb/tb.f >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(BUILD)/test/top_b.list: dv/tests/top_b.list
+	@mkdir -p $(@D)
+	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
+	  printf "top_b_%s_%s %s $(TOP_B_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
+	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
+
 $(BUILD)/test/top.list: dv/tests/top.list
 	@mkdir -p $(@D)
 	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
 	  printf "top_%s_%s %s $(TOP_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
 	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
 
-TEST_LISTS := dv/tests/unit.list $(BUILD)/test/top.list
+TEST_LISTS := dv/tests/unit.list $(BUILD)/test/top.list $(BUILD)/test/top_b.list
 
 .PHONY: test test-bins
-test-bins: $(UNIT_BINS) $(TOP_BIN)
+test-bins: $(UNIT_BINS) $(TOP_BIN) $(TOP_B_BIN)
 
-test: test-bins $(BUILD)/test/top.list
+test: test-bins $(BUILD)/test/top.list $(BUILD)/test/top_b.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/logs scripts/run_tests.sh $(BUILD)/test/all.list

@@ -1,4 +1,6 @@
 module kl_tb_top;
+
+  parameter bit BUILD_B = 1'b0;
   import kl_pkg::*;
   import kl_tb_pkg::*;
 
@@ -37,7 +39,7 @@ module kl_tb_top;
       .STAGE_FENCE_LINES(STAGE_FENCE_LINES),
       .STAGE_RUN_LINES  (STAGE_RUN_LINES),
       .STAGE_LEAF_LINES (STAGE_LEAF_LINES),
-      .BUILD_B          (0)
+      .BUILD_B          (BUILD_B)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (u_sys_if.rst_n),
