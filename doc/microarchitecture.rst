@@ -465,8 +465,7 @@ parameter narrows every compare for tests, which run with 4-bit generations thro
      - Events of the four ways (memory numbers 47 to 50) and of the generation memory (51)
 
 In ``kl_lpm`` the request port, the done port and the flip inputs are tied idle, because the
-dispatcher does not route host routes and the publisher does not count generations yet. The ways are
-``g_host.u_host_table.g_way[w].u_way_ram`` (``LINES`` lines of 2 x 99 bits) for backdoor access.
+dispatcher does not route host routes and the publisher does not count generations yet.
 
 Memories and the RAM wrapper
 ----------------------------
@@ -548,6 +547,14 @@ hierarchical reference. The instances are the following.
      - ``u_csr.u_command_ram``
      - 64
      - 8 x 32
+   * - Host-route way w (build B)
+     - ``g_host.u_host_table.g_way[w].u_way_ram``
+     - 8,192
+     - 2 x 99
+   * - Published generations (build B)
+     - ``g_host.u_host_table.u_rewrite.u_generation_ram``
+     - 1,024
+     - 1 x 18
 
 Write-slot ports
 ----------------

@@ -412,11 +412,10 @@ module kl_host_update
   logic decide_move;
   logic write_last;
 
-  assign take_job = (state_r == STATE_IDLE) && i_job_valid && !i_init_active;
-  assign take_request = (state_r == STATE_IDLE) && !i_job_valid && !i_init_active &&
-      i_push_space && i_request_valid;
-  assign o_request_ready = take_request;
-  assign o_job_ready = take_job;
+  assign o_job_ready = i_rst_n && (state_r == STATE_IDLE) && !i_init_active;
+  assign o_request_ready = o_job_ready && !i_job_valid && i_push_space;
+  assign take_job = o_job_ready && i_job_valid;
+  assign take_request = o_request_ready && i_request_valid;
 
   always_comb begin
     decide = state_r == STATE_DECIDE;
