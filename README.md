@@ -103,7 +103,12 @@ asap7 platform for synthesis.
   lookup, but its request port and flip inputs are tied idle in `kl_lpm`: the dispatcher does not
   route host routes to it, the change engine does not fall back to the trie on `CAPACITY`, and the
   publisher does not advance descriptor generations. No command places a route in the table yet, and
-  no top-level test runs build B.
+  the build B runs of five top-level tests (`dv/tests/top_b.list`) check only that an empty table
+  changes no response.
+- From random initial state the top-level testbench stops at the first clock edge, in builds A and
+  B alike, on the descriptor RAM's `a_write_mask` assertion (a write-slot write with no word enabled
+  before reset takes hold). The build B runs are marked `known` for it. With
+  `+verilator+rand+reset+0` the five build B runs pass.
 - `make synth` at full size has not finished: it was stopped after 45 minutes in gate mapping on a
   loaded machine, so full-size timing is not measured.
 - `make pnr` does not exist yet. The layout size has 355,858 cells, far above the 40,000-cell limit
