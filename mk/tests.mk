@@ -35,6 +35,8 @@ $(eval $(call unit_tb,result_writer,kl_result_writer_tb,dv/unit/result_writer/kl
 $(eval $(call unit_tb,root_publisher,kl_root_publisher_tb,dv/unit/root_publisher/kl_root_publisher_tb.f,--timescale 1ns/1ps))
 $(eval $(call unit_tb,change_engine,kl_change_engine_tb,dv/unit/change_engine/kl_change_engine_tb.f,--timescale 1ns/1ps))
 $(eval $(call unit_tb,scrubber,kl_scrubber_tb,dv/unit/scrubber/kl_scrubber_tb.f,))
+$(eval $(call unit_tb,host_table,kl_host_table_tb,dv/unit/host_table/kl_host_table_tb.f,))
+$(eval $(call unit_tb,host_table_wrap,kl_host_table_tb,dv/unit/host_table/kl_host_table_tb.f,-GGENERATION_BITS=4))
 
 # top-level testbench: one build, one run per line of dv/tests/top.list (name seed [known])
 TOP_BIN := $(BUILD)/top/Vkl_tb_top
@@ -43,18 +45,32 @@ $(TOP_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
 	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -f dv/tb/tb.f \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
+# the same testbench on build B, whose host-route table stays empty until the request port is
+# connected, so every response must equal build A's
+TOP_B_BIN := $(BUILD)/top_b/Vkl_tb_top
+$(TOP_B_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -GBUILD_B=1 \
+	  -f dv/tb/tb.f >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
+
+$(BUILD)/test/top_b.list: dv/tests/top_b.list
+	@mkdir -p $(@D)
+	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
+	  printf "top_b_%s_%s %s $(TOP_B_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
+	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
+
 $(BUILD)/test/%.list: dv/tests/%.list
 	@mkdir -p $(@D)
 	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
 	  printf "top_%s_%s %s $(TOP_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
 	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
 
-TEST_LISTS := dv/tests/unit.list $(BUILD)/test/top.list
+TEST_LISTS := dv/tests/unit.list $(BUILD)/test/top.list $(BUILD)/test/top_b.list
 
 .PHONY: test test-bins
-test-bins: $(UNIT_BINS) $(TOP_BIN)
+test-bins: $(UNIT_BINS) $(TOP_BIN) $(TOP_B_BIN)
 
-test: test-bins $(BUILD)/test/top.list
+test: test-bins $(BUILD)/test/top.list $(BUILD)/test/top_b.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/logs scripts/run_tests.sh $(BUILD)/test/all.list
