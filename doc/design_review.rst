@@ -3,9 +3,8 @@ Design review
 
 The plan was reviewed against the requirements by working concrete cases through it. Each row gives
 the failing case, its severity, the fix taken into the design, and the test or run that covers it.
-"Planned" means that the covering test needs the update side, which is not built yet (README, known
-issues). "Written" names a top-level test that is in the update test list (``dv/tests/top_update.list``)
-and runs once the update side is part of the block.
+"Planned" means that the covering test is not written yet. "Written" names a top-level test of the
+update path in ``dv/tests/top.list``; where it is listed as a known issue, the README says why.
 
 .. list-table::
    :header-rows: 1

@@ -297,13 +297,13 @@ The testbench is built once, from the repository root, and each test is a run of
 
    verilator --binary --timing --assert --x-assign unique --x-initial unique -j 4 \
      --top-module kl_tb_top -f dv/tb/tb.f --Mdir build/tb/obj -o ../Vkl_tb_top
-   build/tb/Vkl_tb_top +TEST=<name> +SEED=<n> +verilator+rand+reset+2 +verilator+seed+<n>
+   build/top/Vkl_tb_top +TEST=<name> +SEED=<n> +verilator+rand+reset+2 +verilator+seed+<n>
 
 The file list ``dv/tb/tb.f`` reads the design through ``rtl/kl_lpm.f`` and also holds the
 time scale, the include path and the lint configuration ``dv/tb/kl_tb.vlt``. The list of runs is
 ``dv/tests/top.list``, one line per run with the test, its seed and, for a test that fails for a
-listed known issue, the word ``known``. The update tests are listed in ``dv/tests/top_update.list``
-in the same format and run with ``make test-update`` until the update path is part of ``kl_lpm``.
+listed known issue, the word ``known``. The build B runs are listed in ``dv/tests/top_b.list`` in
+the same format.
 
 The plusarg ``+CMD_LOOPBACK`` checks the testbench's own command flow without the update path. The
 command agent then hands each command, instead of pushing it, to ``kl_tb_command_loopback``, which
@@ -429,8 +429,7 @@ command model while lookups run at full rate. Each sets ``RECORD_BASE`` to a ran
 address above 4 GB, writes the next-hop actions and ECMP groups it starts from through the backdoor,
 and ends by checking ``CMD_ACCEPTED`` and ``CMD_FAILED`` against the agent's counts, ``CPL_COUNT``
 zero, ``IRQ_STATUS`` bit 0 clear, ``CMD_FREE`` 64, the ``STATUS`` error bits and FIFO levels zero,
-and ``HOST_ERRORS`` zero unless errors were injected. Until the update path is part of ``kl_lpm`` every one of them fails by
-the command watchdog on its first command.
+and ``HOST_ERRORS`` zero unless errors were injected.
 
 Host-route table
 ----------------

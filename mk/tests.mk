@@ -74,8 +74,3 @@ test: test-bins $(BUILD)/test/top.list $(BUILD)/test/top_b.list
 	@mkdir -p $(BUILD)/test
 	@cat $(TEST_LISTS) >$(BUILD)/test/all.list
 	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/logs scripts/run_tests.sh $(BUILD)/test/all.list
-
-# top-level tests of route changes through commands, run once the update path is in kl_lpm
-.PHONY: test-update
-test-update: $(TOP_BIN) $(BUILD)/test/top_update.list
-	JOBS=$(JOBS) LOGDIR=$(BUILD)/test/update_logs scripts/run_tests.sh $(BUILD)/test/top_update.list

@@ -172,7 +172,8 @@ module kl_ram #(
     localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
     localparam int unsigned SLICE_W = COLUMNS * MACRO_W;
 
-    localparam int unsigned LINE_INDEX_W = $clog2(BANKS * MACRO_ROWS);
+    // every address is below DEPTH, so {bank, row} fits the address width
+    localparam int unsigned LINE_INDEX_W = ADDR_W;
 
     logic [ROW_W-1:0] row;
     logic [BANK_W-1:0] bank;

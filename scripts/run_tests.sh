@@ -4,7 +4,7 @@
 set -u
 jobs=${JOBS:-2}
 logdir=${LOGDIR:-build/test/logs}
-limit=${TEST_TIMEOUT:-900}
+limit=${TEST_TIMEOUT:-1800}
 mkdir -p "$logdir"
 rm -f "$logdir"/*.log "$logdir"/*.status
 

@@ -22,3 +22,9 @@ lint_off -rule PINCONNECTEMPTY -file "*/kl_lpm.sv"
 
 // the result writer keeps or poisons whole words, so the corrected flags of its reads have no reader
 lint_off -rule UNUSEDSIGNAL -file "*/kl_result_writer.sv" -match "*'i_slot_rsp'*"
+
+// the change engine rebuilds a node from its record when an ancestor read is uncorrectable, so it
+// has no use for the per-word corrected flags of its slot reads, nor for the builder's whole-node
+// leaf flag, which the per-line mask replaces
+lint_off -rule UNUSEDSIGNAL -file "*/kl_change_engine.sv" -match "*'i_ancestor_rsp'*"
+lint_off -rule PINCONNECTEMPTY -file "*/kl_change_engine.sv"
