@@ -83,6 +83,7 @@ package kl_root_publisher_tb_pkg;
   // the expected table of one vrf and family, kept as a route set
   class kl_rp_table;
     bit enabled;
+    bit direct;
     action_e miss;
     bit default_valid;
     result_t default_result;
@@ -91,6 +92,7 @@ package kl_root_publisher_tb_pkg;
 
     function new();
       enabled = 1'b0;
+      direct = 1'b0;
       miss = ACTION_DROP;
       default_valid = 1'b0;
       default_result = '0;
@@ -100,6 +102,7 @@ package kl_root_publisher_tb_pkg;
       kl_rp_table other;
       other = new();
       other.enabled = enabled;
+      other.direct = direct;
       other.miss = miss;
       other.default_valid = default_valid;
       other.default_result = default_result;
@@ -913,7 +916,8 @@ package kl_root_publisher_tb_pkg;
       descriptor = env.descriptor_mem[address];
       if ((descriptor.valid != expected.enabled) || (descriptor.miss_action != expected.miss) ||
           (descriptor.default_valid != expected.default_valid) || (expected.default_valid &&
-          (descriptor.default_result != expected.default_result)) || descriptor.direct) begin
+          (descriptor.default_result != expected.default_result)) ||
+          (descriptor.direct != expected.direct)) begin
         env.fail($sformatf("%s: vrf %0d family %0d descriptor %p", what, vrf, family, descriptor));
       end
       expected.runs(want);
@@ -1063,6 +1067,7 @@ package kl_root_publisher_tb_pkg;
         kl_rp_table t;
         t = table_of(1, vrf * 2 + family);
         t.enabled = enable;
+        t.direct = direct;
         t.miss = miss;
         for (int unsigned f = 0; f < 2; f++) published[vrf*2+f] = table_of(1, vrf * 2 + f).copy();
         check_active(vrf, "configure");
@@ -1312,8 +1317,8 @@ package kl_root_publisher_tb_pkg;
       settle();
       env.check_conservation();
 
-      // configuration rules
-      configure(5, 0, 1, 1, ACTION_DROP, STATUS_BUSY);
+      // configuration rules: an empty table takes direct root 0, a full one cannot change its kind
+      configure(5, 0, 1, 1, ACTION_DROP, STATUS_OK);
       configure(1, 0, 1, 1, ACTION_DROP, STATUS_BUSY);
       configure(1, 0, 0, 0, ACTION_PUNT, STATUS_OK);
       configure(1, 0, 1, 0, ACTION_DROP, STATUS_OK);
@@ -1395,7 +1400,7 @@ package kl_root_publisher_tb_pkg;
       settle();
       env.check_conservation();
 
-      // emptied tables drop their roots, and the root kind rule still refuses direct roots
+      // emptied tables drop their roots, and direct root 0 is still held by vrf 5
       clear_table(20, 0);
       clear_table(1, 0);
       clear_table(1, 1);

@@ -201,7 +201,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 48 rows: 44 killed, 1 proved equivalent by eqy, 2 waived, 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 48 rows: 44 killed (two of them, the change engine's, against a test that already fails, so they do not count yet), 1 proved equivalent by eqy, 2 waived, 1 does not build | `make mutants` |
 
 ## Known issues
 
@@ -209,6 +209,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   direct-root table holds at most 256 overlay runs, like a compact root. `cmd_route_churn` (seeds 1
   and 2) fails for this: its direct-root VRF reaches `CAPACITY`, which the test's model cannot
   follow.
+- Every change-engine unit test (`change_engine_*` in `dv/tests/unit.list`) fails since the
+  builder emits leaf lines: a walk of the written image through a child-with-leaf entry reads an
+  empty leaf and reports a /16 match with result 0. `cmd_txn` seed 1 below shows the same
+  signature at the top level, while `cmd_dense` passes, so the fault is in a path those unit tests
+  reach (ancestor copies of leaf-backed lines or repeated changes of one cluster are suspected, not
+  shown). The two change-engine mutant rows are run against one of these tests.
 - `cmd_txn` seed 1 fails: inside a transaction, a lookup got a /16 match with next hop 0 where the
   committed table held a /17, so a staged root-level change is seen before its commit or a root
   run is built wrong. This is a misforward and is not understood yet.
