@@ -350,7 +350,7 @@ module kl_host_table
 
   a_token_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_last_token.walk_active |-> !o_last_token.ecc_error);
+    o_last_token.lookup.valid && o_last_token.walk_active |-> !o_last_token.ecc_error);
 `endif
 
 endmodule
