@@ -179,7 +179,8 @@ synth-small: $(SYN_DIR)/timing.tcl
 
 # the full-size design one unit at a time, from the same configuration and constraints
 SYN_UNITS := root_stage walk1 result_stage walk2 walk3 front_end completion_buffer epoch_tracker csr \
-  walk5 walk4 walk6 walk7 walk8
+  walk5 walk4 walk6 walk7 walk8 cmd_dispatch result_writer slot_port_mux alloc_mux record_agent \
+  root_publisher slot_scheduler change_engine node_alloc
 
 define syn_unit_target
 .PHONY: synth-unit-$(1)

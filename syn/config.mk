@@ -21,6 +21,24 @@ KL_UNIT_completion_buffer = kl_completion_buffer
 KL_UNIT_epoch_tracker = kl_epoch_tracker
 KL_UNIT_csr = kl_csr NUM_ECC_SOURCES 26
 
+# update side
+KL_STAGE_SIZES = STAGE_FENCE_LINES '{24576,8192,4096,4096,1024,1024,1024,1024} \
+  STAGE_RUN_LINES '{98304,32768,32768,32768,8192,8192,8192,8192} \
+  STAGE_LEAF_LINES '{12288,4096,4096,4096,1024,1024,1024,1024}
+KL_UNIT_cmd_dispatch = kl_cmd_dispatch
+KL_UNIT_result_writer = kl_result_writer
+KL_UNIT_change_engine = kl_change_engine $(KL_STAGE_SIZES)
+KL_UNIT_root_publisher = kl_root_publisher ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384
+KL_UNIT_record_agent = kl_record_agent NUM_CLIENTS 9 RECORD_W 20
+KL_UNIT_slot_scheduler = kl_slot_scheduler ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384 \
+  $(KL_STAGE_SIZES)
+KL_UNIT_slot_port_mux = kl_slot_port_mux REQUESTERS 2
+KL_UNIT_alloc_mux = kl_alloc_mux
+
+# the 45 class sizes that kl_lpm computes: five per walk stage, four root classes, record numbers
+KL_UNIT_node_alloc = kl_node_alloc NUM_CLASSES 45 UNIT_W 20 RESERVE_W 6 \
+  CAPACITY '{43008,43008,53760,12288,24576,14336,14336,17920,4096,8192,14336,14336,17920,4096,4096,14336,14336,17920,4096,4096,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,8192,8192,10240,2048,520192}
+
 KL_UNIT_SPEC = $(KL_UNIT_$(patsubst unit_%,%,$(FLOW_VARIANT)))
 
 ifneq ($(filter unit_%,$(FLOW_VARIANT)),)
@@ -52,6 +70,12 @@ export ADDER_MAP_FILE :=
 KL_MACROS = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram_512x8 fakeram7_64x28
 ifeq ($(FLOW_VARIANT),small)
 KL_MACROS += fakeram_256x128
+endif
+# the update side's memories may take any shape that kl_ram knows
+KL_UPDATE_UNITS = cmd_dispatch result_writer change_engine root_publisher record_agent \
+  slot_scheduler node_alloc slot_port_mux alloc_mux
+ifneq ($(filter $(addprefix unit_,$(KL_UPDATE_UNITS)),$(FLOW_VARIANT)),)
+KL_MACROS += fakeram7_256x256 fakeram_256x128 fakeram7_128x64
 endif
 
 export ADDITIONAL_LEFS = $(foreach macro,$(KL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -75,9 +75,9 @@ layout run. The unit's ports get the block's port budgets of a quarter period ea
 The units pass tokens and addresses to each other without a register, so a path between two units
 is timed in two halves. Its slack is at least the driving unit's worst output slack plus the
 receiving unit's worst input slack, less the two budgets (1,390 ps). Port loads and drivers are not
-modelled in these halves. The fourteen unit runs cover the lookup side and the CSR unit. They were
-made before the update side was wired into `kl_lpm`, so the 1K-line breakdown below counts a build
-whose write-slot ports were tied off, and the update-side units are not in the table.
+modelled in these halves. The fourteen lookup-side runs (with the CSR unit) were made before the
+update side was wired into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot
+ports were tied off. The update-side units were run afterwards from the same configuration.
 
 | Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack | Worst path, logic cells (with buffers) |
 | --- | --- | --- | --- | --- |
@@ -95,9 +95,27 @@ whose write-slot ports were tied off, and the update-side units are not in the t
 | Completion buffer (`completion_buffer`) | 15,682 | 0 | +1,512.9 ps | `i_write_index[2]` to `entry_r[76][7]`, 8 (17) |
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
 | CSR unit (`csr`) | 37,898 | 16 | +1,472.2 ps | `i_init_index[14]` to a `u_command_ram` macro, 5 (15) |
-| Sum | 574,364 | 4,068 | | |
+| Sum of the lookup side | 574,364 | 4,068 | | |
+| Command dispatcher (`cmd_dispatch`) | 23,850 | 0 | +977.7 ps | `i_context_busy[0]` to `o_cmd_ready`, 8 (11) |
+| Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
+| Write-slot port multiplexer (`slot_port_mux`) | 4,019 | 0 | +1,058.5 ps | `i_valid[1]` to `o_ready[0]`, 3 (11) |
+| Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
+| Write-slot scheduler (`slot_scheduler`) | 179,749 | 152 | +53.4 ps | `i_slot[0]` to a `u_wide_lane.u_payload_ram` macro, 26 (51) |
+| Record agent (`record_agent`) | fails in synthesis | | | |
+| Root publisher with the root builder (`root_publisher`) | fails in synthesis | | | |
+| Node allocator, 45 classes (`node_alloc`) | not run | | | |
+| Change engine with the cluster builder (`change_engine`) | not run | | | |
 
-Every unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
+The update-side units take the sizes that `kl_lpm` gives them. Five of the nine finished and
+meet 2.78 ns. The write-slot scheduler has the least margin: its worst data paths start at the slot
+number input (`i_slot[0]`, a front-end register) and pass the slot arbitration and the SECDED write
+encoder to a lane's payload macro, with +53.4 ps left after the input budget, and its report of
+worst output paths had not finished. The record agent and the root publisher stop in the flow's
+memory check before mapping, because flop arrays outside the RAM wrapper (the record agent's
+per-slot beat valid and dirty arrays, 32 rows of 256 bits) are inferred as memories over the
+4,096-bit limit. The node allocator and the change engine were not run.
+
+Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
 compare-and-select logic to the token output, which feeds the next stage's RAM address. The worst
 bound for a path between two units is +284.7 ps, from the root stage (worst output slack +535.0 ps)
@@ -200,6 +218,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; record agent and root publisher fail synthesis on the memory limit; node allocator and change engine not run | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 48 rows: 44 killed (two of them, the change engine's, against a test that already fails, so they do not count yet), 1 proved equivalent by eqy, 2 waived, 1 does not build | `make mutants` |
 
@@ -239,8 +258,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - The scrubber's unit and top-level tests run, but no top-level test injects errors into the update
   side (ancestor copy, drain, ECMP member replacement over a bad word, an error in a line being
   replaced), and no test resets the block with route changes in flight.
-- `make synth` covers the lookup-side units and the CSR unit. The update-side units are not
-  synthesized or timed, and `make pnr` does not exist yet (see the layout plan above).
+- `make synth` stops at the record agent, which fails unit synthesis with the root publisher
+  because flop arrays outside the RAM wrapper are inferred as memories over the flow's 4,096-bit
+  limit. The node allocator and the change engine have not been synthesized, the write-slot
+  scheduler (179,749 cells) is over the 40,000-cell layout limit, and `make pnr` does not exist yet
+  (see the layout plan above).
 - `kl_root_publisher.sv`, `kl_change_context.sv`, `kl_change_level.sv`, `kl_change_walk.sv` and
   `kl_record_agent.sv` are past the house limit of about 600 lines of logic per file, and
   `kl_lpm.sv` is about 1,100 lines of wiring.
