@@ -1,7 +1,10 @@
 module kl_cmd_dispatch
   import kl_pkg::*;
   import kl_update_pkg::*;
-(
+  import kl_host_pkg::*;
+#(
+    parameter bit BUILD_B = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -43,6 +46,14 @@ module kl_cmd_dispatch
     input  logic            i_result_done,
     input  status_e         i_result_status,
 
+    // host routes of build b (kl_host_generation), one at a time
+    output logic          o_host_valid,
+    input  logic          i_host_ready,
+    output host_request_t o_host,
+    input  logic          i_host_done_valid,
+    output logic          o_host_done_ready,
+    input  status_e       i_host_done_status,
+
     // flips and grace periods
     input logic   i_flip,
     input epoch_t i_epoch,
@@ -59,6 +70,7 @@ module kl_cmd_dispatch
   localparam logic [CPL_COUNT_W-1:0] CPL_FULL = CPL_COUNT_W'(CPL_DEPTH);
   localparam int unsigned IPV4_MAX_LENGTH = 32;
   localparam int unsigned IPV6_MAX_LENGTH = 128;
+  localparam int unsigned SPILL_W = 17;
 
   typedef struct packed {
     logic [VRF_W-1:0] vrf;
@@ -74,14 +86,16 @@ module kl_cmd_dispatch
     KIND_FAULT   = 2'd3
   } command_kind_e;
 
-  typedef enum logic [2:0] {
-    HEAD_EMPTY        = 3'd0,
-    HEAD_DECIDE       = 3'd1,
-    HEAD_CHANGE       = 3'd2,
-    HEAD_CONTROL      = 3'd3,
-    HEAD_CONTROL_WAIT = 3'd4,
-    HEAD_RESULT       = 3'd5,
-    HEAD_RESULT_WAIT  = 3'd6
+  typedef enum logic [3:0] {
+    HEAD_EMPTY        = 4'd0,
+    HEAD_DECIDE       = 4'd1,
+    HEAD_CHANGE       = 4'd2,
+    HEAD_CONTROL      = 4'd3,
+    HEAD_CONTROL_WAIT = 4'd4,
+    HEAD_RESULT       = 4'd5,
+    HEAD_RESULT_WAIT  = 4'd6,
+    HEAD_HOST         = 4'd7,
+    HEAD_HOST_WAIT    = 4'd8
   } head_state_e;
 
   // command fields kept at the head, the reserved ones checked on entry
@@ -135,6 +149,7 @@ module kl_cmd_dispatch
   logic retire;
   logic entry_fault;
   command_kind_e entry_kind;
+  logic entry_host;
 
   // vrf state
   logic [NUM_DESCRIPTORS-1:0] enable_r;
@@ -159,6 +174,14 @@ module kl_cmd_dispatch
   logic done_take;
   logic [CONTEXT_W-1:0] change_context_r;
   logic change_staged_r;
+
+  // host routes: the head's route still aimed at the table, and routes the trie took instead
+  logic head_host_r;
+  logic head_spilled_r;
+  logic host_done;
+  logic host_spill;
+  logic [CONTEXTS-1:0] context_spilled_r;
+  logic [SPILL_W-1:0] spill_count_r;
 
   // barriers
   logic changes_quiet;
@@ -217,6 +240,8 @@ module kl_cmd_dispatch
       default: entry_fault = 1'b1;
     endcase
     if (entry_fault || i_cmd_ecc_error) entry_kind = KIND_FAULT;
+    entry_host = BUILD_B && (entry_kind == KIND_ROUTE) &&
+        (i_cmd.length == (i_cmd.family ? LENGTH_W'(IPV6_MAX_LENGTH) : LENGTH_W'(IPV4_MAX_LENGTH)));
   end
 
   // head state lookups
@@ -285,6 +310,8 @@ module kl_cmd_dispatch
                   head_cpl.status = STATUS_FATAL;
                   retire = 1'b1;
                 end
+              end else if (head_host_r) begin
+                head_state_nxt = HEAD_HOST;
               end else if (|context_free) begin
                 head_state_nxt = HEAD_CHANGE;
               end
@@ -309,8 +336,20 @@ module kl_cmd_dispatch
       HEAD_CHANGE: retire = i_change_ready;
       HEAD_CONTROL: if (i_control_ready) head_state_nxt = HEAD_CONTROL_WAIT;
       HEAD_RESULT: if (i_result_ready) head_state_nxt = HEAD_RESULT_WAIT;
+      HEAD_HOST: if (i_host_ready) head_state_nxt = HEAD_HOST_WAIT;
       default: ;
     endcase
+
+    // a host route the table does not take goes the ordinary way
+    if (host_done) begin
+      if (host_spill) begin
+        head_state_nxt = HEAD_DECIDE;
+      end else begin
+        head_push = 1'b1;
+        head_cpl.status = i_host_done_status;
+        retire = 1'b1;
+      end
+    end
 
     if (control_done) begin
       head_push = 1'b1;
@@ -352,10 +391,16 @@ module kl_cmd_dispatch
           opcode: i_cmd.opcode
       };
       head_kind_r <= entry_kind;
+      head_host_r <= entry_host;
+      head_spilled_r <= 1'b0;
       head_fault_status_r <= i_cmd_ecc_error ? STATUS_ECC : STATUS_BAD_COMMAND;
       head_key_r <= lock_key(
           i_cmd.vrf, i_cmd.family, i_cmd.length, i_cmd.address[ADDR_W-1-:ROOT_BITS]
       );
+    end
+    if (host_spill) begin
+      head_host_r <= 1'b0;
+      head_spilled_r <= 1'b1;
     end
   end
 
@@ -389,6 +434,20 @@ module kl_cmd_dispatch
       context_key_r[change_context_r] <= head_key_r;
       context_tag_r[change_context_r] <= head_command_r.tag;
       context_opcode_r[change_context_r] <= head_command_r.opcode;
+      context_spilled_r[change_context_r] <= head_spilled_r;
+    end
+  end
+
+  // Host routes held by the trie. While there are any, an add only asks the table whether the
+  // route is there and then goes to the trie, so no route is ever held in both.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spill_count_r <= '0;
+    end else if (done_take && context_spilled_r[i_done_context] && (i_done_status == STATUS_OK)) begin
+      if (context_opcode_r[i_done_context] == OP_ROUTE_ADD) spill_count_r <= spill_count_r + 1'b1;
+      else if (context_opcode_r[i_done_context] == OP_ROUTE_DELETE) begin
+        spill_count_r <= spill_count_r - 1'b1;
+      end
     end
   end
 
@@ -503,6 +562,29 @@ module kl_cmd_dispatch
     o_control.miss_action = action_e'(head_command_r.operand_lo[5:4]);
   end
 
+  assign o_host_valid = i_rst_n && (head_state_r == HEAD_HOST);
+  assign o_host_done_ready = i_rst_n && (head_state_r == HEAD_HOST_WAIT) && cpl_room_two;
+  assign host_done = i_host_done_valid && o_host_done_ready;
+  assign host_spill = host_done && (((head_command_r.opcode == OP_ROUTE_ADD) &&
+                                     (i_host_done_status == STATUS_CAPACITY)) ||
+                                    ((head_command_r.opcode != OP_ROUTE_ADD) &&
+                                     (i_host_done_status == STATUS_NOT_FOUND)));
+
+  always_comb begin
+    o_host = '0;
+    case (head_command_r.opcode)
+      OP_ROUTE_ADD: o_host.op = HOST_INSERT;
+      OP_ROUTE_MODIFY: o_host.op = HOST_MODIFY;
+      default: o_host.op = HOST_DELETE;
+    endcase
+    o_host.vrf = head_command_r.vrf;
+    o_host.family = head_command_r.family;
+    o_host.staged = head_open;
+    o_host.probe = (head_command_r.opcode == OP_ROUTE_ADD) && (spill_count_r != '0);
+    o_host.address = head_command_r.address;
+    o_host.result = head_command_r.result;
+  end
+
   assign o_result_valid = i_rst_n && (head_state_r == HEAD_RESULT);
 
   always_comb begin
@@ -517,8 +599,18 @@ module kl_cmd_dispatch
 `ifndef SYNTHESIS
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_change_valid, o_control_valid, o_result_valid}
+      {o_change_valid, o_control_valid, o_result_valid, o_host_valid}
   ));
+
+  a_host_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_host_valid && !i_host_ready) |=> (o_host_valid && $stable(
+      o_host
+  )));
+
+  a_host_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_host_done_valid |-> (head_state_r == HEAD_HOST_WAIT));
 
   a_change_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

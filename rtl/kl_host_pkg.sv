@@ -66,6 +66,7 @@ package kl_host_pkg;
     logic [VRF_W-1:0] vrf;
     logic family;
     logic staged;
+    logic probe;
     logic [GENERATION_W-1:0] generation;
     logic [ADDR_W-1:0] address;
     result_t result;

@@ -428,9 +428,9 @@ module kl_host_update
     decide_protect = decide_first && !decide_missing && (request_r.op == HOST_MODIFY) &&
         !decide_in_place && !protect_r;
     decide_place = decide && !decide_exists && !decide_missing && !decide_delete &&
-        !decide_in_place && !decide_protect && (free_ways != '0);
+        !decide_in_place && !decide_protect && !request_r.probe && (free_ways != '0);
     decide_move = decide && !decide_exists && !decide_missing && !decide_delete &&
-        !decide_in_place && !decide_protect && (free_ways == '0) &&
+        !decide_in_place && !decide_protect && !request_r.probe && (free_ways == '0) &&
         (32'(moves_r) < RELOCATIONS) && (victim_ways != '0);
   end
 

@@ -18,6 +18,7 @@ rtl/kl_walk_stage.sv
 rtl/kl_result_stage.sv
 rtl/kl_host_update.sv
 rtl/kl_host_rewrite.sv
+rtl/kl_host_generation.sv
 rtl/kl_host_table.sv
 rtl/kl_axil_slave.sv
 rtl/kl_command_fifo.sv

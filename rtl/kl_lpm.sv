@@ -24,7 +24,9 @@ module kl_lpm
       STAGE_RUN_LINES[7] / 8
   },
   parameter int unsigned RECORD_COUNT = 524288,
-  parameter bit BUILD_B = 1'b0
+  parameter bit BUILD_B = 1'b0,
+  parameter int unsigned HOST_TABLE_LINES = HOST_LINES,
+  parameter int unsigned HOST_GENERATION_BITS = GENERATION_W
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -220,6 +222,14 @@ module kl_lpm
   result_command_t result_command;
   logic result_done;
   status_e result_status;
+  logic host_valid;
+  logic host_ready;
+  host_request_t host_request;
+  logic host_done_valid;
+  logic host_done_ready;
+  status_e host_done_status;
+  logic host_step;
+  logic publication;
 
   // engine to publisher
   logic edit_valid;
@@ -451,7 +461,7 @@ module kl_lpm
     .i_admit        (admit),
     .i_release      (release_valid),
     .i_release_epoch(release_epoch),
-    .i_flip         (flip_valid),
+    .i_flip         (publication),
     .o_live         (),
     .o_oldest       (),
     .o_drain_valid  (drain_valid),
@@ -575,32 +585,74 @@ module kl_lpm
   // host routes, searched beside walk stage 8
   if (BUILD_B) begin : g_host
     ecc_event_t [HOST_WAYS:0] host_ecc;
+    walk_token_t host_token;
+    logic table_valid;
+    logic table_ready;
+    host_request_t table_request;
+    logic table_done_valid;
+    logic table_done_ready;
+    status_e table_done_status;
+    logic table_idle;
+    logic generation_valid;
+    logic [VRF_W-1:0] generation_vrf;
+    logic [GENERATION_W-1:0] generation_value;
 
-    // The request port and the flip and generation inputs wait for the dispatcher and the
-    // publisher, which do not route host routes or count generations yet, so they are held idle.
-    kl_host_table u_host_table (
+    kl_host_generation #(
+      .GENERATION_BITS(HOST_GENERATION_BITS)
+    ) u_host_generation (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_slot              (slot),
+      .i_lookup            (admitted),
+      .i_token             (walk_token[NUM_WALK_STAGES-1]),
+      .o_token             (host_token),
+      .i_request_valid     (host_valid),
+      .o_request_ready     (host_ready),
+      .i_request           (host_request),
+      .o_done_valid        (host_done_valid),
+      .i_done_ready        (host_done_ready),
+      .o_done_status       (host_done_status),
+      .o_table_valid       (table_valid),
+      .i_table_ready       (table_ready),
+      .o_table_request     (table_request),
+      .i_table_done_valid  (table_done_valid),
+      .o_table_done_ready  (table_done_ready),
+      .i_table_done_status (table_done_status),
+      .i_table_idle        (table_idle),
+      .i_flip_valid        (flip_valid),
+      .i_flip_vrf          (flip_vrf),
+      .o_step              (host_step),
+      .o_publish_valid     (generation_valid),
+      .o_publish_vrf       (generation_vrf),
+      .o_publish_generation(generation_value)
+    );
+
+    kl_host_table #(
+      .LINES          (HOST_TABLE_LINES),
+      .GENERATION_BITS(HOST_GENERATION_BITS)
+    ) u_host_table (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_slot           (slot),
       .i_init_active    (init_active),
       .i_init_index     (init_index),
-      .i_token          (walk_token[NUM_WALK_STAGES-1]),
+      .i_token          (host_token),
       .i_last_token     (walk_token[NUM_WALK_STAGES]),
       .o_last_token     (last_token),
-      .i_request_valid  (1'b0),
-      .o_request_ready  (),
-      .i_request        ('0),
-      .o_done_valid     (),
-      .i_done_ready     (1'b1),
+      .i_request_valid  (table_valid),
+      .o_request_ready  (table_ready),
+      .i_request        (table_request),
+      .o_done_valid     (table_done_valid),
+      .i_done_ready     (table_done_ready),
       .o_done_tag       (),
-      .o_done_status    (),
-      .i_flip_valid     (1'b0),
-      .i_flip_vrf       ('0),
-      .i_flip_generation('0),
+      .o_done_status    (table_done_status),
+      .i_flip_valid     (generation_valid),
+      .i_flip_vrf       (generation_vrf),
+      .i_flip_generation(generation_value),
       .i_epoch          (epoch),
       .i_drain_valid    (drain_valid),
       .i_drain_epoch    (drain_epoch),
-      .o_idle           (),
+      .o_idle           (table_idle),
       .o_ecc            (host_ecc)
     );
 
@@ -617,10 +669,21 @@ module kl_lpm
     };
   end else begin : g_no_host
     assign last_token = walk_token[NUM_WALK_STAGES];
+    assign host_ready = 1'b0;
+    assign host_done_valid = 1'b0;
+    assign host_done_status = STATUS_OK;
+    assign host_step = 1'b0;
+
+    // build a has no host routes, so the dispatcher never asks
+    logic unused_host;
+    assign unused_host = ^{host_valid, host_request, host_done_ready};
     assign ecc_events = {
       alloc_ecc, publisher_ecc, engine_ecc, record_ecc, slot_ecc, result_ecc, walk_ecc, root_ecc
     };
   end
+
+  // a flip of the descriptor banks, or a step of a host-route generation alone
+  assign publication = flip_valid || host_step;
 
   // result stage, which never sees a lookup that recirculates
   always_comb begin
@@ -714,7 +777,9 @@ module kl_lpm
   );
 
   // command dispatch
-  kl_cmd_dispatch u_cmd_dispatch (
+  kl_cmd_dispatch #(
+    .BUILD_B(BUILD_B)
+  ) u_cmd_dispatch (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_cmd_valid     (cmd_valid),
@@ -744,7 +809,13 @@ module kl_lpm
     .o_result        (result_command),
     .i_result_done   (result_done),
     .i_result_status (result_status),
-    .i_flip          (flip_valid),
+    .o_host_valid       (host_valid),
+    .i_host_ready       (host_ready),
+    .o_host             (host_request),
+    .i_host_done_valid  (host_done_valid),
+    .o_host_done_ready  (host_done_ready),
+    .i_host_done_status (host_done_status),
+    .i_flip          (publication),
     .i_epoch         (epoch),
     .i_drain_valid   (drain_valid),
     .i_drain_epoch   (drain_epoch),

@@ -1,5 +1,6 @@
 rtl/kl_pkg.sv
 rtl/kl_update_pkg.sv
+rtl/kl_host_pkg.sv
 rtl/kl_epoch_tracker.sv
 rtl/kl_cmd_dispatch.sv
 dv/unit/cmd_dispatch/kl_cmd_dispatch_tb_pkg.sv
