@@ -714,8 +714,9 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - Modify or delete of a missing prefix.
    * - 0x4
      - ``CAPACITY``
-     - No room: a compact root or overlay would need more than 256 runs, or a memory class (the
-       leaf-backed run lines included) has too few free and deferred lines.
+     - No room: a compact root or overlay would need more than 256 runs, a memory class (the
+       leaf-backed run lines included) has too few free and deferred lines, or in build B a host
+       route's modify finds no place for its new copy.
    * - 0x5
      - ``TXN_ORDER``
      - Begin while a transaction is open, or commit without one.
@@ -724,7 +725,8 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - A record read returned SLVERR or DECERR. The change had no effect.
    * - 0x7
      - ``BUSY``
-     - The VRF or direct root cannot be reconfigured yet.
+     - The VRF or direct root cannot be reconfigured yet, or in build B a fourth VRF would stage
+       host-route changes in an open transaction.
    * - 0x8
      - ``FATAL``
      - Route changes are stopped by a fatal status.
@@ -788,31 +790,57 @@ its admission and its response.
 Host routes (build B)
 ---------------------
 
-Build B keeps every IPv4 /32 and IPv6 /128 route in an exact-match host-route table of 65,536
-slots, searched beside the trie by every lookup. A /32 takes one slot and a /128 two. A host route
-is added to the table when one of the four slots (or slot pairs) that its key hashes to is free, or
-can be made free by moving at most eight other host routes to another of their own places. When no
-such place exists the route is added to the trie as in build A, and the add fails with ``CAPACITY``
-only when the trie has no room either. A host route lives in exactly one of the two. Modify and
-delete act on it where it lives, and a modify that needs a new slot and finds none moves the route
-to the trie in the same publication. Where a host route lives is not visible at the ports.
+Build B keeps IPv4 /32 and IPv6 /128 routes in an exact-match host-route table of 65,536 slots,
+searched beside the trie by every lookup. A /32 takes one slot and a /128 two. Every route command
+of length 32 (IPv4) or 128 (IPv6) goes to the table first, and where the route ends up follows these
+rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Outcome
+   * - Add, the route present in the table
+     - Fails with ``EXISTS``.
+   * - Add, while no host route is held by the trie
+     - Placed in the table when one of the four slots (or slot pairs) that its key hashes to is free,
+       or can be made free by moving at most eight other host routes to another of their own places.
+       Otherwise it is added to the trie as in build A, and fails with ``CAPACITY`` only when the
+       trie has no room either.
+   * - Add, while the trie holds at least one host route (of any VRF)
+     - Added to the trie as in build A, so that a route held by the trie is found there and never
+       added a second time to the table.
+   * - Modify or delete
+     - Applied in the table when the route is there, and otherwise passed to the trie, which ends it
+       with ``NOT_FOUND`` when the route is in neither.
+   * - Modify of a route in the table whose new copy finds no place within eight moves
+     - Fails with ``CAPACITY`` and leaves the route unchanged.
+   * - Any host-route change inside a transaction, when three other VRFs already have host-route
+       changes staged in open transactions
+     - Fails with ``BUSY`` and has no effect.
+
+A route therefore lives in exactly one of the two places, and a delete finds it by trying the table
+and then the trie. Where a host route lives is not visible at the ports. Host-route commands are
+carried out one at a time, in command order with every other command under the same VRF, family
+and /16, and the dispatcher takes no later command while one is in the table.
 
 The lookup side treats the table as part of the VRF's table version.
 
 - A visible host route that equals the address is the longest match, with ``o_rsp_length`` 32 or 128.
-- A host route becomes visible and invisible at the same bank flip as the trie changes published
-  with it, so the ordering rules above hold unchanged. In particular a host route deleted and added
-  again, or modified twice, before the previous version has left the pipeline is never seen out of
-  version order.
-- A host route stays visible for as long as it is in the table, whatever the number of later flips
-  of its VRF. The table rewrites every added route as permanently visible, and clears every removed
-  one, after the grace period of the flip that publishes the change and within 32,768 cycles of that
-  flip, long before its 18-bit generation could wrap.
+- A host-route change outside a transaction becomes visible at one instant, after its writes to the
+  table and before its completion. Inside a transaction it becomes visible with the commit's flip,
+  together with the trie changes of the transaction. The ordering rules above hold unchanged, so a
+  host route deleted and added again, or modified twice, before the previous version has left the
+  pipeline is never seen out of version order.
+- A host route stays visible for as long as it is in the table, whatever the number of later changes
+  of its VRF.
 - An IPv6 lookup that matches a /128 in the table does not recirculate, so it responds like a
   single-pass lookup.
 - Every lookup reads the eight slot words of its four candidate places. An uncorrectable error in
   any of them turns the response into a punt with ``o_rsp_ecc_error`` set, because the lookup cannot
   tell whether the damaged word held its route.
+- ``FLIPS`` counts descriptor flips only. A host-route change outside a transaction publishes
+  without a descriptor flip.
 
 Reset and initialization
 ------------------------

@@ -66,8 +66,9 @@ A ``walk_token_t`` leaves each stage in the cycle before the next stage's first 
 holds the lookup (``lookup_t``: completion-buffer index, epoch, VRF, family, pass, key, hash), the
 VRF's miss action, the best match so far (valid, result, length), the pointer of the next node (with
 ``walk_active``), the ECC-error flag and the descriptor's generation. The root stage copies the
-generation from the descriptor it read, and only the host-route table reads it. A recirculated token
-carries generation 0, which nothing reads. A stage whose token has ``walk_active`` low, or has the ECC
+generation from the descriptor it read. In build B the token that enters walk stage 8 has it replaced
+by the host-route generation of its VRF (see the host-route table), and only that unit reads it. A
+recirculated token carries generation 0, which nothing reads. A stage whose token has ``walk_active`` low, or has the ECC
 error set, reads nothing and passes the token on unchanged.
 
 Recirculation
@@ -345,8 +346,11 @@ edges later. ``kl_host_update`` serves one request or one rewrite at a time, and
    * - ``result``
      - Result of an insert or modify.
    * - ``staged``
-     - Carried for the integrator. The table does not use it, because the generation alone decides
+     - Inside a transaction. The table does not use it, because the generation alone decides
        visibility.
+   * - ``probe``
+     - An insert that only looks for the key: it ends with ``EXISTS`` when the key is visible and
+       with ``CAPACITY`` otherwise, and writes nothing.
    * - ``generation``
      - Generation of the flip that will publish the change, the VRF's current generation plus one.
    * - ``o_done_valid``, ``i_done_ready``, ``o_done_tag``, ``o_done_status``
@@ -381,11 +385,10 @@ edges later. ``kl_host_update`` serves one request or one rewrite at a time, and
      - ``CAPACITY``
      - None
 
-The change engine must call the table before the trie for a host route: an insert that ends with
-``CAPACITY`` goes to the trie, and a modify or delete that ends with ``NOT_FOUND`` is tried in the
-trie. A modify that ends with ``CAPACITY`` becomes a delete in the table and an add in the trie under
-the same generation. The flip that publishes g may be requested only after the completion, and the
-publisher must present the VRF and its new generation to the table with that flip.
+The command dispatcher calls the table before the trie for a host route (see Dispatching host routes
+below): an insert that ends with ``CAPACITY`` goes to the trie, and a modify or delete that ends with
+``NOT_FOUND`` is tried in the trie. A modify that ends with ``CAPACITY`` completes with that status.
+The generation g is published only after the completion.
 
 Relocation
 ~~~~~~~~~~
@@ -420,8 +423,8 @@ the same remove generation), so a cleared and reused slot is never touched. A wo
 is neither rewritten nor moved. It punts every lookup that reads it until a reset.
 
 ``kl_host_rewrite`` holds up to ``REWRITES`` (32) rewrites in a ring of flops. Its own memory of 1,024
-generations, written by every flip from ``i_flip_valid``, ``i_flip_vrf`` and ``i_flip_generation``,
-says which generations are published. The head of the ring is examined in three cycles: when its
+generations, written by every generation event from ``i_flip_valid``, ``i_flip_vrf`` and
+``i_flip_generation``, says which generations are published. The head of the ring is examined in three cycles: when its
 generation has been published it is stamped with the number of flips seen so far, and when the grace
 period of that flip count has passed it is offered to the updater. Any other head goes back to the
 tail, so rewrites of different VRFs never wait behind each other. Grace periods are tracked by flip
@@ -435,15 +438,15 @@ relocation frees no slot: the place that a moved route leaves is taken by the ne
 in a later write slot, and the one copy of the route that a lookup can find carries the same
 generations, so no lookup sees it vanish.
 
-Every rewrite is made within 32,768 cycles of the flip that publishes its generation, which is at
-most 2,048 flips of any VRF and far below the 2^17 flips at which a generation compare would fail,
-so flips never wait for rewrites. A pass of the ring takes at most about 11,400 cycles: 32
+A pass of the ring takes at most about 11,400 cycles: 32
 examinations, after each of which a request of at most 320 cycles may start, and 32 rewrites of two
 write slots each. A rewrite is stamped in the first pass after its flip, its grace period ends within
 about 200 cycles of the stamp, and it is offered in the next pass. The bound is derived, not
-measured. A generation published while a staged transaction stays open is not a risk, since
-a route's add or remove generation is never reached before its flip. The unit's ``GENERATION_BITS``
-parameter narrows every compare for tests, which run with 4-bit generations through 20 wraps.
+measured. Generations never wrap in the table, because ``kl_host_generation`` returns a VRF to
+generation 0 only after every rewrite is made (see Generations). The unit's ``GENERATION_BITS``
+parameter narrows every compare for tests. The unit testbench runs 4-bit generations through 20
+wraps with its own generation counter, and the top-level testbench builds ``kl_lpm`` with 4-bit
+generations.
 
 .. list-table:: Ports besides the request port
    :header-rows: 1
@@ -456,7 +459,7 @@ parameter narrows every compare for tests, which run with 4-bit generations thro
    * - ``i_token``, ``i_last_token``, ``o_last_token``
      - Tokens entering and leaving walk stage 8, and the token leaving it with the host hit applied
    * - ``i_flip_valid``, ``i_flip_vrf``, ``i_flip_generation``
-     - Every descriptor flip with the generation it makes current
+     - Every generation event of ``kl_host_generation``, with the generation it makes current
    * - ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
      - The epoch tracker's current epoch and drain reports
    * - ``o_idle``
@@ -464,8 +467,64 @@ parameter narrows every compare for tests, which run with 4-bit generations thro
    * - ``o_ecc``
      - Events of the four ways (memory numbers 47 to 50) and of the generation memory (51)
 
-In ``kl_lpm`` the request port, the done port and the flip inputs are tied idle, because the
-dispatcher does not route host routes and the publisher does not count generations yet.
+Generations
+~~~~~~~~~~~
+
+The descriptors' generation field is not used in build B. ``kl_host_generation`` keeps the
+generation of the few VRFs whose host routes still owe a publication or a rewrite, in ``ENTRIES`` (4)
+entries of flops. Every other VRF is at generation 0, where every one of its routes is permanent. A
+lookup reads its VRF's entry in the cycle in which the root stage reads its descriptor and bank
+select (edge n + 1), and the value travels beside the token in a line of 34 registers to replace the
+token's generation as it enters walk stage 8. Steps are made only in the descriptor slot, in which
+no lookup reads, so a lookup sees a step exactly when it sees the bank flip made in the same slot.
+
+.. list-table:: Entry states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - Free
+     - Holds nothing.
+   * - Armed
+     - Holds a VRF, its generation (from 0) and an open bit. The first host-route request of a VRF
+       arms a free entry at generation 0. A request is sent to the table with the generation plus
+       one.
+   * - Cooling
+     - Released, and free after 64 cycles, once every lookup that carried the old generation has
+       passed the compare (38 edges after its descriptor read). A request of the VRF waits.
+
+An armed entry steps in three ways.
+
+- A request outside a transaction that ends with ``OK`` steps its VRF in the next descriptor slot
+  without a descriptor flip (``o_step``), and only then reports its completion. A step is an
+  epoch flip for the epoch tracker and the dispatcher's barrier, so its grace period is tracked like
+  any other.
+- The first request inside a transaction sets the open bit, and the flip of that VRF from the
+  write-slot scheduler, which can only be the commit's, steps it in the same edge as the bank select.
+  Later requests of the transaction use the same generation plus one.
+- Other descriptor flips of the VRF leave it alone, because a change outside a transaction has
+  already published itself.
+
+An entry is released while no request holds an entry and the table is idle (no request, no rewrite
+owed), so every route of the VRF is permanent or cleared. The release writes generation 0 for the
+VRF into the rewrite queue's generation memory. A request outside a transaction whose VRF has reached
+2^(``GENERATION_BITS`` - 1) - 1 waits for that release and a fresh entry, so no compare ever spans
+half the range. A request inside a transaction that would arm a fourth open entry fails with
+``BUSY``, so one entry is always left for changes outside transactions, which release on their own.
+Every request waits while its VRF has no entry and none is free.
+
+Dispatching host routes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+In build B (``BUILD_B`` = 1) the dispatcher sends an IPv4 /32 or IPv6 /128 route command whose VRF
+family is enabled and whose lock key is free to ``kl_host_generation`` instead of a change context,
+and waits at the head for its status. ``OK``, ``EXISTS``, ``BUSY`` and a modify's ``CAPACITY`` are
+completed at once through the head's completion. An add that ends with ``CAPACITY`` and a modify or
+delete that ends with ``NOT_FOUND`` go back to the head's decision as ordinary route changes, and
+their context is marked as holding a host route. A 17-bit count of host routes held by the trie is
+raised by such an add that completes with ``OK`` and lowered by such a delete that completes with
+``OK``. While it is not zero every host-route add is sent as a probe, so a route that the trie holds
+is never placed in the table as well. With ``BUILD_B`` = 0 no command takes this path.
 
 Memories and the RAM wrapper
 ----------------------------
@@ -1196,8 +1255,8 @@ Host routes (build B)
 ~~~~~~~~~~~~~~~~~~~~~
 
 Host routes are versioned by generation instead of by copying, as the host-route table section
-describes. Each flip of a VRF in build B advances the generation of both its descriptors by one, and
-a host-route change is written under the generation of the flip that will publish it.
+describes. The publisher writes its descriptors as in build A, and ``kl_host_generation`` steps a
+VRF's host-route generation with the commit flip that publishes its staged host routes.
 
 Cluster formats and leaf lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
