@@ -549,6 +549,39 @@ permanent and not removed.
      - Double-bit errors in four words and single-bit errors in four others of lines holding
        routes: lookups through the damaged lines punt, the corrected ones answer normally.
 
+The top-level tests of build B (``dv/tests/top_b.list``) change host routes through commands, and
+the command model checks them like any other route change. In build B it leaves /32 and /128 routes
+out of the compact-root run count and also allows ``CAPACITY`` for a host route's modify, because
+whether a full table has a place for the new copy depends on the hashes. The testbench builds
+``kl_lpm`` with a 256-slot table (``TB_HOST_LINES`` = 32) and 4-bit host-route generations
+(``TB_HOST_GENERATION_BITS``), and counts the host-route unit's events as cover points
+(``host.relocation``, ``host.to_trie``, ``host.own_step``, ``host.commit_step``, ``host.release``,
+``host.generation_limit`` and others), which each test requires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``host_random``
+     - 500 random /32 adds, modifies and deletes (6% that must fail) over two VRFs with a few /24s
+       of the trie over them, under lookups that hit, miss and probe the neighbouring addresses.
+   * - ``host_full``
+     - 310 /32s, more than the 256 slots, at full rate: relocation chains, routes taken by the trie,
+       adds sent as probes while the trie holds host routes, modifies and deletes wherever the route
+       lives, the table emptied and filled again.
+   * - ``host_readd``
+     - Forty routes, each deleted, added, modified, deleted and added again back to back (inside one
+       grace period), three times, with lookups aimed at them.
+   * - ``host_txn``
+     - Twelve rounds of a transaction holding host and trie changes, beside a second VRF whose host
+       changes are alternately inside and outside a transaction, commits at random delays.
+   * - ``host_dual_family``
+     - IPv4 /32s and IPv6 /128s in one VRF, both families enabled, half of the lookups IPv6.
+   * - ``host_generation_wrap``
+     - 160 changes of one VRF back to back with 4-bit generations: the generation reaches its limit,
+       waits for its routes to settle, and starts again from zero.
+
 Planned tests
 -------------
 

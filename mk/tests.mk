@@ -45,8 +45,7 @@ $(TOP_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
 	$(VERILATOR) $(SIM_FLAGS) --top-module kl_tb_top --Mdir $(@D) -o Vkl_tb_top -f dv/tb/tb.f \
 	  >$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
-# the same testbench on build B, whose host-route table stays empty until the request port is
-# connected, so every response must equal build A's
+# the same testbench on build B, with a small host-route table and 4-bit generations
 TOP_B_BIN := $(BUILD)/top_b/Vkl_tb_top
 $(TOP_B_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
 	@mkdir -p $(@D)

@@ -78,6 +78,9 @@ class kl_tb_command_model;
   // ecmp weight staging line
   bit [7:0] staging[64];
 
+  // build B keeps /32 and /128 routes in its host-route table, outside the trie's root runs
+  bit build_b;
+
   // failures the model cannot foresee
   bit host_memory_possible;
   int unsigned unforeseen_failures;
@@ -124,6 +127,10 @@ class kl_tb_command_model;
 
   static function bit allows_length(bit family, int unsigned length);
     return length <= kl_tb_route_table::max_length(family);
+  endfunction
+
+  function bit host_route(bit family, int unsigned length);
+    return build_b && length == kl_tb_route_table::max_length(family);
   endfunction
 
   // compact root runs of an IPv4 table: maximal ranges of /16s with one leaf and no child, and
@@ -204,7 +211,8 @@ class kl_tb_command_model;
     had = vrf_state.ordered.present(op.family, op.length, op.prefix);
     if (op.remove) vrf_state.ordered.remove(op.family, op.length, op.prefix);
     else vrf_state.ordered.add(op.family, op.length, op.prefix, op.result);
-    if (op.family != FAMILY_IPV4 || op.length <= ROOT_BITS) return;
+    if (op.family != FAMILY_IPV4 || op.length <= ROOT_BITS || host_route(op.family, op.length))
+      return;
     if (op.remove && had) vrf_state.deep[op.prefix[127:112]]--;
     if (!op.remove && !had) begin
       if (vrf_state.deep.exists(op.prefix[127:112])) vrf_state.deep[op.prefix[127:112]]++;
@@ -261,6 +269,7 @@ class kl_tb_command_model;
 
     // a compact IPv4 root over its run limit refuses the change
     capacity_possible = command.family == FAMILY_IPV4 && !vrf_state.direct
+        && !host_route(command.family, command.length)
         && (command.length <= ROOT_BITS || !vrf_state.deep.exists(command.address[127:112])
             || vrf_state.deep[command.address[127:112]] <= 1);
     if (capacity_possible) runs_before = root_runs(vrf_state);
@@ -272,6 +281,10 @@ class kl_tb_command_model;
     end
 
     set_allowed(command, STATUS_OK);
+
+    // a host route's new copy may find no place in a full table, which depends on its hashes
+    if (host_route(command.family, command.length) && command.opcode == OP_ROUTE_MODIFY)
+      command.allowed[STATUS_CAPACITY] = 1;
 
     // the runs of an overlay depend on how far its drain has gone, which the model cannot see
     if (vrf_state.direct && command.family == FAMILY_IPV4) command.allowed[STATUS_CAPACITY] = 1;

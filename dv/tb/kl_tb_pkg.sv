@@ -9,6 +9,11 @@ package kl_tb_pkg;
   localparam int unsigned TB_STAGE_LEAF_LINES = 128;
   localparam int unsigned TB_INIT_CYCLES = DIRECT_ENTRIES;
 
+  // build B's host-route table: 256 IPv4 slots, so that tests fill it, and four generation bits,
+  // so that a VRF's generation returns to zero within a test
+  localparam int unsigned TB_HOST_LINES = 32;
+  localparam int unsigned TB_HOST_GENERATION_BITS = 4;
+
   // backdoor line widths
   localparam int unsigned TB_RAW_W = 1408;
   localparam int unsigned TB_DATA_W = 1280;
@@ -144,6 +149,7 @@ package kl_tb_pkg;
   `include "kl_tb_tests_command.svh"
   `include "kl_tb_tests_churn.svh"
   `include "kl_tb_tests_scrub.svh"
+  `include "kl_tb_tests_host.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

@@ -402,6 +402,30 @@ class kl_tb_tests;
 
   static function kl_tb_test create(string name, kl_tb_env env);
     case (name)
+      "host_random": begin
+        kl_tb_test_host_random test = new(env);
+        return test;
+      end
+      "host_full": begin
+        kl_tb_test_host_full test = new(env);
+        return test;
+      end
+      "host_readd": begin
+        kl_tb_test_host_readd test = new(env);
+        return test;
+      end
+      "host_txn": begin
+        kl_tb_test_host_txn test = new(env);
+        return test;
+      end
+      "host_dual_family": begin
+        kl_tb_test_host_dual_family test = new(env);
+        return test;
+      end
+      "host_generation_wrap": begin
+        kl_tb_test_host_generation_wrap test = new(env);
+        return test;
+      end
       "ipv4_smoke": begin
         kl_tb_test_ipv4_smoke test = new(env);
         return test;

@@ -39,7 +39,9 @@ module kl_tb_top;
       .STAGE_FENCE_LINES(STAGE_FENCE_LINES),
       .STAGE_RUN_LINES  (STAGE_RUN_LINES),
       .STAGE_LEAF_LINES (STAGE_LEAF_LINES),
-      .BUILD_B          (BUILD_B)
+      .BUILD_B          (BUILD_B),
+      .HOST_TABLE_LINES (TB_HOST_LINES),
+      .HOST_GENERATION_BITS(TB_HOST_GENERATION_BITS)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (u_sys_if.rst_n),
@@ -127,9 +129,38 @@ module kl_tb_top;
     kl_tb_report::seed = seed;
     kl_tb_random::seed(seed);
     env  = new(u_sys_if, u_lookup_if, u_axil_if, u_axi_if, u_backdoor_if);
+    env.model.commands.build_b = BUILD_B;
     test = kl_tb_tests::create(name, env);
     if (test == null) kl_tb_report::fail("no such test");
     test.run();
+  end
+
+  // host-route table events, counted as cover points
+  if (BUILD_B) begin : g_host_coverage
+    always @(posedge clk) begin
+      if (u_sys_if.rst_n) begin
+        if (u_dut.g_host.u_host_table.u_update.decide_move) kl_tb_coverage::hit("host.relocation");
+        if (u_dut.g_host.u_host_table.u_update.decide_place
+            && u_dut.g_host.u_host_table.u_update.moves_r >= 2)
+          kl_tb_coverage::hit("host.relocation_chain");
+        if (u_dut.g_host.u_host_table.u_update.decide_place) kl_tb_coverage::hit("host.placed");
+        if (u_dut.g_host.u_host_table.u_update.decide_delete) kl_tb_coverage::hit("host.removed");
+        if (u_dut.g_host.u_host_table.u_update.take_job) kl_tb_coverage::hit("host.rewrite");
+        if (u_dut.u_cmd_dispatch.host_spill) kl_tb_coverage::hit("host.to_trie");
+        if (u_dut.u_cmd_dispatch.o_host_valid && u_dut.u_cmd_dispatch.i_host_ready
+            && u_dut.u_cmd_dispatch.o_host.probe)
+          kl_tb_coverage::hit("host.probe");
+        if (u_dut.g_host.u_host_generation.own_step) kl_tb_coverage::hit("host.own_step");
+        if (u_dut.g_host.u_host_generation.flip_step) kl_tb_coverage::hit("host.commit_step");
+        if (u_dut.g_host.u_host_generation.release_one) kl_tb_coverage::hit("host.release");
+        if (u_dut.g_host.u_host_generation.request_state_r == 3'd1
+            && u_dut.g_host.u_host_generation.armed_hit != 0
+            && !u_dut.g_host.u_host_generation.arm_hit_ready)
+          kl_tb_coverage::hit("host.generation_limit");
+        if (u_dut.g_host.u_host_table.hit_valid_r && u_dut.g_host.u_host_table.hit_r)
+          kl_tb_coverage::hit("host.lookup_hit");
+      end
+    end
   end
 
   // no port accepts a transfer while in reset

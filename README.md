@@ -199,7 +199,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   synthesis builds, with behavioural macro columns in place of the platform's macros.
 - The initialization pass after reset, the CSR map, the command FIFO, the completion FIFO and the
   interrupt.
-- Build B's host-route table (`kl_host_table`) as a unit with its own testbench (see known issues).
+- Build B's host-route table (`kl_host_table`): IPv4 /32 and IPv6 /128 route commands go to the
+  four-way cuckoo table first, with relocation chains of up to eight moves that copy before they
+  clear, and fall to the trie when the table has no place, or when the trie already holds host
+  routes. Changes outside a transaction are published by a step of the VRF's host-route generation
+  (`kl_host_generation`), changes inside one by the commit's flip, and settled or cleared slots are
+  reused only after the grace period. Completions use the dispatcher's ordinary completion path.
 - Murphi models of the publication and reclamation protocol: every design configuration passes
   `make model`, and `make model-variants` shows each removed rule failing.
 
@@ -251,10 +256,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   is not measured.
 - When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
   known and stay allocated. A failed add can leave an empty /8 sub-record linked in its top record.
-- Build B's host-route table is searched by every lookup, but its request port is tied idle in
-  `kl_lpm`: no command places a route in it, the change engine does not fall back to the trie, and
-  the publisher does not advance descriptor generations. The build B top-level runs check only that
-  an empty table changes no response.
+- Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
+  to the trie, so the table stops filling until those routes are deleted. A modify of a host route
+  in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
+  generation field is unused, and host-route generations are kept for at most four VRFs at a time
+  (a host-route change in a transaction fails with `BUSY` when three other VRFs have host-route
+  changes staged). The top-level testbench runs build B with 4-bit generations and a 256-slot table
+  only, so the full-size generation width is covered by the unit testbench alone.
 - The scrubber's unit and top-level tests run, but no top-level test injects errors into the update
   side (ancestor copy, drain, ECMP member replacement over a bad word, an error in a line being
   replaced), and no test resets the block with route changes in flight.
