@@ -53,6 +53,7 @@ include mk/tests.mk
 # ---------------------------------------------------------------- model
 -include mk/model.mk
 include mk/bits.mk
+include mk/capacity.mk
 include mk/syn.mk
 
 clean:
