@@ -51,6 +51,9 @@ class kl_tb_command_vrf;
   int unsigned deep[bit [15:0]];
   int unsigned last_seq[2][kl_tb_route_key_t];
 
+  // IPv6 routes past the first pass in the certain table, by their first 80 bits
+  int unsigned second_pass[bit [79:0]];
+
   function new();
     base = new();
     ordered = new();
@@ -66,6 +69,7 @@ class kl_tb_command_model;
 
   localparam int ROOT_KEY = 32'h0002_0000;
   localparam int unsigned SEARCH_LIMIT = 20000;
+  localparam int unsigned FIRST_PASS_BITS = ROOT_BITS + NUM_WALK_STAGES * STRIDE_BITS;
 
   kl_tb_model model;
   kl_tb_command_vrf vrfs[int unsigned];
@@ -513,6 +517,46 @@ class kl_tb_command_model;
     return "";
   endfunction
 
+  // before the op reaches the certain table
+  local function void count_second_pass(kl_tb_command_vrf vrf_state, kl_tb_change_op op);
+    bit [79:0] path;
+    bit had;
+    if (op.family != FAMILY_IPV6 || op.length <= FIRST_PASS_BITS) return;
+    path = op.prefix[127:48];
+    had = vrf_state.base.present(op.family, op.length, op.prefix);
+    if (!op.remove && !had) begin
+      if (vrf_state.second_pass.exists(path)) vrf_state.second_pass[path]++;
+      else vrf_state.second_pass[path] = 1;
+    end
+    if (op.remove && had) begin
+      vrf_state.second_pass[path]--;
+      if (vrf_state.second_pass[path] == 0) vrf_state.second_pass.delete(path);
+    end
+  endfunction
+
+  // Whether an IPv6 lookup recirculates: it does when the version it reads holds a prefix past
+  // /80 under the address's first 80 bits. 0 and 1 hold for every version the lookup can read,
+  // 2 means that a change not yet folded decides it.
+  function int unsigned recirculation(kl_tb_lookup_request request, longint at);
+    kl_tb_command_vrf vrf_state;
+    kl_tb_change_unit unit;
+    bit [79:0] path;
+    if (request.family != FAMILY_IPV6) return 0;
+    vrf_state = state(request.vrf);
+    path = request.address[127:48];
+    foreach (vrf_state.units[j]) begin
+      unit = vrf_state.units[j];
+      if (unit.failed || unit.opened > at) continue;
+      if (unit.configure && unit.config_family == FAMILY_IPV6) return 2;
+      foreach (unit.ops[i]) begin
+        if (unit.ops[i].family == FAMILY_IPV6 && unit.ops[i].length > FIRST_PASS_BITS
+            && unit.ops[i].prefix[127:48] == path)
+          return 2;
+      end
+    end
+    return vrf_state.enabled[FAMILY_IPV6] && vrf_state.second_pass.exists(path) ? 1 : 0;
+  endfunction
+
   local function void fold(kl_tb_command_vrf vrf_state, kl_tb_change_unit unit);
     units_folded++;
     if (unit.configure) begin
@@ -520,6 +564,7 @@ class kl_tb_command_model;
       vrf_state.miss_action[unit.config_family] = unit.miss_action;
     end
     foreach (unit.ops[i]) begin
+      count_second_pass(vrf_state, unit.ops[i]);
       if (unit.ops[i].remove)
         vrf_state.base.remove(unit.ops[i].family, unit.ops[i].length, unit.ops[i].prefix);
       else

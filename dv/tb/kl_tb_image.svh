@@ -149,6 +149,39 @@ class kl_tb_image;
     errors[target] = bits;
   endfunction
 
+  // Copy lines the block wrote itself, so that the walker can find the words a lookup uses in
+  // tables built through commands. Only the location of an injected error is taken from it.
+  function void mirror(kl_tb_memory_e memory, int unsigned unit, int unsigned line);
+    kl_tb_raw_t raw;
+    kl_tb_data_t data;
+    int unsigned width;
+    int unsigned code_w;
+    width = tb_word_w(memory);
+    code_w = codeword_w(memory);
+    raw = backdoor.read_raw(int'(memory), int'(unit), int'(line));
+    data = '0;
+    for (int unsigned w = 0; w < tb_words(memory); w++) begin
+      data |= kl_tb_data_t'((raw >> (w * code_w)) & ~(~kl_tb_raw_t'(0) << width)) << (w * width);
+    end
+    put(memory, unit, line, data);
+  endfunction
+
+  function void mirror_tables();
+    for (int unsigned line = 0; line < tb_lines(TB_DESCRIPTOR); line++)
+      mirror(TB_DESCRIPTOR, 0, line);
+    foreach (bank[v]) bank[v] = backdoor.bank(int'(v));
+    for (int unsigned line = 0; line < TB_ROOT_FENCE_LINES; line++) mirror(TB_ROOT_FENCE, 0, line);
+    for (int unsigned line = 0; line < TB_ROOT_RUN_LINES; line++) mirror(TB_ROOT_RUN, 0, line);
+    for (int unsigned stage = 1; stage <= NUM_WALK_STAGES; stage++) begin
+      for (int unsigned line = 0; line < TB_STAGE_FENCE_LINES; line++)
+        mirror(TB_WALK_FENCE, stage, line);
+      for (int unsigned line = 0; line < TB_STAGE_RUN_LINES; line++)
+        mirror(TB_WALK_RUN, stage, line);
+      for (int unsigned line = 0; line < TB_STAGE_LEAF_LINES; line++)
+        mirror(TB_WALK_LEAF, stage, line);
+    end
+  endfunction
+
   function void repair(kl_tb_word_ref_t target);
     kl_tb_memory_e memory;
     memory = kl_tb_memory_e'(target.memory);

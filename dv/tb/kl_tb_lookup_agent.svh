@@ -25,6 +25,7 @@ class kl_tb_lookup_agent;
   // recirculation, from the testbench's walk of its own images
   kl_tb_lookup_request unclassified;
   longint reentries[$];
+  kl_tb_lookup_request undecided[$];
 
   // admission pattern
   bit ready_seen;
@@ -89,6 +90,7 @@ class kl_tb_lookup_agent;
     in_flight.delete();
     unclassified = null;
     reentries.delete();
+    undecided.delete();
     last_transfer = -1000;
     occupancy = 0;
     ready_seen = 0;
@@ -117,7 +119,9 @@ class kl_tb_lookup_agent;
   function void sample (longint at);
     kl_tb_lookup_response got;
     kl_tb_lookup_request head;
+    kl_tb_lookup_request open_request;
     longint due;
+    longint due_recirculated;
     int unsigned latency;
     bit admit;
     bit reentry;
@@ -126,9 +130,21 @@ class kl_tb_lookup_agent;
     // A lookup is classified at the edge after its admission, where it samples its descriptor, so
     // a flip landing in between is seen as the block sees it.
     if (unclassified != null) begin
-      void'(model.walker.lookup(unclassified.vrf, unclassified.family, unclassified.address,
-                                unclassified.hash));
-      unclassified.recirculated = model.walker.recirculated;
+      if (model.commands.manages(unclassified.vrf)) begin
+        // tables built by the block through commands: the route model decides
+        case (model.commands.recirculation(unclassified, at))
+          1: unclassified.recirculated = 1;
+          2: begin
+            unclassified.either = 1;
+            undecided.push_back(unclassified);
+          end
+          default: ;
+        endcase
+      end else begin
+        void'(model.walker.lookup(unclassified.vrf, unclassified.family, unclassified.address,
+                                  unclassified.hash));
+        unclassified.recirculated = model.walker.recirculated;
+      end
       if (unclassified.recirculated) begin
         reentries.push_back(unclassified.admitted + TB_REENTRY_DELAY);
         recirculated++;
@@ -137,6 +153,24 @@ class kl_tb_lookup_agent;
       unclassified = null;
     end
     reentry = reentries.size() > 0 && reentries[0] == at;
+
+    // A lookup that either version allows is decided by o_req_ready at its re-entry edge, which
+    // nothing else lowers there unless the completion buffer is full. When it is full the
+    // response time decides.
+    if (!reentry && undecided.size() > 0 && undecided[0].admitted + TB_REENTRY_DELAY == at) begin
+      open_request = undecided.pop_front();
+      if (ready_seen && phase >= 0 && occupancy < CB_DEPTH && (at % 16) != longint'(phase)) begin
+        open_request.either = 0;
+        open_request.recirculated = !vif.req_ready;
+        if (open_request.recirculated) begin
+          reentries.push_front(at);
+          reentry = 1;
+          recirculated++;
+          kl_tb_coverage::hit("lookup.recirculated");
+          kl_tb_coverage::hit("lookup.recirculation_decided_by_change");
+        end
+      end
+    end
     if (reentry) begin
       void'(reentries.pop_front());
       reentered++;
@@ -208,9 +242,12 @@ class kl_tb_lookup_agent;
       head = in_flight[0];
       due  = head.admitted + (head.recirculated ? TB_RECIRCULATED_LATENCY : LOOKUP_LATENCY);
       if (last_transfer + 1 > due) due = last_transfer + 1;
+      due_recirculated = head.admitted + TB_RECIRCULATED_LATENCY;
+      if (last_transfer + 1 > due_recirculated) due_recirculated = last_transfer + 1;
+      if (!head.either) due_recirculated = due;
       if (vif.rsp_valid) begin
         if (head.presented < 0) begin
-          if (at != due)
+          if (at != due && at != due_recirculated)
             kl_tb_report::fail($sformatf(
                                "response of %s admitted at %0d presented at edge %0d, due %0d",
                                head.show(),
@@ -218,6 +255,11 @@ class kl_tb_lookup_agent;
                                at,
                                due
                                ));
+          if (head.either && at != due) begin
+            head.recirculated = 1;
+            recirculated++;
+          end
+          head.either = 0;
           head.presented = at;
         end
         if (vif.rsp_ready) begin
@@ -250,7 +292,7 @@ class kl_tb_lookup_agent;
         end
       end else if (head.presented >= 0) begin
         kl_tb_report::fail($sformatf("o_rsp_valid dropped at edge %0d before transfer", at));
-      end else if (at >= due) begin
+      end else if (at >= due_recirculated) begin
         kl_tb_report::fail(
             $sformatf(
             "response of %s admitted at %0d missing at edge %0d", head.show(), head.admitted, at));

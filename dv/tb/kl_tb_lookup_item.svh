@@ -8,6 +8,9 @@ class kl_tb_lookup_request;
   longint presented;
   bit recirculated;
 
+  // the versions the lookup may read differ in whether it recirculates
+  bit either;
+
   function string show();
     if (family == FAMILY_IPV4)
       return $sformatf(

@@ -114,6 +114,16 @@ class kl_tb_model;
     if (commands.manages(vrf)) begin
       results.prune(request.admitted);
       checked++;
+      // an injected error on the lookup's path, found in the images mirrored from the block
+      if (walker.image.has_uncorrectable()
+          && walker.lookup(vrf, request.family, request.address, request.hash).ecc_error) begin
+        expected = kl_tb_lookup_response::ecc_punt();
+        if (!expected.same(got))
+          return $sformatf("%s admitted at %0d: got %s, expected %s", request.show(),
+                           request.admitted, got.show(), expected.show());
+        ecc_punts++;
+        return "";
+      end
       return commands.check(request, got, responded);
     end
     ensure(vrf);

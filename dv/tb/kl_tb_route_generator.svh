@@ -143,6 +143,11 @@ class kl_tb_lookup_generator;
     else keys[vrf][kl_tb_random::below(limit)] = key;
   endfunction
 
+  function void add_key6(int unsigned vrf, kl_tb_route_key_t key, int unsigned limit = 3000);
+    if (keys6[vrf].size() < limit) keys6[vrf].push_back(key);
+    else keys6[vrf][kl_tb_random::below(limit)] = key;
+  endfunction
+
   function kl_tb_lookup_request next();
     kl_tb_lookup_request request;
     kl_tb_route_key_t key;

@@ -8,6 +8,9 @@ class kl_tb_walker;
   // the last lookup still held a child after walk stage 8 and needs the second pass
   bit recirculated;
 
+  // index in used of the first word read by the second pass
+  int unsigned second_pass_first;
+
   function new(kl_tb_image image);
     this.image = image;
   endfunction
@@ -93,6 +96,7 @@ class kl_tb_walker;
 
     used.delete();
     recirculated = 0;
+    second_pass_first = 0;
     key = family == FAMILY_IPV4 ? {address[127:96], 96'b0} : address;
 
     // descriptor
@@ -140,6 +144,7 @@ class kl_tb_walker;
       if (level == NUM_WALK_STAGES + 1) begin
         if (path_error()) break;
         recirculated = 1;
+        second_pass_first = used.size();
       end
       walk_stage(level, child, key, child_valid, best_valid, best_result, best_length);
     end
