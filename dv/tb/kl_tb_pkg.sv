@@ -143,6 +143,7 @@ package kl_tb_pkg;
   `include "kl_tb_tests_ipv6.svh"
   `include "kl_tb_tests_command.svh"
   `include "kl_tb_tests_churn.svh"
+  `include "kl_tb_tests_ipv6_changes.svh"
   `include "kl_tb_tests_scrub.svh"
   `include "kl_tb_tests_control.svh"
 

@@ -534,6 +534,46 @@ class kl_tb_tests;
         kl_tb_test_scrub_correct test = new(env);
         return test;
       end
+      "ipv6_cmd_levels": begin
+        kl_tb_test_ipv6_cmd_levels test = new(env);
+        return test;
+      end
+      "ipv6_cmd_neighbours": begin
+        kl_tb_test_ipv6_cmd_neighbours test = new(env);
+        return test;
+      end
+      "ipv6_cmd_full_rate": begin
+        kl_tb_test_ipv6_cmd_traffic test = new(env, 0);
+        return test;
+      end
+      "ipv6_cmd_backpressure": begin
+        kl_tb_test_ipv6_cmd_traffic test = new(env, 1);
+        return test;
+      end
+      "ipv6_cmd_churn": begin
+        kl_tb_test_ipv6_cmd_churn test = new(env);
+        return test;
+      end
+      "ipv6_cmd_default_delete": begin
+        kl_tb_test_ipv6_cmd_default_delete test = new(env);
+        return test;
+      end
+      "ipv6_cmd_flip_every_slot": begin
+        kl_tb_test_ipv6_cmd_flip_every_slot test = new(env);
+        return test;
+      end
+      "ipv6_cmd_ecc_second_pass": begin
+        kl_tb_test_ipv6_cmd_ecc_second_pass test = new(env);
+        return test;
+      end
+      "ipv6_cmd_both_families": begin
+        kl_tb_test_ipv6_cmd_both_families test = new(env);
+        return test;
+      end
+      "ipv6_cmd_burst": begin
+        kl_tb_test_ipv6_cmd_burst test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
