@@ -91,7 +91,10 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
      - The first memory sizes did not hold the stated route counts.
      - High
      - Sizes are parameters, and the defaults grew, with half-line nodes added.
-     - Planned: the capacity model checked against measured bits per route.
+     - ``make capacity`` counts the lines of 512K IPv4 and 128K IPv6 routes over 1,024 VRFs at the
+       full-size defaults. On the three paper-shaped 64K tables of ``make bits`` its walk-stage count
+       gives 66.6, 67.1 and 66.3 bits per route, against a worst of 67.1 from ``make bits``. It finds six allocation classes and 15 compact roots short
+       (README, known issues).
    * - 10
      - 128 bits per route was missed with the first node formats.
      - High
@@ -102,7 +105,7 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
      - High
      - Ancestors are fetched one child entry at a time, ancestor nodes are copied from node memory
        with one pointer replaced, and only dirty beats are written back.
-     - Written: ``cmd_burst`` (IPv4 changes). Planned: the same with IPv6 changes.
+     - Written: ``cmd_burst`` (IPv4 changes), ``ipv6_cmd_burst`` (IPv6 changes).
    * - 12
      - The ECMP member select and the root combine did not fit one cycle.
      - Medium

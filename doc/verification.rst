@@ -183,6 +183,19 @@ becomes one change only when its commit is queued and is certain at the commit's
 staged changes stay invisible until the commit. A change that completes with another status than
 ``OK`` had no effect. If a lookup needed it to explain its response, the test fails.
 
+Whether an IPv6 lookup of a VRF changed through commands recirculates also comes from the model.
+It recirculates when the certain table holds a prefix longer than 80 bits under the first 80 bits of
+its address, unless an uncertain change of such a prefix, or of the family's configuration, could
+decide it either way. Such a lookup is decided by ``o_req_ready`` at the edge 48 cycles after its
+admission, which nothing else lowers there unless the completion buffer is full. With the buffer
+full it is decided by the edge of its response, which must be one of the two due edges.
+
+Error injection into tables that the block built copies the stage memories, root node memory and
+descriptors into the testbench's images through the backdoor, with no change in flight. The walker
+then names the words that a lookup reads, and only the location of the injected error is taken from
+the copy. Lookups that read the word must punt with the ECC-error flag, and the others are checked
+by the command model as usual.
+
 A lookup admitted at edge a and answered at edge r is checked against the certain table with any
 choice of the uncertain changes that had opened by edge r, under these rules.
 
@@ -530,6 +543,54 @@ permanent and not removed.
        cycles from the first push to the last completion, the cycles per change (target at most
        1,440) and the lookup slots lost beyond the write slot (target none), and fails when a
        target is missed.
+   * - ``ipv6_cmd_levels``
+     - A compact VRF of both families with random IPv6 routes of every level. One IPv6 prefix of
+       every length from 0 to 128 added, checked at its edges, just outside them and inside,
+       modified and checked, one moved to an ECMP group, deleted from /128 down to /0. All 129
+       added again and deleted from /0 up to /128, so every deeper node keeps its routes while its
+       ancestors are copied. Then all added in random order without waiting, and a third modified
+       and the rest deleted in random order. Every recirculated response at 92 cycles.
+   * - ``ipv6_cmd_neighbours``
+     - A /127 with the /128 of each half and the /128 just beside it, added and deleted in both
+       orders, with every address from two below to two above the pair looked up after each
+       change. A route ending exactly at /80, a /81 under it, a /81 alone and a /81 in the other
+       half of the /80, changed one at a time and checked at all their edges. Then the same routes
+       added and deleted back to back under traffic for six rounds.
+   * - ``ipv6_cmd_full_rate``
+     - Four VRFs of both families built through commands (40% of the IPv6 adds past /80). IPv4
+       lookups alone, every response at 44 cycles. 20,000 lookups of both families at full rate
+       with the port always ready, then 300 changes of both families under the same traffic. Every
+       response at its due edge, at least 1,000 recirculated, each at 92 cycles.
+   * - ``ipv6_cmd_backpressure``
+     - The same tables and traffic with the response port ready half of the time, then holds of up
+       to 300 cycles, then changes of both families under back-pressure. The completion buffer must
+       fill, and every response must be presented at its due edge.
+   * - ``ipv6_cmd_churn``
+     - 1,500 random changes over four compact VRFs of both families, 70% of them IPv6 with the
+       provider length mix and 30% past /80, 6% that must fail, under lookups of both families with
+       random back-pressure and holds of up to 120 cycles. Completions by polling.
+   * - ``ipv6_cmd_default_delete``
+     - An IPv6 default route beside deep routes, deleted, added again, modified and deleted under
+       traffic with 40% random keys, then random keys with no default route (miss action punt).
+   * - ``ipv6_cmd_flip_every_slot``
+     - With host-memory latency of 1 to 8 cycles, 800 IPv6 changes (60% past /80) over eight VRFs
+       under full-rate traffic that is 90% IPv6. Flips one write slot apart and flips while a
+       recirculated lookup is in flight must occur.
+   * - ``ipv6_cmd_ecc_second_pass``
+     - An IPv6 table built through commands, with no change in flight. The block's lines are copied
+       into the testbench's images through the backdoor, a recirculating key whose walk of the copy
+       gives the route model's match is chosen, and a double-bit error is injected into a run word
+       (twice) and a fence word that its second pass reads. Lookups with that key must punt with
+       the ECC-error flag, ``ECC_UNCORRECTABLE``, ``ECC_LAST`` and ``IRQ_STATUS`` bit 1 must show it,
+       and after the word is repaired the key answers normally.
+   * - ``ipv6_cmd_both_families``
+     - Ten transactions of IPv4 and IPv6 changes on one VRF under lookups of both families. The
+       bank-select flop of the VRF must flip exactly once between the begin's completion and the
+       commit's, and the scoreboard holds both families to one version.
+   * - ``ipv6_cmd_burst``
+     - 2,000 IPv6 changes (the provider length mix, 8% past /80) over eight compact VRFs of 32 /16s
+       with host-memory latency of 50 to 400 cycles and full-rate lookups of both families. Prints
+       the same line as ``cmd_burst`` and fails when a target is missed.
 
    * - ``random``
      - 400 inserts, modifies and deletes of IPv4 and IPv6 host routes in three VRFs, flips after a
@@ -548,6 +609,26 @@ permanent and not removed.
    * - ``ecc``
      - Double-bit errors in four words and single-bit errors in four others of lines holding
        routes: lookups through the damaged lines punt, the corrected ones answer normally.
+
+Capacity
+--------
+
+``make capacity`` builds one provider-edge route set and counts the lines it takes at the full-size
+defaults of ``kl_lpm``. It holds 524,288 IPv4 and 131,072 IPv6 routes over 1,024 VRFs. Four VRFs
+are large (78% of the IPv4 and half of the IPv6 routes), and the other 1,020 have heavy-tailed sizes
+of about 110 IPv4 and 60 IPv6 routes on average. Each IPv4 table has the length mix and /16
+clustering of the ``make bits`` tables. IPv6 tables are built from provider /32 allocations under a
+few /16s, with 46% /48, 14% /64, 14% /32, 10% /56, 8% /33 to /47, and the rest spread from /17 to
+/128 (5% longer than /80).
+
+Every cluster is expanded and merged into runs by the rules of the cluster formats in the
+microarchitecture specification, and its node is counted in its stage's class: quarter and half
+nodes packed four and two to a run line, line nodes, fence lines, and fence run lines in the line
+class or, when they hold a child with leaf, the leaf-backed class. Pass-2 levels count in stages 1
+to 6. The four largest IPv4 tables take the direct roots with their overlays drained, and every
+other table counts a compact root in the root node memory. Shadow records are one per cluster, one
+per /8 sub-record and one top record per table. The script prints every class against its size and
+lists each miss, which does not fail the target.
 
 Planned tests
 -------------
@@ -667,7 +748,13 @@ a cover point it requires was not reached.
      - ``cmd_route_basic``, ``cmd_route_churn``
    * - ``flip.consecutive_write_slots``
      - Two flips one write slot apart
-     - ``cmd_flip_every_slot``
+     - ``cmd_flip_every_slot``, ``ipv6_cmd_flip_every_slot``
+   * - ``flip.while_recirculating``
+     - A flip of a watched VRF while a recirculated lookup is in flight
+     - ``ipv6_cmd_flip_every_slot``
+   * - ``lookup.recirculation_decided_by_change``
+     - A lookup whose recirculation an uncertain change decided, seen re-entering
+     - 
    * - ``host.read_error``, ``host.write_error``
      - An error response given to a record read, a record write
      - ``cmd_host_error``

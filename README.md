@@ -54,6 +54,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent by eqy is marked `equivalent` and has its `.eqy` file in `dv/mutants/` |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
+| `make capacity` | Node-memory lines, root lines and shadow records that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take, against the full-size defaults of `kl_lpm` (about 20 seconds) |
 | `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
 | `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
 
@@ -214,6 +215,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,083 | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
+| Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
@@ -246,9 +248,17 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - A change context reserves, per walk level, 32 lines and 32 leaf-backed lines, so few contexts run
   at once when the leaf-backed class is small. A change context lists the units it creates and
   unlinks in two 40-entry lists, enough for IPv4; a deep IPv6 change through many fence nodes can
-  need more. IPv6 route changes pass the change engine's unit tests but no top-level test changes an
-  IPv6 route yet, and the capacity target of the full-size memories (512K IPv4 and 128K IPv6 routes)
-  is not measured.
+  need more.
+- The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
+  that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
+  eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
+  needs 22,192 quarter-class lines against 3,584 (68.1% of all its run lines would do), stage 5
+  6,926 against 896, stage 6 4,764 against 896, stage 7 1,837 and stage 8 2,198 against 896. Stage
+  3's leaf-backed class needs 4,919 lines against 4,096, from IPv6 /33 to /39 routes over /48
+  children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
+  reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
+  the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
+  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
 - When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
   known and stay allocated. A failed add can leave an empty /8 sub-record linked in its top record.
 - Build B's host-route table is searched by every lookup, but its request port is tied idle in
