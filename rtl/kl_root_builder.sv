@@ -195,7 +195,7 @@ module kl_root_builder
   logic ecc_uncorrectable_r;
 
   // output queue, head in slot 0
-  node_line_t queue_r[QUEUE_DEPTH];
+  node_line_t [QUEUE_DEPTH-1:0] queue_r;
   logic [QUEUE_LEVEL_W-1:0] queue_level_r;
   logic [QUEUE_LEVEL_W-1:0] queue_keep;
   logic queue_push;
