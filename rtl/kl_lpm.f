@@ -40,6 +40,11 @@ rtl/kl_change_engine.sv
 rtl/kl_root_edit.sv
 rtl/kl_root_builder.sv
 rtl/kl_root_chain.sv
+rtl/kl_root_drain.sv
+rtl/kl_root_list_port.sv
+rtl/kl_root_copy.sv
+rtl/kl_root_retire.sv
+rtl/kl_root_lines.sv
 rtl/kl_root_publisher.sv
 rtl/kl_record_reader.sv
 rtl/kl_record_writer.sv

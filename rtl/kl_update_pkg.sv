@@ -192,4 +192,26 @@ package kl_update_pkg;
     logic [ADDR_W-1:0] address;
   } result_command_t;
 
+  // the publisher's copy of a descriptor with the run count of its list
+  localparam int unsigned ROOT_RUN_COUNT_W = 9;
+
+  typedef struct packed {
+    logic [ROOT_RUN_COUNT_W-1:0] runs;
+    descriptor_t descriptor;
+  } root_copy_entry_t;
+
+  // the single run of an empty overlay or compact root
+  function automatic root_entry_t root_empty_run(logic direct);
+    root_entry_t run;
+    run = '0;
+    if (direct) begin
+      run.kind = ROOT_PASS;
+    end else begin
+      run.kind = ROOT_OVERRIDE;
+      run.scope_length = ROOT_LENGTH_W'(ROOT_BITS);
+      run.child_mode = CHILD_CLEAR;
+    end
+    return run;
+  endfunction
+
 endpackage
