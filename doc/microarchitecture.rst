@@ -1082,14 +1082,69 @@ the record again once, and a second failure ends the edit with ``FATAL``. A reco
 ``FATAL``. A failure after the new lines were emitted frees them deferred and publishes nothing.
 
 The publisher's own memories report ECC events with memory numbers 44 (descriptor copy), 45 (builder
-list) and 46 (chains). ``o_idle`` is high while no job is in progress.
+list) and 46 (chains), and a direct entry that the drain reads with an error reports memory 3 with
+``{root, entry}`` as its line. ``o_idle`` is high while no job is in progress or pending.
+
+The publisher is split into the job sequencer (``kl_root_publisher``), the descriptor copy and
+bank-select copy (``kl_root_copy``), the run-list record client (``kl_root_list_port``), the retire
+list and free port (``kl_root_retire``), the transaction chains (``kl_root_chain``), the builder
+(``kl_root_builder`` with ``kl_root_edit``) and the drain engine (``kl_root_drain``).
 
 A direct-root VRF and family is edited like a compact root, in an overlay whose empty list is one
-pass run. The background drain is not built yet, so the entries of a direct root keep their empty
-initialization value, every route of the table lives in its overlay, and the overlay is limited to
-256 runs like a compact root. The publisher keeps the owner of each of the four direct roots. A
-configuration that gives up a direct root frees it at once, which is safe only because its entries
-are never written. The drain port and the epoch inputs are unused.
+pass run. The publisher keeps the owner of each of the four direct roots, and a flag per root that
+is set when the drain first writes its entries.
+
+Overlay drain
+^^^^^^^^^^^^^
+
+An edit of a direct-root overlay that is published by its own flip (not staged) and leaves the
+overlay with more than ``DRAIN_THRESHOLD`` runs (128) queues a drain job for that VRF and family. The
+drain job runs before any other job is accepted.
+
+.. list-table:: Steps of a drain job
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - Copy read
+     - As for an edit. The job ends without effect when the VRF has an open transaction, the family
+       is no longer direct or its overlay is empty.
+   * - Grace
+     - Wait until the epoch that was current at the last flip seen on ``i_flip_valid`` has drained
+       (``i_drain_epoch_valid`` with that epoch). Every run of the overlay was published by that
+       flip or an earlier one, so no lookup still in flight can combine an older overlay with a
+       drained entry.
+   * - Open
+     - ``RECORD_OPEN`` of the run-list record.
+   * - Drain
+     - For each run r, ``RECORD_READ`` of beats r and r + 1 gives the run and the end of its range
+       (the next run's boundary minus 1, or 0xffff for the last run). Every override run goes to
+       ``kl_root_drain``, which reads each direct entry of its range on the drain port, applies the
+       run and writes the entry back. Pass runs are skipped.
+   * - Close and publish
+     - ``RECORD_CLOSE``. The copy entry takes run count 0 with no root, the VRF's descriptors are
+       written and the VRF flips, as after an edit that empties the list.
+   * - Retire
+     - The old overlay's root lines are freed deferred.
+
+A run is applied to an entry by the root combine's rule. The entry's leaf is replaced by the run's
+leaf (or cleared when the run has none) unless the entry holds a leaf longer than the run's scope,
+and its child pointer is set by child mode replace, cleared by clear and kept by pass. Applying a run
+twice gives the same entry, so a drained entry under the same run still in the overlay returns the
+same result, and a lookup sees the same result before, during and after the drain. After the flip the
+emptied overlay passes every entry through.
+
+``kl_root_drain`` keeps two entries in flight, tagged 0 and 1. Writes go ahead of reads, so at most
+one read and one write are queued in the scheduler at a time. Each drained entry costs two accesses
+of the direct-root memory in its write slot (a read and a write), so 32 cycles when the drain port
+wins every direct-root slot, and the job adds one descriptor write and one flip. A run over a prefix
+of length L covers 2^(16 - L) entries, and a stage-1 pointer change covers one. An entry read
+uncorrectable is written back poisoned (``poison`` set), so lookups keep punting on it. It is not
+rebuilt from the records.
+
+A direct root whose entries the drain has written is never empty again as far as configuration is
+concerned, so it is not given up to another VRF or root kind until reset, because its entries are
+not cleared.
 
 Allocation classes
 ~~~~~~~~~~~~~~~~~~

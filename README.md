@@ -102,7 +102,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
 | Write-slot scheduler (`slot_scheduler`) | 179,749 | 152 | +53.4 ps | `i_slot[0]` to a `u_wide_lane.u_payload_ram` macro, 26 (51) |
 | Record agent (`record_agent`) | fails in synthesis | | | |
-| Root publisher with the root builder (`root_publisher`) | fails in synthesis | | | |
+| Root publisher with the root builder (`root_publisher`) | not run since its memory fix | | | |
 | Node allocator, 45 classes (`node_alloc`) | not run | | | |
 | Change engine with the cluster builder (`change_engine`) | not run | | | |
 
@@ -110,10 +110,13 @@ The update-side units take the sizes that `kl_lpm` gives them. Five of the nine 
 meet 2.78 ns. The write-slot scheduler has the least margin: its worst data paths start at the slot
 number input (`i_slot[0]`, a front-end register) and pass the slot arbitration and the SECDED write
 encoder to a lane's payload macro, with +53.4 ps left after the input budget, and its report of
-worst output paths had not finished. The record agent and the root publisher stop in the flow's
-memory check before mapping, because flop arrays outside the RAM wrapper (the record agent's
-per-slot beat valid and dirty arrays, 32 rows of 256 bits) are inferred as memories over the
-4,096-bit limit. The node allocator and the change engine were not run.
+worst output paths had not finished. The record agent stops in the flow's memory check before
+mapping, because flop arrays outside the RAM wrapper (its per-slot beat valid and dirty arrays, 32
+rows of 256 bits) are inferred as memories over the 4,096-bit limit. The root publisher stopped there
+too, on the root builder's three-line output queue (5,216 bits as the flow counts it). That queue is
+now a packed shift register, and a Yosys read of the unit at full size infers no memory over 4,096
+bits, but the unit has not been synthesized again. The node allocator and the change engine were
+not run.
 
 Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
@@ -182,8 +185,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   per-/16 locks in command order and barriers, eight change contexts (`kl_change_engine`) that walk
   the shadow records through the record agent, rebuild clusters, copy ancestors with one pointer
   replaced and write new lines through the write slots, the root publisher (`kl_root_publisher`)
-  with compact roots, overlays of direct-root VRFs, default routes, VRF configuration, transactions
-  and one bank flip per version, and the result writer (`kl_result_writer`) for next-hop and ECMP
+  with compact roots, overlays of direct-root VRFs drained into the direct roots in the background,
+  default routes, VRF configuration, transactions and one bank flip per version, and the result writer (`kl_result_writer`) for next-hop and ECMP
   writes. The top-level tests add, modify and delete IPv4 routes of every length under full-rate
   lookups and check every response against the versioned reference model.
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
@@ -224,10 +227,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 
 ## Known issues
 
-- Overlays of direct-root VRFs are not drained, so the entries of a direct root stay empty and a
-  direct-root table holds at most 256 overlay runs, like a compact root. `cmd_route_churn` (seeds 1
-  and 2) fails for this: its direct-root VRF reaches `CAPACITY`, which the test's model cannot
-  follow.
+- The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
+  the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
+  VRF wait behind it. A direct entry that the drain reads uncorrectable is written back poisoned and
+  is not rebuilt from the records, so its /16 keeps punting. A direct root whose entries were
+  drained is never given up by its VRF before reset, because the entries are not cleared. No test
+  injects an error into a direct entry under a draining run.
 - Every change-engine unit test (`change_engine_*` in `dv/tests/unit.list`) fails since the
   builder emits leaf lines: a walk of the written image through a child-with-leaf entry reads an
   empty leaf and reports a /16 match with result 0. `cmd_txn` seed 1 below shows the same
@@ -240,9 +245,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - `cmd_host_error` fails: after AXI SLVERR and DECERR responses during churn, a lookup matched a
   /19 that the model holds as never added (no uncertain change covers it), so a change reported as
   failed, or a write-back retry, left a route in the table. Not understood yet.
-- `cmd_flip_every_slot` fails: the publisher serves one edit at a time and writes both families'
-  descriptors before each flip, so two flips are never 16 cycles apart. Group publication of
-  several changes of one VRF by one flip is not built.
+- `cmd_flip_every_slot` fails: the publisher serves one edit at a time, writes both families'
+  descriptors before each flip and waits for the flip before the next job, so two flips are never 16
+  cycles apart. Group publication of several changes of one VRF by one flip, and the overlap of one
+  VRF's publication with the next one's build, are not built.
 - A change context reserves, per walk level, 32 lines and 32 leaf-backed lines, so few contexts run
   at once when the leaf-backed class is small. A change context lists the units it creates and
   unlinks in two 40-entry lists, enough for IPv4; a deep IPv6 change through many fence nodes can
@@ -258,12 +264,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - The scrubber's unit and top-level tests run, but no top-level test injects errors into the update
   side (ancestor copy, drain, ECMP member replacement over a bad word, an error in a line being
   replaced), and no test resets the block with route changes in flight.
-- `make synth` stops at the record agent, which fails unit synthesis with the root publisher
-  because flop arrays outside the RAM wrapper are inferred as memories over the flow's 4,096-bit
-  limit. The node allocator and the change engine have not been synthesized, the write-slot
-  scheduler (179,749 cells) is over the 40,000-cell layout limit, and `make pnr` does not exist yet
-  (see the layout plan above).
-- `kl_root_publisher.sv`, `kl_change_context.sv`, `kl_change_level.sv`, `kl_change_walk.sv` and
+- `make synth` stops at the record agent, which fails unit synthesis because flop arrays outside
+  the RAM wrapper are inferred as memories over the flow's 4,096-bit limit. The node allocator and
+  the change engine have not been synthesized, the write-slot scheduler (179,749 cells) is over the
+  40,000-cell layout limit, and `make pnr` does not exist yet (see the layout plan above).
+- `kl_change_context.sv`, `kl_change_level.sv`, `kl_change_walk.sv` and
   `kl_record_agent.sv` are past the house limit of about 600 lines of logic per file, and
   `kl_lpm.sv` is about 1,100 lines of wiring.
 - Ready and valid outputs of several units (`o_req_ready`, `o_rsp_valid`, the allocator's, the
