@@ -8,14 +8,14 @@ module kl_root_copy
     input logic i_rst_n,
 
     // one vrf's pair of descriptors
-    input  logic                                  i_read,
-    input  logic                                  i_return,
-    input  logic                                  i_write,
-    input  logic             [         VRF_W-1:0] i_vrf,
-    input  logic                                  i_family,
-    input  root_copy_entry_t                      i_entry,
-    output root_copy_entry_t [      FAMILIES-1:0] o_current,
-    output logic             [      FAMILIES-1:0] o_current_error,
+    input  logic                            i_read,
+    input  logic                            i_return,
+    input  logic                            i_write,
+    input  logic             [   VRF_W-1:0] i_vrf,
+    input  logic                            i_family,
+    input  root_copy_entry_t                i_entry,
+    output root_copy_entry_t [FAMILIES-1:0] o_current,
+    output logic             [FAMILIES-1:0] o_current_error,
 
     // bank select, flipped with the root stage's
     input  logic             i_flip_valid,

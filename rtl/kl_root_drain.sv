@@ -9,12 +9,12 @@ module kl_root_drain
     input logic i_rst_n,
 
     // overriding runs, each with the last entry it covers
-    input  logic                     i_run_valid,
-    output logic                     o_run_ready,
-    input  root_entry_t              i_run,
-    input  logic       [ROOT_BITS-1:0] i_run_end,
-    input  logic [DIRECT_ROOT_W-1:0] i_root,
-    output logic                     o_busy,
+    input  logic                            i_run_valid,
+    output logic                            o_run_ready,
+    input  root_entry_t                     i_run,
+    input  logic        [    ROOT_BITS-1:0] i_run_end,
+    input  logic        [DIRECT_ROOT_W-1:0] i_root,
+    output logic                            o_busy,
 
     // write-slot scheduler, direct-root entries by read-modify-write
     output logic           o_drain_valid,
@@ -111,7 +111,7 @@ module kl_root_drain
       slot_free[s]  = slot_state_r[s] == SLOT_FREE;
       slot_write[s] = slot_state_r[s] == SLOT_WRITE;
     end
-    free_index = slot_free[0] ? SLOT_INDEX_W'(0) : SLOT_INDEX_W'(1);
+    free_index  = slot_free[0] ? SLOT_INDEX_W'(0) : SLOT_INDEX_W'(1);
     write_index = slot_write[0] ? SLOT_INDEX_W'(0) : SLOT_INDEX_W'(1);
   end
 
@@ -171,8 +171,8 @@ module kl_root_drain
       // An entry read uncorrectable is written back poisoned, so lookups keep punting on it and
       // it is never turned into a good word from a guess.
       if (i_drain_rsp_valid) begin
-        slot_state_r[response_index] <= SLOT_WRITE;
-        slot_data_r[response_index] <= apply_run(response_entry, slot_run_r[response_index]);
+        slot_state_r[response_index]  <= SLOT_WRITE;
+        slot_data_r[response_index]   <= apply_run(response_entry, slot_run_r[response_index]);
         slot_poison_r[response_index] <= response_error;
       end
     end

@@ -3,15 +3,15 @@ module kl_root_lines
   import kl_slot_pkg::*;
   import kl_update_pkg::*;
 #(
-    parameter int unsigned ROOT_RUN_LINES = 16384,
+    parameter  int unsigned ROOT_RUN_LINES   = 16384,
     localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // reservation of the exact units of the next root
-    input  node_format_e                                  i_builder_format,
-    input  logic         [RUN_LINE_COUNT_W-1:0]           i_builder_run_lines,
+    input  node_format_e                                       i_builder_format,
+    input  logic         [RUN_LINE_COUNT_W-1:0]                i_builder_run_lines,
     output logic         [     NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
 
     // allocation of the new root's units
@@ -31,14 +31,14 @@ module kl_root_lines
     input logic                       i_line_fence,
     input logic [    ROOT_LINE_W-1:0] i_line_number,
     input logic [ROOT_RUN_LINE_W-1:0] i_line_data,
-    input logic [               3:0] i_line_wmask,
-    input logic [               3:0] i_line_poison,
+    input logic [                3:0] i_line_wmask,
+    input logic [                3:0] i_line_poison,
 
     // pending descriptors
-    input logic                      i_descriptor,
-    input logic [        VRF_W+1:0] i_descriptor_addr,
-    input descriptor_t               i_descriptor_data,
-    input logic                      i_descriptor_poison,
+    input logic                    i_descriptor,
+    input logic        [VRF_W+1:0] i_descriptor_addr,
+    input descriptor_t             i_descriptor_data,
+    input logic                    i_descriptor_poison,
 
     // write-slot scheduler node port
     output logic          o_node_valid,

@@ -51,16 +51,16 @@ module kl_root_list_port
     output logic        o_load_last,
 
     // run line numbers kept in the first beats
-    output logic                   o_run_line_valid,
+    output logic                    o_run_line_valid,
     output logic [WORD_INDEX_W-1:0] o_run_line_index,
     output logic [ ROOT_LINE_W-1:0] o_run_line,
 
     // overriding runs for the drain
-    output logic                   o_drain_run_valid,
-    input  logic                   i_drain_run_ready,
-    output root_entry_t            o_drain_run,
-    output logic [   ROOT_BITS-1:0] o_drain_end,
-    output logic                   o_drain_runs_done,
+    output logic                        o_drain_run_valid,
+    input  logic                        i_drain_run_ready,
+    output root_entry_t                 o_drain_run,
+    output logic        [ROOT_BITS-1:0] o_drain_end,
+    output logic                        o_drain_runs_done,
 
     // outcome
     output logic    o_record_end,
@@ -362,8 +362,9 @@ module kl_root_list_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(record_valid_r && record_busy_r));
 
   a_one_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({i_idle, i_open, i_load, i_drain, i_emit, i_close}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_idle, i_open, i_load, i_drain, i_emit, i_close}
+  ));
 `endif
 
 endmodule

@@ -354,10 +354,10 @@ module kl_root_publisher
   end
 
   // descriptor copy
-  assign copy_read = state_r == STATE_COPY_READ;
-  assign copy_write = state_r == STATE_COPY_WRITE;
+  assign copy_read   = state_r == STATE_COPY_READ;
+  assign copy_write  = state_r == STATE_COPY_WRITE;
   assign copy_return = (state_r == STATE_COPY_WAIT) && (wait_r == '0);
-  assign flip_mine = i_flip_valid && (i_flip_vrf == vrf_r);
+  assign flip_mine   = i_flip_valid && (i_flip_vrf == vrf_r);
 
   kl_root_copy u_copy (
       .i_clk              (i_clk),
@@ -383,8 +383,8 @@ module kl_root_publisher
   // a direct root whose entries hold drained runs keeps its table from being empty
   always_comb begin
     for (int unsigned f = 0; f < FAMILIES; f++) begin
-      empty_pair[f] = table_empty(current[f]) && !(current[f].descriptor.direct &&
-          direct_dirty_r[current[f].descriptor.direct_index]);
+      empty_pair[f] = table_empty(current[f]) &&
+          !(current[f].descriptor.direct && direct_dirty_r[current[f].descriptor.direct_index]);
     end
   end
 
@@ -404,7 +404,7 @@ module kl_root_publisher
       end
       if (control_r.direct) begin
         owner_valid_r[control_r.direct_index] <= 1'b1;
-        owner_key_r[control_r.direct_index] <= {vrf_r, family_r};
+        owner_key_r[control_r.direct_index]   <= {vrf_r, family_r};
       end
     end
   end
@@ -977,7 +977,7 @@ module kl_root_publisher
 
   // flips
   assign o_flip_req_valid = flip_valid_r && i_rst_n;
-  assign o_flip_req_vrf = vrf_r;
+  assign o_flip_req_vrf   = vrf_r;
 
   // overlay drain
   always_ff @(posedge i_clk) begin

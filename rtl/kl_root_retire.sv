@@ -10,16 +10,16 @@ module kl_root_retire
     input logic i_rst_n,
 
     // list of one job's units, the old root's or those of a root never published
-    input logic                                         i_load,
-    input logic [RETIRE_W-1:0]                          i_count,
-    input logic                                         i_deferred,
-    input logic                                         i_published,
-    input node_ptr_t                                    i_old_root,
-    input logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_old_run_line,
-    input node_ptr_t                                    i_new_root,
-    input logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_new_run_line,
-    input logic                                         i_walk,
-    output logic                                        o_done,
+    input  logic                                              i_load,
+    input  logic      [        RETIRE_W-1:0]                  i_count,
+    input  logic                                              i_deferred,
+    input  logic                                              i_published,
+    input  node_ptr_t                                         i_old_root,
+    input  logic      [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_old_run_line,
+    input  node_ptr_t                                         i_new_root,
+    input  logic      [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_new_run_line,
+    input  logic                                              i_walk,
+    output logic                                              o_done,
 
     // staged units go to the vrf's chain
     output logic               o_push_valid,
@@ -178,8 +178,9 @@ module kl_root_retire
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(retire_count_r) <= RETIRE_UNITS);
 
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0({i_walk, i_chain_free, i_free_now}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_walk, i_chain_free, i_free_now}
+  ));
 `endif
 
 endmodule
