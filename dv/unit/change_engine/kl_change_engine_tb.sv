@@ -165,6 +165,7 @@ module kl_change_engine_tb;
     vif.rst_n = 1'b1;
 
     env = new(vif, knobs);
+    if (test == "leaf_copy") env.leaf_copy_script();
     if (test == "reset") begin
       // a reset in mid-traffic drops every table, so fresh models take over after it
       kl_ce_env first;

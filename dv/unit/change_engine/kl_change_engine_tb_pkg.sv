@@ -499,6 +499,7 @@ package kl_change_engine_tb_pkg;
     int unsigned checks;
     longint busy_cycles;
     bit [15:0] slash16s[$];
+    change_t script[$];
 
     function new(virtual kl_change_engine_if vif, kl_ce_config knobs);
       this.vif = vif;
@@ -533,12 +534,42 @@ package kl_change_engine_tb_pkg;
     endfunction
 
     // ------------------------------------------------------------ change source
+    function change_t scripted_add(bit [31:0] address, bit [7:0] length, result_t result);
+      change_t change;
+      change = '0;
+      change.opcode = OP_ROUTE_ADD;
+      change.vrf = VRF_W'(1);
+      change.family = FAMILY_IPV4;
+      change.length = length;
+      change.address = {address & ~(32'hffff_ffff >> length), 96'd0};
+      change.result = result;
+      return change;
+    endfunction
+
+    // A /17 under nine /32s makes a stage-1 fence node of one leaf-backed run line. The last add
+    // changes one stage-2 cluster, so that run line is copied with its leaf line.
+    function void leaf_copy_script();
+      bit [15:0] slash16;
+      slash16 = slash16s[0];
+      script.push_back(scripted_add({slash16, 16'h0000}, 17, result_t'(17'h0a017)));
+      for (int unsigned b = 0; b < 9; b++) begin
+        script.push_back(scripted_add({slash16, 8'(b), 8'h01}, 32, result_t'(17'h0b000 + b)));
+      end
+      script.push_back(scripted_add({slash16, 16'h0302}, 32, result_t'(17'h0c302)));
+      knobs.changes = script.size();
+    endfunction
+
     function change_t random_change();
       change_t change;
       int unsigned pick;
       bit [31:0] address;
       bit [127:0] wide;
       bit [7:0] length;
+      if (script.size() != 0) begin
+        change = script.pop_front();
+        change.tag = 16'(issued);
+        return change;
+      end
       change = '0;
       change.tag = 16'(issued);
       change.vrf = VRF_W'($urandom_range(1, knobs.vrfs));
