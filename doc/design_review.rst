@@ -171,8 +171,10 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
        waits for it. The walk stage asserts that a selected child with leaf lies in a leaf-backed
        line.
      - ``walk_stage`` (assertion), ``cluster_builder`` (leaf lines emitted after their run lines,
-       copies keep child-with-leaf entries). Planned: top-level ancestor copy onto a line whose leaf
-       slot held another valid leaf.
+       copies keep child-with-leaf entries), ``change_engine`` (``leaf_copy``: the copy of a fence
+       node whose only run line is leaf-backed, and the random tests, which walk every address of
+       the changed /16). Planned: top-level ancestor copy onto a line whose leaf slot held another
+       valid leaf.
    * - 20
      - Leaf lines: a fence node with one child with leaf took all 16 of its run lines from the
        leaf-backed class, which then runs out while ordinary lines are free, and the class is closed

@@ -635,13 +635,11 @@ module kl_change_level
       end
       ST_CP_FEED: begin
         if (i_copy_ready) begin
-          if (o_copy_last) begin
-            state_nxt = ST_LINES;
-          end else if (item_r == '0) begin
-            item_nxt  = item_r + 1'b1;
-            state_nxt = ST_CP_READ;
-          end else if (run_leaf_backed(i_bases, old_run_r[item_run])) begin
+          // the last run line of the node carries its leaf line too
+          if ((item_r != '0) && old_run_leaf) begin
             state_nxt = ST_CP_LEAF;
+          end else if (o_copy_last) begin
+            state_nxt = ST_LINES;
           end else begin
             item_nxt  = item_r + 1'b1;
             state_nxt = ST_CP_READ;
