@@ -228,15 +228,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   direct-root table holds at most 256 overlay runs, like a compact root. `cmd_route_churn` (seeds 1
   and 2) fails for this: its direct-root VRF reaches `CAPACITY`, which the test's model cannot
   follow.
-- Every change-engine unit test (`change_engine_*` in `dv/tests/unit.list`) fails since the
-  builder emits leaf lines: a walk of the written image through a child-with-leaf entry reads an
-  empty leaf and reports a /16 match with result 0. `cmd_txn` seed 1 below shows the same
-  signature at the top level, while `cmd_dense` passes, so the fault is in a path those unit tests
-  reach (ancestor copies of leaf-backed lines or repeated changes of one cluster are suspected, not
-  shown). The two change-engine mutant rows are run against one of these tests.
 - `cmd_txn` seed 1 fails: inside a transaction, a lookup got a /16 match with next hop 0 where the
-  committed table held a /17, so a staged root-level change is seen before its commit or a root
-  run is built wrong. This is a misforward and is not understood yet.
+  committed table held a /17. This is the signature of an ancestor copy that left the leaf line of
+  a fence node's last run line unwritten, which is fixed and covered by the change-engine unit
+  tests (`change_engine_leaf_copy_1`), but the top-level test has not been rerun since, so it stays
+  listed.
 - `cmd_host_error` fails: after AXI SLVERR and DECERR responses during churn, a lookup matched a
   /19 that the model holds as never added (no uncertain change covers it), so a change reported as
   failed, or a write-back retry, left a route in the table. Not understood yet.
