@@ -562,6 +562,8 @@ following.
      - Host-route table ways 0 to 3 (build B)
    * - 51
      - Host-route table's published generations (build B)
+   * - 52
+     - Change contexts' unit lists
 
 Commands
 --------

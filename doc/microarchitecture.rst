@@ -960,8 +960,11 @@ follows finds them cached, and holds the builder only from that read to the node
 copy reads the old lines one at a time through the ancestor port while it holds the builder. A run
 line below ``STAGE_LEAF_LINES`` is replaced by a new leaf-backed run line and its leaf line is
 copied unchanged. A copy that the builder answers with a rebuild, or a leaf line with an
-uncorrectable word, frees its new units at once and the node is rebuilt from its record. The run
-lines under a fence line that reads uncorrectable are not known, so they stay allocated.
+uncorrectable word, hands its new units to a rebuild of the node from its record. The rebuild takes
+one of these units whenever it needs a unit of the same class, allocates only when none is left,
+and frees the unused ones at once. A rebuild that must itself be repeated does the same, so a level
+never holds more than one node's units of a class. The run lines under a fence line that reads
+uncorrectable are not known, so they stay allocated.
 
 .. list-table:: Reservation of one change
    :header-rows: 1
@@ -969,8 +972,8 @@ lines under a fence line that reads uncorrectable are not known, so they stay al
    * - Change
      - Units reserved
    * - Length above 16, for each walk level from 1 to the deepest node
-     - 2 quarters, 2 halves, 32 lines, 32 leaf-backed lines and 2 fence lines of the level's stage
-       (a copy that fails and its rebuild), at most 63 per class
+     - 1 quarter, 1 half, 16 lines, 16 leaf-backed lines and 1 fence line of the level's stage,
+       at most 63 per class
    * - Add of length above 16
      - Target level plus 1 record numbers
    * - Add of length 9 to 16
@@ -980,7 +983,16 @@ lines under a fence line that reads uncorrectable are not known, so they stay al
 
 The deepest node is one level below the target when the changed prefix has the full length of its
 cluster and the walk may continue (IPv4 stops at level 2). The units that a change does not use are
-returned before its completion. The builder, the node port, the allocator's walk classes and the
+returned before its completion.
+
+A context lists the units it creates and the units it unlinks in two lists, each in its own
+``kl_ram``. The lists are sized for the worst case of an IPv6 change, which builds and unlinks a
+fence node with 16 run lines at each of 14 levels. The unlinked list therefore holds 238 entries
+(``UNLINKED_DEPTH``), and the created list 253 (``CREATED_DEPTH``), with room for the 15 record
+numbers of an add of a /128. A list is written while the change builds and read back one entry per
+three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated,
+and the error is reported with memory number 52 and line {context, list, entry} (list 1 for the
+unlinked units). The builder, the node port, the allocator's walk classes and the
 mutex with the record class are each held by one context at a time, granted round robin.
 
 Root publisher

@@ -8,7 +8,6 @@ module kl_change_context
     parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{default: 8192},
     parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{default: 1024},
     parameter int unsigned INDEX = 0,
-    parameter int unsigned LIST_DEPTH = 40,
     localparam int unsigned QUARTERS = 4,
     localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
 ) (
@@ -142,7 +141,12 @@ module kl_change_context
     input  logic                                  i_free_ready,
     output logic [    CLASS_W-1:0]                o_free_class,
     output logic [     UNIT_W-1:0]                o_free_unit,
-    output logic                                  o_free_deferred
+    output logic                                  o_free_deferred,
+
+    // errors in the unit lists, held until taken
+    output logic       o_ecc_valid,
+    input  logic       i_ecc_ready,
+    output ecc_event_t o_ecc
 );
 
   localparam int unsigned RETRY_W = 4;
@@ -373,51 +377,96 @@ module kl_change_context
   logic created_pop;
   logic created_empty;
   logic created_full;
+  logic created_head_valid;
   logic [CLASS_W-1:0] created_class;
   logic [UNIT_W-1:0] created_unit;
+  logic created_ecc_valid;
+  logic created_ecc_ready;
+  logic created_ecc_corrected;
+  logic created_ecc_uncorrectable;
+  logic [$clog2(CREATED_DEPTH)-1:0] created_ecc_index;
   logic unlinked_push;
   logic [CLASS_W-1:0] unlinked_push_class;
   logic [UNIT_W-1:0] unlinked_push_unit;
   logic unlinked_pop;
   logic unlinked_empty;
   logic unlinked_full;
+  logic unlinked_head_valid;
   logic [CLASS_W-1:0] unlinked_class;
   logic [UNIT_W-1:0] unlinked_unit;
+  logic unlinked_ecc_valid;
+  logic unlinked_ecc_ready;
+  logic unlinked_ecc_corrected;
+  logic unlinked_ecc_uncorrectable;
+  logic [$clog2(UNLINKED_DEPTH)-1:0] unlinked_ecc_index;
   logic lists_clear;
 
   assign lists_clear = (state_r == ST_IDLE);
 
   kl_change_unit_list #(
-      .DEPTH(LIST_DEPTH)
+      .DEPTH(CREATED_DEPTH)
   ) u_created (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (lists_clear),
-      .i_push      (created_push),
-      .i_push_class(created_push_class),
-      .i_push_unit (created_push_unit),
-      .i_pop       (created_pop),
-      .o_empty     (created_empty),
-      .o_full      (created_full),
-      .o_head_class(created_class),
-      .o_head_unit (created_unit)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (lists_clear),
+      .i_push             (created_push),
+      .i_push_class       (created_push_class),
+      .i_push_unit        (created_push_unit),
+      .i_fetch            (state_r == ST_FAIL_FREE),
+      .i_pop              (created_pop),
+      .o_empty            (created_empty),
+      .o_full             (created_full),
+      .o_head_valid       (created_head_valid),
+      .o_head_class       (created_class),
+      .o_head_unit        (created_unit),
+      .o_ecc_valid        (created_ecc_valid),
+      .i_ecc_ready        (created_ecc_ready),
+      .o_ecc_corrected    (created_ecc_corrected),
+      .o_ecc_uncorrectable(created_ecc_uncorrectable),
+      .o_ecc_index        (created_ecc_index)
   );
 
   kl_change_unit_list #(
-      .DEPTH(LIST_DEPTH)
+      .DEPTH(UNLINKED_DEPTH)
   ) u_unlinked (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (lists_clear),
-      .i_push      (unlinked_push),
-      .i_push_class(unlinked_push_class),
-      .i_push_unit (unlinked_push_unit),
-      .i_pop       (unlinked_pop),
-      .o_empty     (unlinked_empty),
-      .o_full      (unlinked_full),
-      .o_head_class(unlinked_class),
-      .o_head_unit (unlinked_unit)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (lists_clear),
+      .i_push             (unlinked_push),
+      .i_push_class       (unlinked_push_class),
+      .i_push_unit        (unlinked_push_unit),
+      .i_fetch            (state_r == ST_FREE_UNLINKED),
+      .i_pop              (unlinked_pop),
+      .o_empty            (unlinked_empty),
+      .o_full             (unlinked_full),
+      .o_head_valid       (unlinked_head_valid),
+      .o_head_class       (unlinked_class),
+      .o_head_unit        (unlinked_unit),
+      .o_ecc_valid        (unlinked_ecc_valid),
+      .i_ecc_ready        (unlinked_ecc_ready),
+      .o_ecc_corrected    (unlinked_ecc_corrected),
+      .o_ecc_uncorrectable(unlinked_ecc_uncorrectable),
+      .o_ecc_index        (unlinked_ecc_index)
   );
+
+  // list error events, the unlinked list first
+  assign o_ecc_valid = unlinked_ecc_valid || created_ecc_valid;
+  assign unlinked_ecc_ready = i_ecc_ready && unlinked_ecc_valid;
+  assign created_ecc_ready = i_ecc_ready && !unlinked_ecc_valid;
+
+  always_comb begin
+    o_ecc = '0;
+    o_ecc.memory = MEM_CHANGE_LIST;
+    if (unlinked_ecc_valid) begin
+      o_ecc.corrected = unlinked_ecc_corrected;
+      o_ecc.uncorrectable = unlinked_ecc_uncorrectable;
+      o_ecc.line = {12'(INDEX), 4'd1, 8'(unlinked_ecc_index)};
+    end else begin
+      o_ecc.corrected = created_ecc_corrected;
+      o_ecc.uncorrectable = created_ecc_uncorrectable;
+      o_ecc.line = {12'(INDEX), 4'd0, 8'(created_ecc_index)};
+    end
+  end
 
   // down the records, one child entry per level
   logic walk_done;
@@ -791,9 +840,9 @@ module kl_change_context
         if (unlinked_empty) begin
           state_nxt = root_level ? ST_RETURN : ST_FREE_RECORDS;
         end else if (change_r.staged) begin
-          unlinked_pop = i_chain_ready;
+          unlinked_pop = unlinked_head_valid && i_chain_ready;
         end else begin
-          unlinked_pop = i_free_ready;
+          unlinked_pop = unlinked_head_valid && i_free_ready;
         end
       end
       ST_FREE_RECORDS: begin
@@ -808,7 +857,7 @@ module kl_change_context
         if (created_empty) begin
           state_nxt = ST_RETURN;
         end else begin
-          created_pop = i_free_ready;
+          created_pop = created_head_valid && i_free_ready;
         end
       end
 
@@ -871,7 +920,7 @@ module kl_change_context
   assign o_edit_valid = (state_r == ST_EDIT);
   assign o_done_valid = (state_r == ST_DONE);
   assign o_return_valid = (state_r == ST_RETURN) && reserved_r && (remaining_r != '0);
-  assign o_chain_valid = (state_r == ST_FREE_UNLINKED) && !unlinked_empty && change_r.staged;
+  assign o_chain_valid = (state_r == ST_FREE_UNLINKED) && unlinked_head_valid && change_r.staged;
 
   always_comb begin
     o_free_valid = 1'b0;
@@ -881,7 +930,7 @@ module kl_change_context
     case (state_r)
       ST_LV_WAIT: o_free_valid = level_free_valid;
       ST_FREE_UNLINKED: begin
-        o_free_valid = !unlinked_empty && !change_r.staged;
+        o_free_valid = unlinked_head_valid && !change_r.staged;
         o_free_class = unlinked_class;
         o_free_unit = unlinked_unit;
         o_free_deferred = 1'b1;
@@ -892,7 +941,7 @@ module kl_change_context
         o_free_unit  = UNIT_W'(walk_record[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
       end
       ST_FAIL_FREE: begin
-        o_free_valid = !created_empty;
+        o_free_valid = created_head_valid;
         o_free_class = created_class;
         o_free_unit  = created_unit;
       end

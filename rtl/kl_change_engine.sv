@@ -106,12 +106,11 @@ module kl_change_engine
     output logic [     UNIT_W-1:0]                o_free_unit,
     output logic                                  o_free_deferred,
 
-    // memory errors in the builder's memories
+    // memory errors in the builder's memories and the unit lists
     output ecc_event_t o_ecc
 );
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1);
-  localparam int unsigned LIST_DEPTH = 40;
 
   for (genvar k = 0; k < NUM_WALK_STAGES; k++) begin : g_geometry_check
     if ((STAGE_FENCE_LINES[k] > (1 << LINE_W)) || (STAGE_RUN_LINES[k] > (1 << LINE_W)) ||
@@ -212,6 +211,9 @@ module kl_change_engine
   logic line_rebuild;
   logic builder_corrected;
   logic builder_uncorrectable;
+  logic [CONTEXTS-1:0] list_ecc_valid;
+  logic [CONTEXTS-1:0] list_ecc_grant;
+  ecc_event_t [CONTEXTS-1:0] list_ecc;
 
   // arbitration of the shared resources
   logic builder_owned;
@@ -377,8 +379,7 @@ module kl_change_engine
     kl_change_context #(
         .STAGE_RUN_LINES (STAGE_RUN_LINES),
         .STAGE_LEAF_LINES(STAGE_LEAF_LINES),
-        .INDEX           (c),
-        .LIST_DEPTH      (LIST_DEPTH)
+        .INDEX           (c)
     ) u_context (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -497,7 +498,10 @@ module kl_change_engine
         .i_free_ready(free_grant[c] && i_free_ready),
         .o_free_class(free_class[c]),
         .o_free_unit(free_unit[c]),
-        .o_free_deferred(free_deferred[c])
+        .o_free_deferred(free_deferred[c]),
+        .o_ecc_valid(list_ecc_valid[c]),
+        .i_ecc_ready(list_ecc_grant[c]),
+        .o_ecc(list_ecc[c])
     );
 
     assign start[c] = i_change_valid && o_change_ready && (i_change_context == CONTEXT_W'(c));
@@ -635,11 +639,32 @@ module kl_change_engine
       .o_ecc_uncorrectable  (builder_uncorrectable)
   );
 
+  // The builder's events cannot wait, so a context's list event waits for a cycle without one.
+  logic list_ecc_any;
+  logic [CONTEXT_W-1:0] list_ecc_index;
+
   always_comb begin
+    list_ecc_any = 1'b0;
+    list_ecc_index = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (list_ecc_valid[c]) begin
+        list_ecc_any = 1'b1;
+        list_ecc_index = CONTEXT_W'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    list_ecc_grant = '0;
     o_ecc = '0;
-    o_ecc.corrected = builder_corrected;
-    o_ecc.uncorrectable = builder_uncorrectable;
-    o_ecc.memory = MEM_CLUSTER_BUILDER;
+    if (builder_corrected || builder_uncorrectable) begin
+      o_ecc.corrected = builder_corrected;
+      o_ecc.uncorrectable = builder_uncorrectable;
+      o_ecc.memory = MEM_CLUSTER_BUILDER;
+    end else if (list_ecc_any) begin
+      list_ecc_grant[list_ecc_index] = 1'b1;
+      o_ecc = list_ecc[list_ecc_index];
+    end
   end
 
   // assertions

@@ -130,7 +130,9 @@ module kl_change_level
     input  logic         [   QUARTERS-1:0] i_ancestor_rsp_error
 );
 
-  localparam int unsigned ITEM_W = $clog2(ENTRIES_PER_LINE + 1);
+  localparam int unsigned ITEMS = ENTRIES_PER_LINE + 1;
+  localparam int unsigned ITEM_W = $clog2(ITEMS);
+  localparam int unsigned KIND_W = $clog2(STAGE_CLASSES);
   localparam logic [BEAT_W-1:0] STREAM_LAST_BEAT = BEAT_W'(191);
   localparam logic [BEAT_W-1:0] POSITION_BEATS = BEAT_W'(128);
   localparam logic [BEAT_W-1:0] CHILD_NODE_BEAT = BEAT_W'(128);
@@ -159,6 +161,7 @@ module kl_change_level
     ST_CP_LEAF_WRITE,
     ST_LINES,
     ST_LV_UNDO,
+    ST_LV_SPARE,
     ST_LV_COMMIT,
     ST_DONE
   } state_e;
@@ -209,6 +212,12 @@ module kl_change_level
   logic [ENTRIES_PER_LINE-1:0] new_leaf_nxt;
   logic [ITEM_W-1:0] item_r;
   logic [ITEM_W-1:0] item_nxt;
+  logic [ITEMS-1:0] spare_valid_r;
+  logic [ITEMS-1:0] spare_valid_nxt;
+  logic [ITEMS-1:0][KIND_W-1:0] spare_kind_r;
+  logic [ITEMS-1:0][KIND_W-1:0] spare_kind_nxt;
+  logic [ITEMS-1:0][UNIT_W-1:0] spare_unit_r;
+  logic [ITEMS-1:0][UNIT_W-1:0] spare_unit_nxt;
 
   // items: the node itself, then run lines 0 to 15
   logic old_fence;
@@ -233,21 +242,52 @@ module kl_change_level
   assign unused_fence = ^{response_fence.reserved, response_fence.header, i_old.reserved};
 
   // units of the node built here, node first
+  logic [KIND_W-1:0] item_kind;
   logic [CLASS_W-1:0] item_class;
   logic [UNIT_W-1:0] item_unit;
   logic item_present;
 
   always_comb begin
     if (item_r == '0) begin
-      item_class = stage_class(i_stage, format_kind(new_format_r));
+      item_kind = KIND_W'(format_kind(new_format_r));
       item_unit = pointer_unit(i_bases, node_r);
       item_present = new_held_r;
     end else begin
-      item_class = stage_class(i_stage, new_run_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
+      item_kind = KIND_W'(new_run_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
       item_unit = run_unit(i_bases, new_run_r[item_run]);
       item_present = new_run_valid_r[item_run];
     end
   end
+
+  assign item_class = stage_class(i_stage, 32'(item_kind));
+
+  // A node that must be built again keeps its units as spares, and the rebuild takes a spare of
+  // the class it needs before it allocates, so one level never holds more than one node's units
+  // of a class. The spares left over are freed at once.
+  logic [KIND_W-1:0] need_kind;
+  logic [ITEMS-1:0] spare_hit;
+  logic spare_any;
+  logic [ITEM_W-1:0] spare_pick;
+  logic [ITEM_W-1:0] free_pick;
+  logic [UNIT_W-1:0] take_unit;
+  logic spare_free;
+
+  always_comb begin
+    if (item_r == '0) need_kind = KIND_W'(format_kind(new_format_r));
+    else need_kind = KIND_W'(new_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
+    for (int unsigned p = 0; p < ITEMS; p++) begin
+      spare_hit[p] = spare_valid_r[p] && (spare_kind_r[p] == need_kind);
+    end
+    spare_pick = '0;
+    free_pick  = '0;
+    for (int p = ITEMS - 1; p >= 0; p--) begin
+      if (spare_hit[p]) spare_pick = ITEM_W'(p);
+      if (spare_valid_r[p]) free_pick = ITEM_W'(p);
+    end
+  end
+
+  assign spare_any = (spare_hit != '0);
+  assign spare_free = ((state_r == ST_LINES) || (state_r == ST_LV_SPARE)) && (spare_valid_r != '0);
 
   // builder load with the changed position and child substituted
   logic stream_position;
@@ -386,10 +426,10 @@ module kl_change_level
     endcase
   end
 
-  // immediate frees of a node that must be built again
-  assign o_free_valid = (state_r == ST_LV_UNDO) && item_present;
-  assign o_free_class = item_class;
-  assign o_free_unit  = item_unit;
+  // immediate frees of the spares a rebuild did not take
+  assign o_free_valid = spare_free;
+  assign o_free_class = stage_class(i_stage, 32'(spare_kind_r[free_pick]));
+  assign o_free_unit  = spare_unit_r[free_pick];
 
   // state machine
   logic alloc_now;
@@ -428,6 +468,9 @@ module kl_change_level
     new_runs_nxt = new_runs_r;
     new_leaf_nxt = new_leaf_r;
     item_nxt = item_r;
+    spare_valid_nxt = spare_valid_r;
+    spare_kind_nxt = spare_kind_r;
+    spare_unit_nxt = spare_unit_r;
 
     job_valid = 1'b0;
     job_beat = '0;
@@ -436,6 +479,7 @@ module kl_change_level
     job_keep_open = 1'b0;
     alloc_now = 1'b0;
     alloc_class = stage_class(i_stage, CLASS_LINE);
+    take_unit = '0;
     created_push = 1'b0;
     unlinked_push = 1'b0;
     unlinked_push_class = stage_class(i_stage, format_kind(i_old.node.format));
@@ -512,7 +556,7 @@ module kl_change_level
         if (i_job_done) begin
           if (i_job_failed) begin
             status_nxt = STATUS_HOST_MEMORY;
-            state_nxt  = ST_DONE;
+            state_nxt  = ST_LV_SPARE;
           end else begin
             builder_hold_nxt = 1'b1;
             state_nxt = ST_RB_GRANT;
@@ -538,7 +582,7 @@ module kl_change_level
           if (i_job_failed) begin
             builder_hold_nxt = 1'b0;
             status_nxt = STATUS_HOST_MEMORY;
-            state_nxt = ST_DONE;
+            state_nxt = ST_LV_SPARE;
           end else begin
             state_nxt = ST_RB_START;
           end
@@ -561,36 +605,33 @@ module kl_change_level
               state_nxt = ST_RB_WARM;
             end else if (i_result_capacity && any_present_r) begin
               status_nxt = STATUS_CAPACITY;
-              state_nxt  = ST_DONE;
+              state_nxt  = ST_LV_SPARE;
             end else begin
               empty_nxt = 1'b1;
               node_nxt  = '0;
-              state_nxt = ST_DONE;
+              state_nxt = ST_LV_SPARE;
             end
           end
         end
       end
       ST_RB_ALLOC: begin
+        alloc_class = stage_class(i_stage, 32'(need_kind));
+        take_unit = spare_any ? spare_unit_r[spare_pick] : i_unit[alloc_class];
         if (RUN_COUNT_W'(item_r) > new_runs_r) begin
           item_nxt  = '0;
           state_nxt = ST_RB_EMIT;
-        end else if (item_r == '0) begin
-          alloc_class = stage_class(i_stage, format_kind(new_format_r));
-          if (i_unit_valid[alloc_class]) begin
-            alloc_now = 1'b1;
+        end else if (spare_any || i_unit_valid[alloc_class]) begin
+          alloc_now = !spare_any;
+          if (spare_any) spare_valid_nxt[spare_pick] = 1'b0;
+          if (item_r == '0) begin
             new_held_nxt = 1'b1;
-            node_nxt = unit_pointer(i_bases, new_format_r, i_unit[alloc_class]);
-            item_nxt = item_r + 1'b1;
-          end
-        end else begin
-          alloc_class = stage_class(i_stage, new_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
-          if (i_unit_valid[alloc_class]) begin
-            alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(i_bases, new_leaf_r[item_run], i_unit[alloc_class]);
+            node_nxt = unit_pointer(i_bases, new_format_r, take_unit);
+          end else begin
+            new_run_nxt[item_run] = run_line(i_bases, new_leaf_r[item_run], take_unit);
             new_run_valid_nxt[item_run] = 1'b1;
             new_run_leaf_nxt[item_run] = new_leaf_r[item_run];
-            item_nxt = item_r + 1'b1;
           end
+          item_nxt = item_r + 1'b1;
         end
       end
       ST_RB_EMIT: begin
@@ -679,7 +720,8 @@ module kl_change_level
 
       // the node's last line has gone to the scheduler
       ST_LINES: begin
-        if (line_done_r) begin
+        if (spare_free && i_free_ready) spare_valid_nxt[free_pick] = 1'b0;
+        if (line_done_r && (spare_valid_r == '0)) begin
           builder_hold_nxt = 1'b0;
           item_nxt = '0;
           if (line_rebuild_r || copy_bad_r) state_nxt = ST_LV_UNDO;
@@ -687,18 +729,23 @@ module kl_change_level
         end
       end
 
-      // a node that must be built again from its record gives its new units back at once
+      // a node that must be built again from its record hands its units to the rebuild
       ST_LV_UNDO: begin
-        if (!item_present || i_free_ready) begin
-          item_nxt = item_r + 1'b1;
-          if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
-            item_nxt = '0;
-            new_held_nxt = 1'b0;
-            new_run_valid_nxt = '0;
-            rebuild_nxt = 1'b1;
-            state_nxt = ST_RB_WARM;
-          end
+        spare_valid_nxt[item_r] = item_present;
+        spare_kind_nxt[item_r] = item_kind;
+        spare_unit_nxt[item_r] = item_unit;
+        item_nxt = item_r + 1'b1;
+        if (item_r == ITEM_W'(ENTRIES_PER_LINE)) begin
+          item_nxt = '0;
+          new_held_nxt = 1'b0;
+          new_run_valid_nxt = '0;
+          rebuild_nxt = 1'b1;
+          state_nxt = ST_RB_WARM;
         end
+      end
+      ST_LV_SPARE: begin
+        if (spare_free && i_free_ready) spare_valid_nxt[free_pick] = 1'b0;
+        if (spare_valid_r == '0) state_nxt = ST_DONE;
       end
       ST_LV_COMMIT: begin
         created_push = item_present;
@@ -723,6 +770,7 @@ module kl_change_level
       item_r <= '0;
       line_done_r <= 1'b0;
       line_rebuild_r <= 1'b0;
+      spare_valid_r <= '0;
     end else begin
       state_r <= state_nxt;
       status_r <= (state_r == ST_IDLE) ? STATUS_OK : status_nxt;
@@ -730,6 +778,7 @@ module kl_change_level
       item_r <= item_nxt;
       line_done_r <= line_done_nxt;
       line_rebuild_r <= line_rebuild_nxt;
+      spare_valid_r <= spare_valid_nxt;
     end
   end
 
@@ -751,6 +800,8 @@ module kl_change_level
     new_format_r <= new_format_nxt;
     new_runs_r <= new_runs_nxt;
     new_leaf_r <= new_leaf_nxt;
+    spare_kind_r <= spare_kind_nxt;
+    spare_unit_r <= spare_unit_nxt;
   end
 
   // outputs
@@ -796,6 +847,13 @@ module kl_change_level
 
   a_builder_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !builder_hold_r);
+
+  a_spares_empty_before_undo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_LV_UNDO) && (item_r == '0) |-> (spare_valid_r == '0));
+
+  a_spares_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> (spare_valid_r == '0));
 
   a_free_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -10,13 +10,19 @@ package kl_change_pkg;
   localparam int unsigned LEVEL_W = 4;
   localparam int unsigned LEVEL_SLOTS = MAX_LEVELS + 2;
 
-  // per-level worst case: a copy that fails and is rebuilt from its record
-  localparam int unsigned LEVEL_QUARTERS = 2;
-  localparam int unsigned LEVEL_HALVES = 2;
-  localparam int unsigned LEVEL_LINES = 2 * ENTRIES_PER_LINE;
-  localparam int unsigned LEVEL_LEAF_LINES = 2 * ENTRIES_PER_LINE;
-  localparam int unsigned LEVEL_FENCES = 2;
+  // per-level worst case: one node in each class, because a rebuild after a failed copy takes
+  // the copy's units before it allocates
+  localparam int unsigned LEVEL_QUARTERS = 1;
+  localparam int unsigned LEVEL_HALVES = 1;
+  localparam int unsigned LEVEL_LINES = ENTRIES_PER_LINE;
+  localparam int unsigned LEVEL_LEAF_LINES = ENTRIES_PER_LINE;
+  localparam int unsigned LEVEL_FENCES = 1;
   localparam logic [RESERVE_W-1:0] RESERVE_MAX = '1;
+
+  // unit lists of a change: a node and its run lines at every level, and the records an add opens
+  localparam int unsigned LEVEL_UNITS = ENTRIES_PER_LINE + 1;
+  localparam int unsigned UNLINKED_DEPTH = MAX_LEVELS * LEVEL_UNITS;
+  localparam int unsigned CREATED_DEPTH = MAX_LEVELS * LEVEL_UNITS + MAX_LEVELS + 1;
 
   // the helpers take whole words and structs and use some of their fields
   // verilator lint_off UNUSEDSIGNAL

@@ -239,10 +239,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time and writes both families'
   descriptors before each flip, so two flips are never 16 cycles apart. Group publication of
   several changes of one VRF by one flip is not built.
-- A change context reserves, per walk level, 32 lines and 32 leaf-backed lines, so few contexts run
-  at once when the leaf-backed class is small. A change context lists the units it creates and
-  unlinks in two 40-entry lists, enough for IPv4; a deep IPv6 change through many fence nodes can
-  need more. IPv6 route changes pass the change engine's unit tests but no top-level test changes an
+- A change context reserves, per walk level, 16 lines and 16 leaf-backed lines, so few contexts run
+  at once when the leaf-backed class is small. No test injects an error into a context's unit lists
+  (memory 52), and no test makes a rebuild repeat after its lines were emitted. IPv6 route changes pass the change engine's unit tests but no top-level test changes an
   IPv6 route yet, and the capacity target of the full-size memories (512K IPv4 and 128K IPv6 routes)
   is not measured.
 - When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
