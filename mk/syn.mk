@@ -151,6 +151,7 @@ $(SYN_DIR):
 
 # $(1) is the variant, $(2) the report sections it must write
 define syn_run
+	rm -f $(SYN_DIR)/timing-$(1).rpt
 	@start=$$(date +%s); \
 	$(SYN_FLOW) FLOW_VARIANT=$(1) synth && \
 	echo "synth-$(1): flow synthesis took $$(( $$(date +%s) - start )) s"
@@ -189,18 +190,28 @@ synth-unit-$(1): $(SYN_DIR)/timing.tcl
 endef
 $(foreach unit,$(SYN_UNITS),$(eval $(call syn_unit_target,$(unit))))
 
+# Every unit runs even when an earlier one fails. A failed unit is listed and fails the target.
 synth-units:
-	@for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-unit-$$unit || exit 1; done
-	@for unit in $(SYN_UNITS); do \
+	@failed=""; \
+	for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(SYN_UNITS); do \
 	  report=$(SYN_DIR)/timing-unit_$$unit.rpt; \
-	  test -f $$report || { echo "synth-units: $$report missing"; exit 1; }; \
+	  case " $$failed " in \
+	    *" $$unit "*) printf '%-18s FAILED, see the log above\n' $$unit; continue ;; \
+	  esac; \
+	  test -f $$report || { printf '%-18s FAILED, %s missing\n' $$unit $$report; \
+	    failed="$$failed $$unit"; continue; }; \
 	  printf '%-18s %s cells, %s macros, data slack %s, input %s, output %s\n' $$unit \
 	    "$$(awk '/^== cells/ { getline; print $$3 }' $$report)" \
 	    "$$(awk '/^== macros/ { on = 1; next } /^== / { on = 0 } on { n += $$2 } END { print n + 0 }' $$report)" \
 	    "$$(awk '/^== data_worst_setup_slack/ { getline; print $$NF }' $$report)" \
 	    "$$(awk '/^== input_worst_path/ { on = 1 } on && /slack \(/ { print $$1; exit }' $$report)" \
 	    "$$(awk '/^== output_worst_path/ { on = 1 } on && /slack \(/ { print $$1; exit }' $$report)"; \
-	done
+	done; \
+	if [ -n "$$failed" ]; then echo "synth-units: FAILED:$$failed"; exit 1; fi; \
+	echo "synth-units: every unit passed"
 
 # where the gates of the 1K-line build are, before mapping (Yosys generic gates, hierarchy kept)
 synth-breakdown: | $(SYN_DIR)
