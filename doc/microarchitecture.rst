@@ -632,6 +632,15 @@ scrubber write-back is dropped unless the scrubber's last read of that memory wa
 nothing else wrote the line since. Every other port must hold a refused request, while the
 scrubber's request is an offer that it withdraws when it is refused.
 
+A lane takes at most one write per cycle. The accepted payload waits in the lane's stage register
+and is written to the payload RAM in the next cycle without a payload read, so the port arbitration
+and the SECDED encoder are in different cycles. The payload of a write at the head of its queue is
+read three cycles before its slot, and the lane refuses writes in that cycle. A write accepted in
+the cycle before its own payload read is still in the stage. It is then written to the RAM in place
+of the read and taken from the stage two cycles later, so the lane also refuses writes in the cycle
+after that read. The lane's slot hits are registered from the slot counter one cycle ahead, so the
+slot input reaches no payload or issue path.
+
 Every write carries the group of the next flip. A flip leaves in the descriptor slot once every write
 of its group has issued, so a flip never overtakes a write accepted before it, writes accepted at the
 same edge count as earlier, and flips can follow each other every 16 cycles. The flip pulse drives

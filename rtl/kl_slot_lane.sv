@@ -113,8 +113,12 @@ module kl_slot_lane
   logic [LINE_ADDR_W-1:0] guard_line_nxt[MEMBERS];
 
   // slot calendar
+  logic [MEMBERS-1:0] prefetch_next;
+  logic [MEMBERS-1:0] decide_next;
   logic [MEMBERS-1:0] prefetch_hit;
   logic [MEMBERS-1:0] decide_hit;
+  logic [MEMBERS-1:0] prefetch_hit_r;
+  logic [MEMBERS-1:0] decide_hit_r;
 
   // payload ram
   logic [MEMBERS-1:0] push_write;
@@ -133,6 +137,18 @@ module kl_slot_lane
   logic [WORDS-1:0] ram_uncorrectable;
   logic payload_read_r;
   logic decode_valid_r;
+  logic ram_read;
+  logic ram_write;
+  logic bypass;
+  logic bypass_read_r;
+  logic bypass_decode_r;
+  logic [WORDS-1:0] payload_uncorrectable;
+
+  // staged payload write
+  logic stage_valid_r;
+  logic stage_valid_nxt;
+  logic [RAM_ADDR_W-1:0] stage_addr_r;
+  logic [DATA_W-1:0] stage_data_r;
   logic [RAM_ADDR_W-1:0] payload_addr_r;
   logic [RAM_ADDR_W-1:0] decode_addr_r;
 
@@ -177,19 +193,38 @@ module kl_slot_lane
   logic [MASK_W-1:0] response_rcorrected_r;
 
   // A write's payload is read three cycles before its slot, two for the ram and one for the output
-  // register. Only a request already at the head of its queue then goes out in that slot.
+  // register. Only a request already at the head of its queue then goes out in that slot. The slot
+  // counter advances every cycle, so the hits are registered in the cycle before, which keeps the
+  // slot input off the payload and issue paths.
   for (genvar j = 0; j < MEMBERS; j++) begin : g_calendar
     localparam logic [SLOT_W-1:0] PREFETCH_SLOT = MEMBER_SLOT[j] - SLOT_W'(32'd3);
     localparam logic [SLOT_W-1:0] DECIDE_SLOT = MEMBER_SLOT[j] - SLOT_W'(32'd1);
 
-    assign prefetch_hit[j] = (i_slot == PREFETCH_SLOT);
-    assign decide_hit[j] = (i_slot == DECIDE_SLOT);
+    assign prefetch_next[j] = (i_slot == PREFETCH_SLOT - SLOT_W'(32'd1));
+    assign decide_next[j] = (i_slot == DECIDE_SLOT - SLOT_W'(32'd1));
     assign head_entry[j] = entry_r[j][head_r[j]];
     assign o_full[j] = (count_r[j] == COUNT_FULL);
     assign o_empty[j] = (count_r[j] == '0);
   end
 
-  // payload ram port
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefetch_hit_r <= '0;
+      decide_hit_r   <= '0;
+    end else begin
+      prefetch_hit_r <= prefetch_next;
+      decide_hit_r   <= decide_next;
+    end
+  end
+
+  assign prefetch_hit = prefetch_hit_r;
+  assign decide_hit   = decide_hit_r;
+
+  // An accepted write waits in the stage register and goes to the payload ram in the next cycle
+  // without a payload read, so the port arbitration and the SECDED encoder sit in separate cycles.
+  // A write accepted in the cycle before its own payload read is written from the stage in place of
+  // that read, and its data is taken from the stage two cycles later. The lane refuses writes in
+  // the cycle between to keep the stage.
   always_comb begin
     for (int unsigned j = 0; j < MEMBERS; j++) begin
       push_write[j] = i_push[j] && i_request_write[i_push_port[j]];
@@ -204,13 +239,36 @@ module kl_slot_lane
       if (push_write[j]) write_member = MEMBER_W'(j);
     end
     write_port = i_push_port[write_member];
-    read_addr  = {read_member, head_r[read_member]};
+    read_addr = {read_member, head_r[read_member]};
     write_addr = {write_member, tail_r[write_member]};
-    ram_addr   = payload_read ? read_addr : write_addr;
-    ram_en     = payload_read || payload_write;
+    bypass = payload_read && stage_valid_r && (stage_addr_r == read_addr);
+    ram_read = payload_read && !bypass;
+    ram_write = stage_valid_r && !ram_read;
+    ram_addr = ram_read ? read_addr : stage_addr_r;
+    ram_en = i_rst_n && (ram_read || ram_write);
+    stage_valid_nxt = payload_write || (stage_valid_r && ram_read);
   end
 
-  assign o_payload_busy = payload_read;
+  assign o_payload_busy = payload_read || bypass_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r   <= 1'b0;
+      bypass_read_r   <= 1'b0;
+      bypass_decode_r <= 1'b0;
+    end else begin
+      stage_valid_r   <= stage_valid_nxt;
+      bypass_read_r   <= bypass;
+      bypass_decode_r <= bypass_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (payload_write) begin
+      stage_addr_r <= write_addr;
+      stage_data_r <= i_request_wdata[write_port];
+    end
+  end
 
   kl_ram #(
       .DEPTH (RAM_DEPTH),
@@ -219,15 +277,17 @@ module kl_slot_lane
   ) u_payload_ram (
       .i_clk          (i_clk),
       .i_en           (ram_en),
-      .i_we           (payload_write),
+      .i_we           (ram_write),
       .i_addr         (ram_addr),
-      .i_wdata        (i_request_wdata[write_port]),
+      .i_wdata        (stage_data_r),
       .i_wmask        ('1),
       .i_poison       ('0),
       .o_rdata        (ram_rdata),
       .o_corrected    (ram_corrected),
       .o_uncorrectable(ram_uncorrectable)
   );
+
+  assign payload_uncorrectable = bypass_decode_r ? '0 : ram_uncorrectable;
 
   // issue in the cycle before the slot
   always_comb begin
@@ -249,7 +309,7 @@ module kl_slot_lane
       if (decide_hit[j]) begin
         decide_entry = head_entry[j];
         for (int unsigned w = 0; w < MASK_W; w++) begin
-          error_poison[w] = |(ram_uncorrectable & ERROR_MAP[j][w]);
+          error_poison[w] = |(payload_uncorrectable & ERROR_MAP[j][w]);
         end
       end
     end
@@ -339,7 +399,7 @@ module kl_slot_lane
       slot_tag_r    <= decide_entry.tag;
     end
     if (|issue && decide_entry.write) begin
-      slot_wdata_r <= ram_rdata;
+      slot_wdata_r <= bypass_decode_r ? stage_data_r : ram_rdata;
     end
   end
 
@@ -406,7 +466,7 @@ module kl_slot_lane
       payload_read_r <= 1'b0;
       decode_valid_r <= 1'b0;
     end else begin
-      payload_read_r <= payload_read;
+      payload_read_r <= ram_read;
       decode_valid_r <= payload_read_r;
     end
   end
@@ -438,7 +498,7 @@ module kl_slot_lane
 
     a_write_payload_read :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue[j] && head_entry[j].write |-> decode_valid_r && (decode_addr_r == {
+      issue[j] && head_entry[j].write |-> (decode_valid_r || bypass_decode_r) && (decode_addr_r == {
         MEMBER_W'(j), head_r[j]}));
 
     a_read_return :
@@ -455,6 +515,13 @@ module kl_slot_lane
 
   a_payload_port_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(payload_read && payload_write));
+
+  a_stage_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    payload_write |-> !stage_valid_r || ram_write);
+
+  a_stage_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_read_r |-> !payload_write);
 
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_valid_r));

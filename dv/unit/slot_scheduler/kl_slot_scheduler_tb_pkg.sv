@@ -378,6 +378,16 @@ package kl_slot_scheduler_tb_pkg;
     ecc_expect_t ecc_events[$];
     bit expect_ready[PORTS];
 
+    // A lane's accepted write reaches its payload ram at the first later cycle without a payload
+    // read. A payload read of that write before then keeps the lane from taking a write in the next
+    // cycle.
+    bit staged_valid[LANES];
+    int unsigned staged_memory[LANES];
+    int unsigned staged_seq[LANES];
+    bit lane_read[LANES];
+    bit lane_bypass[LANES];
+    bit bypass_before[LANES];
+
     // what the scheduler did, for the checks that do not use the model's timing
     int unsigned performed_cycle[int unsigned];
     int unsigned flip_count;
@@ -413,6 +423,18 @@ package kl_slot_scheduler_tb_pkg;
       rotation = 0;
       responses.delete();
       ecc_events.delete();
+      for (int unsigned l = 0; l < LANES; l++) begin
+        staged_valid[l]  = 1'b0;
+        lane_read[l]     = 1'b0;
+        lane_bypass[l]   = 1'b0;
+        bypass_before[l] = 1'b0;
+      end
+    endfunction
+
+    function bit staged(int unsigned memory, entry_t entry);
+      int unsigned l;
+      l = lane_of(memory);
+      return staged_valid[l] && staged_memory[l] == memory && staged_seq[l] == entry.seq;
     endfunction
 
     function bit idle();
@@ -609,12 +631,18 @@ package kl_slot_scheduler_tb_pkg;
       int unsigned slot;
       slot = int'(vif.slot);
       for (int unsigned p = 0; p < PORTS; p++) request[p] = observed_request(p);
-      for (int unsigned l = 0; l < LANES; l++) busy[l] = 1'b0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        busy[l] = bypass_before[l];
+        lane_read[l] = 1'b0;
+        lane_bypass[l] = 1'b0;
+      end
       for (int unsigned m = 0; m < MEMORIES; m++) begin
         if ((calendar_slot(
                 m
             ) + 13) % 16 == slot && queue[m].size() != 0 && queue[m][0].request.write) begin
           busy[lane_of(m)] = 1'b1;
+          lane_read[lane_of(m)] = 1'b1;
+          lane_bypass[lane_of(m)] = staged(m, queue[m][0]);
         end
       end
       for (int unsigned p = 0; p < PORTS; p++) begin
@@ -784,6 +812,11 @@ package kl_slot_scheduler_tb_pkg;
 
     // requests and flips taken at the edge that ends this cycle
     function void accept(int unsigned cycle);
+      bit staged_next[LANES];
+      for (int unsigned l = 0; l < LANES; l++) begin
+        staged_next[l] = staged_valid[l] && lane_read[l] && !lane_bypass[l];
+        bypass_before[l] = lane_bypass[l];
+      end
       for (int unsigned p = 0; p < PORTS; p++) begin
         request_t request;
         request = observed_request(p);
@@ -803,6 +836,9 @@ package kl_slot_scheduler_tb_pkg;
             entry.seq = write_seq;
             outstanding[write_seq] = 1'b1;
             write_seq++;
+            staged_next[lane_of(m)] = 1'b1;
+            staged_memory[lane_of(m)] = m;
+            staged_seq[lane_of(m)] = entry.seq;
           end
           push_count[m]++;
           accepted_count[p]++;
@@ -817,6 +853,7 @@ package kl_slot_scheduler_tb_pkg;
           end
         end
       end
+      for (int unsigned l = 0; l < LANES; l++) staged_valid[l] = staged_next[l];
       if (vif.flip_req_valid && vif.flip_req_ready) begin
         flip_t flip;
         flip.vrf = vif.flip_req_vrf;
@@ -832,7 +869,7 @@ package kl_slot_scheduler_tb_pkg;
       for (int unsigned m = 0; m < MEMORIES; m++) begin
         if (lane_of(m) == lane) begin
           foreach (queue[m][i]) begin
-            if (queue[m][i].request.write) begin
+            if (queue[m][i].request.write && !staged(m, queue[m][i])) begin
               queue[m][i].corrupt_cycle = cycle;
               queue[m][i].corrupt_word  = word;
               queue[m][i].corrupt_bits  = bits;
