@@ -217,3 +217,10 @@ synth-units:
 synth-breakdown: | $(SYN_DIR)
 	$(YOSYS) -q -l $(SYN_DIR)/breakdown.log -p 'script syn/breakdown.ys; tee -q -o $(SYN_DIR)/breakdown.txt stat'
 	python3 scripts/syn_breakdown.py $(SYN_DIR)/breakdown.txt
+
+# the same count for the write-slot scheduler at the full size
+.PHONY: synth-breakdown-slot_scheduler
+synth-breakdown-slot_scheduler: | $(SYN_DIR)
+	$(YOSYS) -q -l $(SYN_DIR)/breakdown_slot_scheduler.log \
+	  -p 'script syn/breakdown_slot_scheduler.ys; tee -q -o $(SYN_DIR)/breakdown_slot_scheduler.txt stat'
+	python3 scripts/syn_breakdown.py $(SYN_DIR)/breakdown_slot_scheduler.txt

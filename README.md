@@ -100,20 +100,31 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 4,019 | 0 | +1,058.5 ps | `i_valid[1]` to `o_ready[0]`, 3 (11) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
-| Write-slot scheduler (`slot_scheduler`) | 179,749 | 152 | +53.4 ps | `i_slot[0]` to a `u_wide_lane.u_payload_ram` macro, 26 (51) |
+| Write-slot scheduler (`slot_scheduler`), before the staged payload write | 179,749 | 152 | +53.4 ps | `i_slot[0]` to a `u_wide_lane.u_payload_ram` macro, 26 (51) |
 | Record agent (`record_agent`) | fails in synthesis | | | |
 | Root publisher with the root builder (`root_publisher`) | fails in synthesis | | | |
-| Node allocator, 45 classes (`node_alloc`) | not run | | | |
-| Change engine with the cluster builder (`change_engine`) | not run | | | |
+| Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | not measured, the timing step was stopped | |
+| Change engine with the cluster builder (`change_engine`) | did not finish (stopped in gate mapping after 110 minutes) | | | |
 
 The update-side units take the sizes that `kl_lpm` gives them. Five of the nine finished and
-meet 2.78 ns. The write-slot scheduler has the least margin: its worst data paths start at the slot
-number input (`i_slot[0]`, a front-end register) and pass the slot arbitration and the SECDED write
-encoder to a lane's payload macro, with +53.4 ps left after the input budget, and its report of
-worst output paths had not finished. The record agent and the root publisher stop in the flow's
-memory check before mapping, because flop arrays outside the RAM wrapper (the record agent's
-per-slot beat valid and dirty arrays, 32 rows of 256 bits) are inferred as memories over the
-4,096-bit limit. The node allocator and the change engine were not run.
+meet 2.78 ns. The write-slot scheduler had the least margin: its worst data paths started at the
+slot number input (`i_slot[0]`, a front-end register) and passed the slot arbitration and the
+SECDED write encoder to a lane's payload macro, with +53.4 ps left after the input budget, and its
+report of worst output paths had not finished. Each lane now holds an accepted write in a stage
+register for a cycle and registers its slot hits one cycle ahead, so the arbitration ends at the
+stage register and the encoder starts from it. The row above is the run before that change, and
+`make synth-unit-slot_scheduler` has not been run since. The record agent and the root publisher
+stop in the flow's memory check before mapping, because flop arrays outside the RAM wrapper (the
+record agent's per-slot beat valid and dirty arrays, 32 rows of 256 bits) are inferred as memories
+over the 4,096-bit limit.
+
+The node allocator passes the memory check and maps in 34 minutes of gate mapping (ABC) to 158,589
+cells with 437 `fakeram7_2048x39` and 316 `fakeram_512x8` macros. Its timing step was stopped
+during pre-placement buffering, so no slack was measured. Before buffering its worst path runs from
+`i_free_unit` through the SECDED encoder of class 44's list RAM to the data pins of that RAM's 254
+macros, an unbuffered fanout that buffering will split. The change engine also passes the memory
+check, but gate mapping of its 276,367 generic gates had not finished after 97 minutes, and the run
+was stopped at 110 minutes, so it has no result.
 
 Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
@@ -145,6 +156,21 @@ per root). Building them from `fakeram7_2048x39` (32 banks of two columns) would
 1,700 gates and 768 macros fewer in total, for 20% more macro area (9% with halos). That change is
 not made, because it trades silicon area for layout effort.
 
+### Where the write-slot scheduler's cells are
+
+`make synth-breakdown-slot_scheduler` counts 173,633 Yosys generic gates in the scheduler at the
+full size, with the staged payload write. Most of them move data rather than decide anything: each
+lane selects the accepted port's payload and merges the read data of its members, and the
+scheduler routes every lane's response to five ports of full request width.
+
+| Part of the write-slot scheduler | Generic gates |
+| --- | --- |
+| Lane logic (port select, read merge, stage, slot and response registers), wide lane 35,150, each fence lane 17,163, each run lane about 12,600 | 94,613 |
+| SECDED codecs of the five payload RAMs (40 decoders, 80 encoders) | 41,736 |
+| Scheduler logic (admission and the response routing to the ports) | 32,139 |
+| Payload RAM wrappers without their codecs | 3,935 |
+| Flip ordering | 1,210 |
+
 ### Layout plan
 
 `make pnr` is not built yet. It will lay out the stage memories at 1K lines, as the requirements
@@ -161,6 +187,14 @@ is about nine times the 40,000-cell limit for one layout. The root stage is over
 | Each direct-root RAM wrapper (one layout, four instances) | 15,836 gates, 256 macros |
 | Root run RAM wrapper | 21,751 gates |
 | Rest of the root stage, with the RAM wrappers above as macros | 27,177 gates |
+
+The write-slot scheduler is over the limit as a unit, so it will be laid out one level down, with
+the lanes as macros in a layout of the scheduler logic and the flip ordering (33,349 gates). Each
+fence lane with its payload RAM is 23,150 gates and each run lane 18,591. The wide lane with its
+RAM is 56,873 gates, so its payload RAM wrapper (21,723 gates with the codecs) is laid out apart
+from the lane logic (35,150 gates). The node allocator (158,589 cells) is also over the limit and
+will be laid out by groups of classes, because every class is a separate free list with its own
+RAM.
 
 The unit layouts are timed against the port budgets, and the paths between them are bounded as
 above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage) may need to be split.
