@@ -124,7 +124,14 @@ during pre-placement buffering, so no slack was measured. Before buffering its w
 `i_free_unit` through the SECDED encoder of class 44's list RAM to the data pins of that RAM's 254
 macros, an unbuffered fanout that buffering will split. The change engine also passes the memory
 check, but gate mapping of its 276,367 generic gates had not finished after 97 minutes, and the run
-was stopped at 110 minutes, so it has no result.
+was stopped at 110 minutes, so it has no result. A count with the hierarchy kept (the script of
+`make synth-breakdown-slot_scheduler` with `kl_change_engine` as top) gives 390,114 generic gates,
+of which 327,505 are the eight change contexts, each with its own walk (`kl_change_walk`, 17,558
+gates, 11,416 of them multiplexers), level builder (`kl_change_level`, 14,453) and context control
+(about 8,900). The multiplexers select the level slot, record and beat word by registered indices
+(`record_r[level_r]`, `old_r[...]`, `beat_word(beat_data_r, ...)`) in every context. The cluster
+builder with its RAMs is about 40,000 gates. The engine will have to be synthesized by context, or
+the per-context selects shared, before it can be mapped in one run.
 
 Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
