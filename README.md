@@ -113,7 +113,8 @@ SECDED write encoder to a lane's payload macro, with +53.4 ps left after the inp
 report of worst output paths had not finished. Each lane now holds an accepted write in a stage
 register for a cycle and registers its slot hits one cycle ahead, so the arbitration ends at the
 stage register and the encoder starts from it. The row above is the run before that change, and
-`make synth-unit-slot_scheduler` has not been run since. The record agent and the root publisher
+`make synth-unit-slot_scheduler` has not been run since. The write-slot port multiplexer now takes
+its round robin from `kl_change_arbiter`, and its row is also from before that change. The record agent and the root publisher
 stop in the flow's memory check before mapping, because flop arrays outside the RAM wrapper (the
 record agent's per-slot beat valid and dirty arrays, 32 rows of 256 bits) are inferred as memories
 over the 4,096-bit limit.
