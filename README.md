@@ -199,12 +199,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   synthesis builds, with behavioural macro columns in place of the platform's macros.
 - The initialization pass after reset, the CSR map, the command FIFO, the completion FIFO and the
   interrupt.
-- Build B's host-route table (`kl_host_table`): IPv4 /32 and IPv6 /128 route commands go to the
-  four-way cuckoo table first, with relocation chains of up to eight moves that copy before they
-  clear, and fall to the trie when the table has no place, or when the trie already holds host
-  routes. Changes outside a transaction are published by a step of the VRF's host-route generation
-  (`kl_host_generation`), changes inside one by the commit's flip, and settled or cleared slots are
-  reused only after the grace period. Completions use the dispatcher's ordinary completion path.
+- Build B's host-route table (`kl_host_table`) with its unit testbench. IPv4 /32 and IPv6 /128
+  route commands are sent to the table first (`kl_cmd_dispatch`, `kl_host_generation`), with
+  relocation chains of up to eight moves that copy before they clear, and fall to the trie when the
+  table has no place or already holds the route elsewhere. Changes outside a transaction publish by a
+  step of the VRF's host-route generation, changes inside one with the commit's flip, and their
+  completions use the dispatcher's ordinary completion path. This path passes lint in both builds,
+  but its top-level tests have not run yet (see known issues).
 - Murphi models of the publication and reclamation protocol: every design configuration passes
   `make model`, and `make model-variants` shows each removed rule failing.
 
@@ -256,6 +257,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   is not measured.
 - When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
   known and stay allocated. A failed add can leave an empty /8 sub-record linked in its top record.
+- The build B top-level host-route tests (`host_random`, `host_full`, `host_readd`, `host_txn`,
+  `host_dual_family`, `host_generation_wrap` in `dv/tests/top_b.list`) have not been run, and
+  neither have build A's top-level tests since the dispatcher and `kl_lpm` changed for them: the
+  top-level builds did not finish on the shared machine in the session that wrote them. The
+  host-route unit tests and lint of both builds were run.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
