@@ -226,7 +226,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; record agent and root publisher fail synthesis on the memory limit; node allocator and change engine not run | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 48 rows: 44 killed (two of them, the change engine's, against a test that already fails, so they do not count yet), 1 proved equivalent by eqy, 2 waived, 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 54 rows: 48 killed (two of them, the change engine's, against a test that already fails, so they do not count yet), 1 proved equivalent by eqy, 2 waived, 2 survived (M50, M54 in the host-route updater), 1 does not build | `make mutants` |
 
 ## Known issues
 
@@ -262,6 +262,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   neither have build A's top-level tests since the dispatcher and `kl_lpm` changed for them: the
   top-level builds did not finish on the shared machine in the session that wrote them. The
   host-route unit tests and lint of both builds were run.
+- Mutants M50 and M54 in `kl_host_update.sv` survive the host-route unit tests (random and
+  readd): each leaves a guarded rewrite or a flag that the next request clears, and neither has a
+  killing test or an equivalence proof yet, so `make mutants` fails on them.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
