@@ -246,12 +246,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   synthesis builds, with behavioural macro columns in place of the platform's macros.
 - The initialization pass after reset, the CSR map, the command FIFO, the completion FIFO and the
   interrupt.
-- Build B's host-route table (`kl_host_table`): IPv4 /32 and IPv6 /128 route commands go to the
-  four-way cuckoo table first, with relocation chains of up to eight moves that copy before they
-  clear, and fall to the trie when the table has no place, or when the trie already holds host
-  routes. Changes outside a transaction are published by a step of the VRF's host-route generation
-  (`kl_host_generation`), changes inside one by the commit's flip, and settled or cleared slots are
-  reused only after the grace period. Completions use the dispatcher's ordinary completion path.
+- Build B's host-route table (`kl_host_table`) with its unit testbench. IPv4 /32 and IPv6 /128
+  route commands are sent to the table first (`kl_cmd_dispatch`, `kl_host_generation`), with
+  relocation chains of up to eight moves that copy before they clear, and fall to the trie when the
+  table has no place or already holds the route elsewhere. Changes outside a transaction publish by a
+  step of the VRF's host-route generation, changes inside one with the commit's flip, and their
+  completions use the dispatcher's ordinary completion path. This path passes lint in both builds,
+  but its top-level tests have not run yet (see known issues).
 - Murphi models of the publication and reclamation protocol: every design configuration passes
   `make model`, and `make model-variants` shows each removed rule failing.
 
@@ -273,7 +274,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; record agent and root publisher fail synthesis on the memory limit; node allocator and change engine not run | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 48 rows: 44 killed (two of them, the change engine's, against a test that failed at the time and passes now, not rerun since), 1 proved equivalent by eqy, 2 waived, 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 58 rows: 51 killed (two of them, the change engine's, against a test that failed at the time and passes now, not rerun since), 1 proved equivalent by eqy, 3 waived, 2 survived (M50, M54 in the host-route updater), 1 does not build | `make mutants` |
 
 ## Known issues
 
@@ -310,6 +311,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
 - When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
   known and stay allocated. A failed add can leave an empty /8 sub-record linked in its top record.
+- The build B top-level host-route tests (`host_random`, `host_full`, `host_readd`, `host_txn`,
+  `host_dual_family`, `host_generation_wrap` in `dv/tests/top_b.list`) have not been run, and
+  neither have build A's top-level tests since the dispatcher and `kl_lpm` changed for them: the
+  top-level builds did not finish on the shared machine in the session that wrote them. The
+  host-route unit tests and lint of both builds were run.
+- Mutants M50 and M54 in `kl_host_update.sv` survive the host-route unit tests (random and
+  readd): each leaves a guarded rewrite or a flag that the next request clears, and neither has a
+  killing test or an equivalence proof yet, so `make mutants` fails on them.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
