@@ -214,6 +214,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,083 | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured yet (test written, not run) | `make test` (`top_ipv6_cmd_burst_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
@@ -249,6 +250,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   at once when the leaf-backed class is small. A change context lists the units it creates and
   unlinks in two 40-entry lists, enough for IPv4; a deep IPv6 change through many fence nodes can
   need more.
+- The IPv6 route-change tests (`ipv6_cmd_*` in `dv/tests/top.list`) and the IPv6 burst have not
+  been run yet, because the top-level testbench build did not finish in the session that wrote them.
+  Their results are unknown, so none is marked as a known failure.
 - The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
   that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
   eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
