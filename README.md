@@ -251,8 +251,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   unlinks in two 40-entry lists, enough for IPv4; a deep IPv6 change through many fence nodes can
   need more.
 - The IPv6 route-change tests (`ipv6_cmd_*` in `dv/tests/top.list`) and the IPv6 burst have not
-  been run yet, because the top-level testbench build did not finish in the session that wrote them.
-  Their results are unknown, so none is marked as a known failure.
+  been run yet, because the top-level testbench build that includes them has not completed. Their
+  results are unknown, so none is marked as a known failure.
 - The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
   that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
   eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
@@ -262,7 +262,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
   reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
   the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
-  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
+  four direct roots are taken by the largest VRFs. The count takes the overlays of the four
+  direct-root tables as drained, which the specification requires and the RTL does not do yet (see
+  above), so today those four tables do not fit at all. The RTL defaults are unchanged.
 - When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
   known and stay allocated. A failed add can leave an empty /8 sub-record linked in its top record.
 - Build B's host-route table is searched by every lookup, but its request port is tied idle in
