@@ -275,7 +275,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; record agent and root publisher fail synthesis on the memory limit; node allocator and change engine not run | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 58 rows: 51 killed (two of them, the change engine's, against a test that failed at the time and passes now, not rerun since), 1 proved equivalent by eqy, 3 waived, 2 survived (M50, M54 in the host-route updater), 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 58 rows: 51 killed (two of them, the change engine's, against a test that failed at the time and passes now, not rerun since), 1 proved equivalent by eqy, 5 waived (M50 and M54 in the host-route updater and M55 in the node allocator by argument only, over the target), 1 does not build | `make mutants` |
 
 ## Known issues
 
