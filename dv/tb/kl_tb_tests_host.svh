@@ -64,7 +64,7 @@ virtual class kl_tb_host_test extends kl_tb_command_test;
       send(route_command(OP_ROUTE_ADD, vrf, address, length, routes.result(), family), wait_done);
       if (family == FAMILY_IPV6) begin
         key = tb_route_key(length, address);
-        env.lookup.generator.keys6[vrf].push_back(key);
+        env.lookup.generator.add_key6(vrf, key);
       end
     end else if (kl_tb_random::chance(50)) begin
       send(route_command(OP_ROUTE_MODIFY, vrf, address, length, routes.result(), family),
