@@ -16,6 +16,9 @@ class kl_tb_command_agent;
   // state
   bit running;
   bit pushing;
+  // completions are left in the FIFO while set; collecting is high while one is being taken
+  bit hold_completions;
+  bit collecting;
   int unsigned credit;
   bit [31:0] staged[COMMAND_WORDS];
   bit [15:0] next_tag;
@@ -177,12 +180,15 @@ class kl_tb_command_agent;
       end else begin
         env.wait_cycles(kl_tb_random::range(1, int'(poll_max)));
       end
+      while (hold_completions) env.wait_cycles(1);
+      collecting = 1;
       env.read_ok(REG_CPL_COUNT, count);
       polls++;
       if (count > 64) kl_tb_report::fail($sformatf("CPL_COUNT read %0d", count));
       // o_irq is registered, so it can still be high just after the last pop
       if (use_interrupt && count == 0) env.wait_cycles(4);
       for (int unsigned i = 0; i < count; i++) take_one();
+      collecting = 0;
     end
   endtask
 

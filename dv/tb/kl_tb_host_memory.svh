@@ -32,6 +32,13 @@ class kl_tb_host_memory;
   int unsigned beats_read;
   int unsigned beats_written;
 
+  // After a reset the block reads nothing it has not written since. With the check on, a reset
+  // scrambles every stored beat, so that old content cannot pass for good data, and a read of a beat
+  // not written since the last reset fails the test.
+  bit check_unwritten;
+  bit written[bit [59:0]];
+  int unsigned resets;
+
   function new(virtual kl_tb_axi_if vif);
     this.vif = vif;
     reset();
@@ -43,6 +50,9 @@ class kl_tb_host_memory;
     read_active = null;
     write_addresses.delete();
     write_responses.delete();
+    written.delete();
+    resets++;
+    if (check_unwritten) foreach (memory[beat]) memory[beat] = ~memory[beat] ^ {4{32'(beat)}};
   endfunction
 
   function void sample (longint at);
@@ -62,6 +72,15 @@ class kl_tb_host_memory;
 
     // read data
     if (vif.rvalid && vif.rready) begin
+      if (check_unwritten && read_active.response == 2'b00) begin
+        bit [63:0] beat_address;
+        beat_address = read_active.address + 64'(16 * read_active.beat);
+        if (!written.exists(beat_address[63:4]))
+          kl_tb_report::fail($sformatf(
+                             "host memory: beat %0h (record offset %0h, beat %0d of a read of %0d at %0h) read at edge %0d, not written since reset %0d",
+                             beat_address, beat_address[11:0], read_active.beat, read_active.length,
+                             read_active.address, at, resets));
+      end
       beats_read++;
       read_active.beat++;
       if (read_active.beat == read_active.length) read_active = null;
@@ -107,6 +126,7 @@ class kl_tb_host_memory;
     value = memory.exists(address[63:4]) ? memory[address[63:4]] : '0;
     for (int unsigned b = 0; b < 16; b++) if (strobe[b]) value[8*b+:8] = data[8*b+:8];
     memory[address[63:4]] = value;
+    if (strobe != 0) written[address[63:4]] = 1;
   endfunction
 
   function void drive(bit in_reset, longint now);

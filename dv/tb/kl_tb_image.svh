@@ -35,6 +35,12 @@ class kl_tb_image;
   // injected bit flips per word
   int unsigned errors[kl_tb_word_ref_t];
 
+  // Live mode reads every line that a walk touches from the RAM models and decodes it, for tables
+  // that the block built itself. Words that did not decode clean are kept with their state (1
+  // corrected, 2 uncorrectable).
+  bit live;
+  int unsigned live_status[kl_tb_word_ref_t];
+
   function new(virtual kl_tb_backdoor_if backdoor);
     this.backdoor = backdoor;
     clear();
@@ -61,6 +67,61 @@ class kl_tb_image;
     foreach (next_hop[i]) next_hop[i] = NEXT_HOP_ENTRY_W'(ACTION_DROP);
     foreach (bank[i]) bank[i] = 1'b0;
     errors.delete();
+    live_status.delete();
+  endfunction
+
+  // one line from the RAM model into the copy, corrected, with the state of each word
+  function void fetch(kl_tb_memory_e memory, int unsigned unit, int unsigned line);
+    kl_tb_raw_t raw;
+    kl_tb_data_t data;
+    kl_tb_word_t word;
+    kl_tb_word_ref_t target;
+    int unsigned width;
+    int unsigned code_w;
+    int unsigned state;
+    if (!live || line >= tb_lines(memory)) return;
+    width = tb_word_w(memory);
+    code_w = codeword_w(memory);
+    raw = backdoor.read_raw(int'(memory), int'(unit), int'(line));
+    data = '0;
+    for (int unsigned w = 0; w < tb_words(memory); w++) begin
+      state = kl_tb_secded::decode(kl_tb_codeword_t'(raw >> (w * code_w)) &
+                                   ~(~kl_tb_codeword_t'(0) << code_w), width, word);
+      data |= kl_tb_data_t'(word) << (w * width);
+      target = tb_word_ref(memory, unit, line, w);
+      if (state == 0) live_status.delete(target);
+      else live_status[target] = state;
+    end
+    put(memory, unit, line, data);
+  endfunction
+
+  function void fetch_bank(int unsigned vrf);
+    if (live) bank[vrf] = backdoor.bank(int'(vrf));
+  endfunction
+
+  // 0 clean, 1 corrected, 2 uncorrectable, as the last fetch or the injections say
+  function int unsigned word_state(kl_tb_word_ref_t target);
+    int unsigned bits;
+    if (live) return live_status.exists(target) ? live_status[target] : 0;
+    bits = error_bits(target);
+    return bits >= 2 ? 2 : bits;
+  endfunction
+
+  // the stored codeword of one word, and its state read now
+  function kl_tb_raw_t stored_codeword(kl_tb_word_ref_t target);
+    kl_tb_memory_e memory;
+    int unsigned code_w;
+    memory = kl_tb_memory_e'(target.memory);
+    code_w = codeword_w(memory);
+    return (backdoor.read_raw(int'(memory), int'(target.unit), int'(target.line)) >>
+            (target.word * code_w)) & ~(~kl_tb_raw_t'(0) << code_w);
+  endfunction
+
+  function int unsigned stored_state(kl_tb_word_ref_t target, output kl_tb_word_t data);
+    kl_tb_memory_e memory;
+    memory = kl_tb_memory_e'(target.memory);
+    return kl_tb_secded::decode(kl_tb_codeword_t'(stored_codeword(target)), tb_word_w(memory),
+                                data);
   endfunction
 
   function kl_tb_data_t get(kl_tb_memory_e memory, int unsigned unit, int unsigned line);

@@ -126,8 +126,8 @@ class kl_tb_lookup_agent;
     // A lookup is classified at the edge after its admission, where it samples its descriptor, so
     // a flip landing in between is seen as the block sees it.
     if (unclassified != null) begin
-      void'(model.walker.lookup(unclassified.vrf, unclassified.family, unclassified.address,
-                                unclassified.hash));
+      unclassified.ecc_at_admission = model.walker.lookup(
+          unclassified.vrf, unclassified.family, unclassified.address, unclassified.hash).ecc_error;
       unclassified.recirculated = model.walker.recirculated;
       if (unclassified.recirculated) begin
         reentries.push_back(unclassified.admitted + TB_REENTRY_DELAY);

@@ -7,6 +7,7 @@ class kl_tb_lookup_request;
   longint admitted;
   longint presented;
   bit recirculated;
+  bit ecc_at_admission;
 
   function string show();
     if (family == FAMILY_IPV4)

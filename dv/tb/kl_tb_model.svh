@@ -22,6 +22,7 @@ class kl_tb_model;
   int unsigned only_older;
   int unsigned only_newer;
   int unsigned ecc_punts;
+  int unsigned ecc_window;
 
   function new(kl_tb_walker walker);
     this.walker = walker;
@@ -97,6 +98,30 @@ class kl_tb_model;
     );
   endfunction
 
+  // In live mode a punt with the ECC flag is right when the walk of the RAM contents, at admission
+  // or at the response, met an uncorrectable word, and a lookup whose walk met one at both times must
+  // punt. Everything else goes on to the version check.
+  function string live_ecc(kl_tb_lookup_request request, kl_tb_lookup_response got);
+    bit now;
+    now = walker.lookup(request.vrf, request.family, request.address, request.hash).ecc_error;
+    if (got.ecc_error) begin
+      if (!got.same(kl_tb_lookup_response::ecc_punt()))
+        return $sformatf("%s admitted at %0d: ECC flag with %s, which is not the punt", request.show(),
+                         request.admitted, got.show());
+      if (!now && !request.ecc_at_admission)
+        return $sformatf("%s admitted at %0d: got %s, but its walk reads no uncorrectable word",
+                         request.show(), request.admitted, got.show());
+      checked++;
+      ecc_punts++;
+      return "";
+    end
+    if (now && request.ecc_at_admission)
+      return $sformatf("%s admitted at %0d: got %s without the ECC flag, but its walk reads an uncorrectable word",
+                       request.show(), request.admitted, got.show());
+    if (now || request.ecc_at_admission) ecc_window++;
+    return "";
+  endfunction
+
   // "" when the response fits some open version, otherwise the reason
   function string check(kl_tb_lookup_request request, kl_tb_lookup_response got, longint responded);
     kl_tb_version list[$];
@@ -111,6 +136,10 @@ class kl_tb_model;
     int unsigned vrf;
 
     vrf = request.vrf;
+    if (walker.image.live) begin
+      wanted = live_ecc(request, got);
+      if (wanted != "" || got.ecc_error) return wanted;
+    end
     if (commands.manages(vrf)) begin
       results.prune(request.admitted);
       checked++;
@@ -127,7 +156,7 @@ class kl_tb_model;
     list = versions[vrf];
 
     ecc_hit = 0;
-    if (walker.image.has_uncorrectable())
+    if (!walker.image.live && walker.image.has_uncorrectable())
       ecc_hit = walker.lookup(vrf, request.family, request.address, request.hash).ecc_error;
 
     k_low  = results.applied_by(request.admitted);

@@ -50,6 +50,7 @@ class kl_tb_walker;
     chosen = '0;
     line   = node.line;
     if (node.format == FORMAT_FENCE) begin
+      image.fetch(TB_ROOT_FENCE, 0, line);
       fence = root_fence_line_t'(image.root_fence[line]);
       for (int unsigned w = 0; w < 4; w++) use_word(TB_ROOT_FENCE, 0, line, w);
       selected = -1;
@@ -62,6 +63,7 @@ class kl_tb_walker;
     end else begin
       use_node(TB_ROOT_RUN, 0, node);
     end
+    image.fetch(TB_ROOT_RUN, 0, line);
     selected = -1;
     for (int unsigned i = first_entry(node); i < first_entry(node) + entry_count(node); i++) begin
       entry = root_entry_t'(image.root_run[line][i*ROOT_ENTRY_W+:ROOT_ENTRY_W]);
@@ -96,6 +98,8 @@ class kl_tb_walker;
     key = family == FAMILY_IPV4 ? {address[127:96], 96'b0} : address;
 
     // descriptor
+    image.fetch_bank(vrf);
+    image.fetch(TB_DESCRIPTOR, 0, kl_tb_image::descriptor_line(image.bank[vrf], vrf, family));
     descriptor = image.active_descriptor(vrf, family);
     use_word(TB_DESCRIPTOR, 0, kl_tb_image::descriptor_line(image.bank[vrf], vrf, family), 0);
     if (!descriptor.valid) return finish(kl_tb_lookup_response::miss(descriptor.miss_action));
@@ -103,6 +107,7 @@ class kl_tb_walker;
     // direct entry and root node
     direct_entry = '0;
     if (descriptor.direct) begin
+      image.fetch(TB_DIRECT, descriptor.direct_index, key[127:112]);
       direct_entry = direct_entry_t'(image.direct[descriptor.direct_index][key[127:112]]);
       use_word(TB_DIRECT, descriptor.direct_index, key[127:112], 0);
     end
@@ -150,6 +155,7 @@ class kl_tb_walker;
     if (best_result[RESULT_W-1]) begin
       next_hop = group_member(best_result[ECMP_GROUP_W-1:0], hash);
     end
+    image.fetch(TB_NEXT_HOP, 0, next_hop);
     action = action_e'(image.next_hop[next_hop][1:0]);
     use_word(TB_NEXT_HOP, 0, next_hop, 0);
     response = kl_tb_lookup_response::make(action, next_hop, 1, best_length, 0);
@@ -161,6 +167,8 @@ class kl_tb_walker;
     bit [7:0] h;
     int unsigned member;
     h = kl_tb_ecmp_group::fold(hash);
+    image.fetch(TB_ECMP_BOUNDARY, 0, group);
+    image.fetch(TB_ECMP_MEMBER, 0, group);
     last_member = image.ecmp_boundary[group][509:504];
     member = 0;
     for (int unsigned i = 0; i < ECMP_BOUNDARIES; i++) begin
@@ -196,6 +204,7 @@ class kl_tb_walker;
 
     // fence read
     if (node.format == FORMAT_FENCE) begin
+      image.fetch(TB_WALK_FENCE, stage, line);
       fence = walk_fence_line_t'(image.walk_fence[stage][line]);
       for (int unsigned w = 0; w < 4; w++) use_word(TB_WALK_FENCE, stage, line, w);
       if (fence.header.valid) begin
@@ -215,6 +224,7 @@ class kl_tb_walker;
     end
 
     // run read
+    image.fetch(TB_WALK_RUN, stage, line);
     for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
       entries[i] = walk_entry_t'(image.walk_run[stage][line][i*WALK_ENTRY_W+:WALK_ENTRY_W]);
     end
@@ -252,6 +262,7 @@ class kl_tb_walker;
       end
       ENTRY_CHILD_LEAF: begin
         // the leaf line at the run line's address, only the word of this entry
+        image.fetch(TB_WALK_LEAF, stage, line);
         leaf = walk_leaf_t'(image.walk_leaf[stage][line][selected*WALK_LEAF_W+:WALK_LEAF_W]);
         use_word(TB_WALK_LEAF, stage, line, selected / 4);
         best_valid = 1;
@@ -266,7 +277,7 @@ class kl_tb_walker;
 
   // an uncorrectable word on the path turns the answer into a punt
   local function bit path_error();
-    foreach (used[i]) if (image.error_bits(used[i]) >= 2) return 1;
+    foreach (used[i]) if (image.word_state(used[i]) == 2) return 1;
     return 0;
   endfunction
 
