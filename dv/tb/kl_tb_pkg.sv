@@ -144,6 +144,8 @@ package kl_tb_pkg;
   `include "kl_tb_tests_command.svh"
   `include "kl_tb_tests_churn.svh"
   `include "kl_tb_tests_scrub.svh"
+  `include "kl_tb_tests_errors.svh"
+  `include "kl_tb_tests_reset.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

@@ -534,6 +534,42 @@ class kl_tb_tests;
         kl_tb_test_scrub_correct test = new(env);
         return test;
       end
+      "ecc_random": begin
+        kl_tb_test_ecc_random test = new(env);
+        return test;
+      end
+      "ecc_replace_line": begin
+        kl_tb_test_ecc_replace_line test = new(env);
+        return test;
+      end
+      "ecc_ancestor_copy": begin
+        kl_tb_test_ecc_ancestor_copy test = new(env);
+        return test;
+      end
+      "ecc_ecmp_replace": begin
+        kl_tb_test_ecc_ecmp_replace test = new(env);
+        return test;
+      end
+      "ecc_descriptor_rewrite": begin
+        kl_tb_test_ecc_descriptor_rewrite test = new(env);
+        return test;
+      end
+      "ecc_command_fifo": begin
+        kl_tb_test_ecc_command_fifo test = new(env);
+        return test;
+      end
+      "scrub_slots": begin
+        kl_tb_test_scrub_slots test = new(env);
+        return test;
+      end
+      "scrub_pass_churn": begin
+        kl_tb_test_scrub_pass_churn test = new(env);
+        return test;
+      end
+      "reset_churn": begin
+        kl_tb_test_reset_churn test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
