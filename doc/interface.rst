@@ -822,7 +822,10 @@ The block has one clock domain and one reset. While ``i_rst_n`` is low no port a
 valid are low, and ``o_rsp_valid``, ``o_s_axil_bvalid``, ``o_s_axil_rvalid`` and ``o_irq`` are low.
 A reset drops every lookup in flight (their responses are never given), every command in the FIFO,
 every completion, every open transaction, every register, and every table. No AXI master transaction
-survives a reset, so the host-memory slave must be reset with the block.
+survives a reset, so the host-memory slave must be reset with the block. The slave then gives no
+read data and no write response for a request it accepted before the reset, and the block's
+behaviour is not defined if one arrives. A write that was in flight at the reset may or may not have
+reached host memory, which makes no difference because the record area is ignored after a reset.
 
 After reset the initialization pass writes every line of every internal RAM with an empty value and
 good check bits, one line per cycle in every RAM at once. It takes as many cycles as the deepest RAM
