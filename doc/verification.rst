@@ -431,6 +431,92 @@ and ends by checking ``CMD_ACCEPTED`` and ``CMD_FAILED`` against the agent's cou
 zero, ``IRQ_STATUS`` bit 0 clear, ``CMD_FREE`` 64, the ``STATUS`` error bits and FIFO levels zero,
 and ``HOST_ERRORS`` zero unless errors were injected.
 
+Error and reset tests
+---------------------
+
+These tests inject errors into tables that the block built itself, so the testbench cannot know
+the lines from its own images. Its walker then runs in live mode: for every line that a walk
+touches it reads the codewords from the RAM model's array, decodes them with the testbench's own
+SECDED decoder, and walks the corrected data by the microarchitecture's formats. A lookup is walked
+so at the edge after its admission and again at its response. A response with the ECC flag must be
+exactly the ECC punt, and is accepted only when one of the two walks met an uncorrectable word. A
+lookup whose two walks both met one must punt. Every other response goes to the command model as
+usual, so a word read as good garbage shows up as a wrong answer. Where a test needs an update to
+rebuild a word rather than poison it, it checks that the walks of the affected addresses meet no
+uncorrectable word once the change has completed, because the scoreboard alone would accept a
+poisoned word's punts.
+
+The host memory model can check the rule that no record is read before it is written since the
+reset. With the check on, a reset scrambles every stored beat, and a read of a beat that was not
+written since the last reset (or since the start) fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ecc_random``
+     - Three compact VRFs built by 550 changes. With the scrubber off and no other traffic, a
+       single-bit and then a double-bit error in a word that a lookup reads, in each memory kind
+       that the tables reach (descriptor, root fence and run lines, walk fence, run and leaf lines,
+       ECMP members and boundaries, next hops), three lookups through it, and the exact counts: each
+       read of the line adds one to ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE``, ``ECC_LAST`` names
+       the memory and line, and the three lookups punt. Then 500 changes under full-rate lookups
+       with the scrubber on and a random error every five changes, single or double, in a word that
+       a lookup reads or in any line of any lookup memory (direct roots included). Every response
+       is checked as above, ``ECC_UNCORRECTABLE`` must be at least the number of punts, and
+       ``ECC_LAST`` must name a line that was injected or still decodes uncorrectable.
+   * - ``ecc_replace_line``
+     - A double-bit error in the stage-1 node of a /16 with six /24 routes: lookups through it punt.
+       A seventh /24 in the cluster replaces the node. After its completion the walk is clean and no
+       lookup of the /16 punts. Changes in other VRFs continue until the old line is written again
+       (at most 3,000), and the word must then decode clean.
+   * - ``ecc_ancestor_copy``
+     - A double-bit error in the stage-1 node above a stage-2 node, then a change inside the stage-2
+       cluster, which copies the stage-1 node. The specification has the copy fall back to a
+       rebuild from the record, so no walk of the /16 may meet an uncorrectable word afterwards.
+   * - ``ecc_ecmp_replace``
+     - Eight-member groups with equal weights. A member replacement over a line with another member
+       uncorrectable: that member still decodes uncorrectable (written poisoned), the replaced one
+       is clean with its new next hop, the rest unchanged. Replacing the bad member makes it clean.
+       A member replacement over an uncorrectable boundary word, and a weight write over an
+       uncorrectable member, keep those words uncorrectable. Lookups of every member after each
+       step.
+   * - ``ecc_descriptor_rewrite``
+     - A double-bit error in the active IPv4 descriptor of a VRF: its lookups punt. A root-level
+       change publishes descriptors written from the publisher's copy, so the new active word is
+       clean and nothing punts. The next change rewrites the old, bad word before flipping to it.
+       A double-bit error in the pending bank is overwritten by the next change.
+   * - ``ecc_command_fifo``
+     - Six commands pushed during the initialization pass, a double-bit error in entry 2 and a
+       single-bit error in entry 3 before the pass ends. Entry 2 completes with ``ECC``, the others
+       with ``OK``, ``CMD_FAILED`` is 1, ``ECC_LAST`` names memory 27 line 2, ``ECC_CORRECTED`` is
+       not zero, and lookups see every route but the failed one.
+   * - ``scrub_slots``
+     - The same 150 route changes (one every 1,440 cycles), lookups and host-memory latencies, run
+       from a reset with the scrubber off and again with it on, with the random generator reseeded
+       at the same edge after the reset. Because the specification says that update traffic loses
+       no write slot to the scrubber, every change must complete at the same edge in both runs.
+   * - ``scrub_pass_churn``
+     - One scrubber pass with a route change every 1,440 cycles (250,000 per second at 360 MHz),
+       timed as in ``scrub_correct`` and compared with the specification's figure for two slots of
+       the slowest write-slot cycle per change, scaled to the testbench's sizes.
+   * - ``reset_churn``
+     - Three resets (one of a single cycle) with route changes in flight: commands in the FIFO and
+       in the contexts, host-memory reads and writes outstanding, a transaction open with staged
+       changes, completions left in the FIFO and the response port held with the completion buffer
+       full. In the first cycle after each reset a lookup, a CSR read and a CSR write are presented
+       and the host memory is ready on both address channels. After the reset ``STATUS`` reads 0,
+       the write is kept, the FIFOs are empty, ``FLIPS`` is 0, every allocation class reads its
+       free count after the first initialization with nothing deferred, a commit of the old
+       transaction fails with ``TXN_ORDER``, the old VRFs miss, and new VRFs take 120 changes. The
+       host-memory check of reads before writes is on for the whole run.
+
+The README's known issues give the state of each of these tests.
+
+The specification does not cover the drain of a direct-root overlay: the drain is not built, so a
+direct entry is never rewritten and no test of a drain over an uncorrectable entry is possible yet.
+
 Host-route table
 ----------------
 
@@ -559,9 +645,11 @@ These cases have no test yet.
 
    * - Test
      - What it will check
-   * - ``update_errors``
-     - An uncorrectable error in a line being replaced, the fatal host-memory status after eight
-       failed attempts of one write, and a reset in mid-churn followed by more changes.
+   * - ``host_write_fatal``
+     - The fatal host-memory status after eight failed attempts of one write.
+   * - ``ecc_drain``
+     - An uncorrectable direct entry under a draining overlay run, rebuilt from the records, once
+       the drain is built.
    * - ``epoch_tag_reuse``
      - One change at a time under full-rate lookups, each taking one root run line and freeing one,
        with the never-used units of that class exhausted and 64 entries on its free list, for more
@@ -671,3 +759,10 @@ a cover point it requires was not reached.
    * - ``host.read_error``, ``host.write_error``
      - An error response given to a record read, a record write
      - ``cmd_host_error``
+   * - ``ecc.exact.<memory>``, ``ecc.random.punt``
+     - Exact ECC counts checked for a memory kind, a punt on a randomly injected word
+     - ``ecc_random`` (descriptor, root run, walk run and next hop, and the punt)
+   * - ``reset.host_outstanding``, ``reset.completions_held``, ``reset.transaction_open``
+     - A reset with host-memory transactions open, with completions waiting, with a transaction
+       open
+     - ``reset_churn``

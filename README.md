@@ -255,9 +255,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `kl_lpm`: no command places a route in it, the change engine does not fall back to the trie, and
   the publisher does not advance descriptor generations. The build B top-level runs check only that
   an empty table changes no response.
-- The scrubber's unit and top-level tests run, but no top-level test injects errors into the update
-  side (ancestor copy, drain, ECMP member replacement over a bad word, an error in a line being
-  replaced), and no test resets the block with route changes in flight.
+- The error and reset tests (`ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`,
+  `ecc_ecmp_replace`, `ecc_descriptor_rewrite`, `ecc_command_fifo`, `scrub_slots`,
+  `scrub_pass_churn`, `reset_churn`) are in `dv/tests/top.list` but have not been run yet: the
+  top-level build did not finish on the shared machine before they were handed over. They are
+  marked `known` until a run gives each its verdict. `scrub_pass_churn` needs one scrubber pass of
+  over four million cycles.
+- No test covers an uncorrectable direct entry under an overlay drain, because the drain is not
+  built.
 - `make synth` stops at the record agent, which fails unit synthesis with the root publisher
   because flop arrays outside the RAM wrapper are inferred as memories over the flow's 4,096-bit
   limit. The node allocator and the change engine have not been synthesized, the write-slot
