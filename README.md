@@ -255,11 +255,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `kl_lpm`: no command places a route in it, the change engine does not fall back to the trie, and
   the publisher does not advance descriptor generations. The build B top-level runs check only that
   an empty table changes no response.
-- The error and reset tests (`ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`,
-  `ecc_ecmp_replace`, `ecc_descriptor_rewrite`, `ecc_command_fifo`, `scrub_slots`,
-  `scrub_pass_churn`, `reset_churn`) are in `dv/tests/top.list` but have not been run yet: the
-  top-level build did not finish on the shared machine before they were handed over. They are
-  marked `known` until a run gives each its verdict. `scrub_pass_churn` needs one scrubber pass of
+- Of the error and reset tests, `ecc_ecmp_replace`, `ecc_descriptor_rewrite` and
+  `ecc_command_fifo` pass on seed 1. `ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`,
+  `scrub_slots`, `scrub_pass_churn` and `reset_churn` have not been run yet, because the top-level
+  build finished on the shared machine only minutes before they were handed over. They are marked
+  `known` until a run gives each its verdict. `scrub_pass_churn` needs one scrubber pass of
   over four million cycles.
 - No test covers an uncorrectable direct entry under an overlay drain, because the drain is not
   built.
