@@ -130,6 +130,8 @@ class kl_tb_lookup_agent;
     // A lookup is classified at the edge after its admission, where it samples its descriptor, so
     // a flip landing in between is seen as the block sees it.
     if (unclassified != null) begin
+      unclassified.ecc_at_admission = model.walker.lookup(
+          unclassified.vrf, unclassified.family, unclassified.address, unclassified.hash).ecc_error;
       if (model.commands.manages(unclassified.vrf)) begin
         // tables built by the block through commands: the route model decides
         case (model.commands.recirculation(unclassified, at))
@@ -141,8 +143,6 @@ class kl_tb_lookup_agent;
           default: ;
         endcase
       end else begin
-        void'(model.walker.lookup(unclassified.vrf, unclassified.family, unclassified.address,
-                                  unclassified.hash));
         unclassified.recirculated = model.walker.recirculated;
       end
       if (unclassified.recirculated) begin

@@ -151,6 +151,8 @@ package kl_tb_pkg;
   `include "kl_tb_tests_ipv6_changes.svh"
   `include "kl_tb_tests_scrub.svh"
   `include "kl_tb_tests_host.svh"
+  `include "kl_tb_tests_errors.svh"
+  `include "kl_tb_tests_reset.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

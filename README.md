@@ -329,9 +329,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   (a host-route change in a transaction fails with `BUSY` when three other VRFs have host-route
   changes staged). The top-level testbench runs build B with 4-bit generations and a 256-slot table
   only, so the full-size generation width is covered by the unit testbench alone.
-- The scrubber's unit and top-level tests run, but no top-level test injects errors into the update
-  side (ancestor copy, drain, ECMP member replacement over a bad word, an error in a line being
-  replaced), and no test resets the block with route changes in flight.
+- Of the error and reset tests, `ecc_ecmp_replace`, `ecc_descriptor_rewrite` and
+  `ecc_command_fifo` pass on seed 1. `ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`,
+  `scrub_slots`, `scrub_pass_churn` and `reset_churn` have not been run yet, because the top-level
+  build finished on the shared machine only minutes before they were handed over. They are marked
+  `known` until a run gives each its verdict. `scrub_pass_churn` needs one scrubber pass of
+  over four million cycles.
+- No test covers an uncorrectable direct entry under an overlay drain, because the drain is not
+  built.
 - `make synth` stops at the record agent, which fails unit synthesis because flop arrays outside
   the RAM wrapper are inferred as memories over the flow's 4,096-bit limit. The node allocator and
   the change engine have not been synthesized, the write-slot scheduler (179,749 cells) is over the
