@@ -43,6 +43,9 @@ rtl/kl_root_chain.sv
 rtl/kl_root_publisher.sv
 rtl/kl_record_reader.sv
 rtl/kl_record_writer.sv
+rtl/kl_record_clients.sv
+rtl/kl_record_slots.sv
+rtl/kl_record_execute.sv
 rtl/kl_record_agent.sv
 rtl/kl_slot_lane.sv
 rtl/kl_slot_flip_order.sv
