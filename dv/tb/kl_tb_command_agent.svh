@@ -12,6 +12,7 @@ class kl_tb_command_agent;
   int unsigned poll_max = 40;
   int unsigned rewrite_percent = 10;
   longint progress_limit = 30000;
+  bit trace;
 
   // state
   bit running;
@@ -37,6 +38,7 @@ class kl_tb_command_agent;
   function new(kl_tb_env env, kl_tb_model model);
     this.env = env;
     this.model = model;
+    trace = $test$plusargs("CMD_TRACE");
     reset();
   endfunction
 
@@ -250,6 +252,9 @@ class kl_tb_command_agent;
     last_completion = command.completed;
     kl_tb_coverage::hit($sformatf("cmd.%s.%s", kl_tb_command::opcode_name(command.opcode),
                                   kl_tb_command::status_name(command.status)));
+    if (trace)
+      $display("[%0d] completed %s %s", at, command.show(),
+               kl_tb_command::status_name(command.status));
     reason = model.commands.completed(command);
     if (reason != "") kl_tb_report::fail($sformatf("edge %0d: %s", command.completed, reason));
   endfunction

@@ -31,9 +31,11 @@ class kl_tb_host_memory;
   int unsigned write_count;
   int unsigned beats_read;
   int unsigned beats_written;
+  bit trace;
 
   function new(virtual kl_tb_axi_if vif);
     this.vif = vif;
+    trace = $test$plusargs("HOST_TRACE");
     reset();
   endfunction
 
@@ -57,6 +59,9 @@ class kl_tb_host_memory;
       burst.length = vif.arlen + 1;
       burst.due = at + kl_tb_random::range(int'(read_latency_min), int'(read_latency_max));
       burst.response = read_error.exists(burst.number) ? read_error[burst.number] : 2'b00;
+      if (trace)
+        $display("[%0d] host read %0d address %h length %0d response %0d", at, burst.number,
+                 burst.address, burst.length, burst.response);
       reads.push_back(burst);
     end
 
@@ -75,6 +80,9 @@ class kl_tb_host_memory;
       burst.address = vif.awaddr;
       burst.length = vif.awlen + 1;
       burst.response = write_error.exists(burst.number) ? write_error[burst.number] : 2'b00;
+      if (trace)
+        $display("[%0d] host write %0d address %h length %0d response %0d", at, burst.number,
+                 burst.address, burst.length, burst.response);
       write_addresses.push_back(burst);
     end
     if (vif.wvalid && vif.wready) begin
