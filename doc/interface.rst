@@ -325,7 +325,9 @@ INCR bursts of 16-byte beats (``AxSIZE`` = 4) that never cross a 4 KB boundary, 
 has at most eight reads and eight writes outstanding. Read data of different IDs may be interleaved
 by the slave at burst granularity. ``AxCACHE``, ``AxPROT``, ``AxQOS`` and ``AxLOCK`` are driven as
 constants (0011, 000, 0000, 0). A response of SLVERR or DECERR on a read fails the route change that
-issued it. On a write it is retried, and after eight failed attempts of one write the block stops
+issued it, unless the read fetches a record beat that a record write only partly covers. Record
+writes follow a change that may already be published, so such a read is retried like a write. A
+write is retried too, and after eight failed attempts of one read or write the block stops
 accepting route changes with the fatal host-memory status, while lookups go on.
 
 .. list-table::

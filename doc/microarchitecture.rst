@@ -940,7 +940,10 @@ route edit.
 
 Records are written only after the publisher reports the edit published or staged. The context then
 frees the lines it unlinked, deferred, or hands them to the transaction's chain when staged, and
-reports done. A failed change frees its new lines at once and writes no record.
+reports done. A failed change frees its new lines at once and writes no record. The record agent
+never fails a record write on a host-memory error, because it reads a partly written beat again until
+the read succeeds or the fatal host-memory status stops changes, so the records follow every
+published change.
 
 A context is built from three parts. ``kl_change_walk`` walks the records down to the target,
 ``kl_change_level`` builds one node at a time from the deepest level up, and the context itself

@@ -103,6 +103,8 @@ module kl_record_agent
   logic wake_all;
   logic open_waiting;
   logic clients_idle;
+  logic fetch_fatal;
+  logic fetch_fatal_r;
 
   // slot state
   logic [RECORD_SLOTS-1:0] tag_valid;
@@ -275,7 +277,8 @@ module kl_record_agent
       .i_reply_client    (reply_p3_r.client),
       .i_drop_beat       (reply_p3_r.beat),
       .o_open_waiting    (open_waiting),
-      .o_idle            (clients_idle)
+      .o_idle            (clients_idle),
+      .o_fetch_fatal     (fetch_fatal)
   );
 
   assign wake_all = read_freed || flush_done || exec_close || (stopped && !stopped_r);
@@ -285,8 +288,10 @@ module kl_record_agent
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stopped_r <= 1'b0;
+      fetch_fatal_r <= 1'b0;
     end else begin
       stopped_r <= stopped;
+      if (fetch_fatal) fetch_fatal_r <= 1'b1;
     end
   end
 
@@ -645,7 +650,7 @@ module kl_record_agent
   end
 
   assign o_host_error = host_error_r;
-  assign o_fatal_host_memory = writer_fatal;
+  assign o_fatal_host_memory = writer_fatal || fetch_fatal_r;
   assign o_fatal_record = fatal_record_r;
   assign o_ecc = ecc_r;
 

@@ -56,11 +56,13 @@ module kl_record_clients
 
     // summaries
     output logic o_open_waiting,
-    output logic o_idle
+    output logic o_idle,
+    output logic o_fetch_fatal
 );
 
   localparam logic [NUM_CLIENTS-1:0] CLIENT_ONE = 1;
   localparam logic [NUM_CLIENTS-1:0] CLIENT_TWO = 2;
+  localparam logic [ATTEMPT_W-1:0] LAST_ATTEMPT = ATTEMPT_W'(WRITE_ATTEMPTS - 1);
 
   function automatic logic [CLIENT_W-1:0] lowest_client(input logic [NUM_CLIENTS-1:0] clients);
     lowest_client = '0;
@@ -82,6 +84,9 @@ module kl_record_clients
   logic [NUM_CLIENTS-1:0] failed_r;
   logic [NUM_CLIENTS-1:0] failed_nxt;
   logic [NUM_CLIENTS-1:0] failed_set;
+  logic [NUM_CLIENTS-1:0] refetch_set;
+  logic [NUM_CLIENTS-1:0] fetch_fatal;
+  logic [ATTEMPT_W-1:0] attempts_r[NUM_CLIENTS];
   logic [NUM_CLIENTS-1:0] wake;
   logic [NUM_CLIENTS-1:0] opening;
 
@@ -159,13 +164,20 @@ module kl_record_clients
   assign o_idle = busy_r == '0;
 
   // request state
+  // A write never fails on a host read error, because it may carry a change that is already
+  // published. Its fetch of the old beat is tried again, and a persistent error is fatal.
   always_comb begin
     for (int unsigned k = 0; k < NUM_CLIENTS; k++) begin
+      refetch_set[k] = i_fill_valid && i_fill_error && i_fill_attached
+          && (i_fill_client == CLIENT_W'(k)) && (op_r[k] == RECORD_WRITE);
       failed_set[k] = i_fill_valid && i_fill_error && i_fill_attached
-          && (i_fill_client == CLIENT_W'(k));
+          && (i_fill_client == CLIENT_W'(k)) && (op_r[k] != RECORD_WRITE);
+      fetch_fatal[k] = refetch_set[k] && (attempts_r[k] == LAST_ATTEMPT);
       wake[k] = i_wake_all || failed_set[k] || (i_fill_valid && (slot_r[k] == i_fill_slot));
     end
   end
+
+  assign o_fetch_fatal = fetch_fatal != '0;
 
   always_comb begin
     busy_nxt = busy_r;
@@ -224,6 +236,17 @@ module kl_record_clients
   end
 
   // request fields are qualified by busy_r
+  // write fetch attempts
+  always_ff @(posedge i_clk) begin
+    for (int unsigned k = 0; k < NUM_CLIENTS; k++) begin
+      if (!i_rst_n || accept[k]) begin
+        attempts_r[k] <= '0;
+      end else if (refetch_set[k] && (attempts_r[k] != LAST_ATTEMPT)) begin
+        attempts_r[k] <= attempts_r[k] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < NUM_CLIENTS; k++) begin
       cursor_r[k] <= cursor_nxt[k];

@@ -292,11 +292,7 @@ module kl_record_execute
         end
 
         RECORD_WRITE: begin
-          if (exec_failed) begin
-            exec_reply.kind = REPLY_FAIL;
-            exec_reply.status = RECORD_HOST_ERROR;
-            exec_done = 1'b1;
-          end else if (exec_beat_valid || exec_beat_dirty || (exec_strobe == ALL_WORDS)) begin
+          if (exec_beat_valid || exec_beat_dirty || (exec_strobe == ALL_WORDS)) begin
             exec_ram_write = 1'b1;
             exec_wmask = exec_beat_valid ? exec_strobe : ALL_WORDS;
             exec_beat_write = 1'b1;
@@ -345,6 +341,10 @@ module kl_record_execute
 
   a_victim_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) exec_take_victim |-> victim_valid);
+
+  a_write_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    exec_live && (exec_op == RECORD_WRITE) |-> !exec_failed);
 
   a_one_reply :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -318,6 +318,68 @@ module kl_record_agent_tb;
     env.check_host_copy();
   endtask
 
+  // A partial write to a beat not cached reads the beat first. A read error there is retried,
+  // because the write may carry a change that is already published, and after eight failed
+  // reads the agent stops with a fatal host-memory status.
+  task automatic test_write_fetch_error();
+    int unsigned record;
+    int unsigned reads_before;
+    $display("test write fetch error");
+    record = PRIVATE_BASE + 6000;
+    push(6, open_op(record, 1'b1));
+    push(6, write_op(record, 50));
+    push(6, close_op(record));
+    for (int unsigned i = 0; i < 40; i++) begin
+      push(2 + i % 3, open_op(CHURN_BASE + 300 + i, 1'b1));
+      push(2 + i % 3, close_op(CHURN_BASE + 300 + i));
+    end
+    wait_clients("write fetch churn");
+    wait_quiet("write fetch churn write-back");
+
+    env.host.fail_next_read_record = int'(record);
+    reads_before = reads_of(record);
+    push(6, open_op(record));
+    push(6, write_op(record, 50, 4'b0110));
+    push(6, read_op(record, 50, 50));
+    push(6, close_op(record));
+    wait_clients("write over a failed fetch");
+    kl_check::check(reads_of(record) == reads_before + 2, $sformatf(
+                    "failed fetch read again (%0d reads)", reads_of(record) - reads_before));
+    kl_check::check(env.client[6].host_failures == 0, "write over a failed fetch completes");
+    wait_quiet("write fetch write-back");
+    env.check_host_copy();
+  endtask
+
+  task automatic test_write_fetch_fatal();
+    int unsigned record;
+    int unsigned reads_before;
+    $display("test write fetch fatal");
+    record = PRIVATE_BASE + 6000;
+    push(6, open_op(record, 1'b1));
+    push(6, write_op(record, 60));
+    push(6, close_op(record));
+    for (int unsigned i = 0; i < 40; i++) begin
+      push(2 + i % 3, open_op(CHURN_BASE + 400 + i, 1'b1));
+      push(2 + i % 3, close_op(CHURN_BASE + 400 + i));
+    end
+    wait_clients("write fetch fatal churn");
+    wait_quiet("write fetch fatal churn write-back");
+
+    env.host.fail_read_record = int'(record);
+    env.fatal_allowed = 1'b1;
+    reads_before = reads_of(record);
+    push(6, open_op(record));
+    push(6, write_op(record, 60, 4'b0001));
+    wait_clients("write over a failing record");
+    kl_check::check(vif.fatal_host_memory, "persistent fetch failure is fatal");
+    kl_check::check(env.client[6].last_status == RECORD_STOPPED, "write stopped after fatal");
+    kl_check::check(reads_of(record) == reads_before + SPEC_ATTEMPTS, $sformatf(
+                    "fetch tried %0d times", reads_of(record) - reads_before));
+    push(6, close_op(record));
+    wait_clients("close");
+    env.host.fail_read_record = -1;
+  endtask
+
   task automatic test_random(input string name, input int unsigned length,
                              input int unsigned read_errors, input int unsigned write_errors,
                              input bit full_reads);
@@ -629,6 +691,7 @@ module kl_record_agent_tb;
     test_basics();
     test_stream();
     test_read_error();
+    test_write_fetch_error();
     test_fill_merge();
     test_late_fill();
     test_full();
@@ -640,6 +703,8 @@ module kl_record_agent_tb;
     reset_block(2);
     kl_check::check(!vif.fatal_record && !vif.fatal_host_memory, "reset clears fatal status");
     test_write_fatal();
+    reset_block(2);
+    test_write_fetch_fatal();
     reset_block(2);
     test_random("random after fatal", 20000, 0, 2, 1'b0);
 

@@ -856,14 +856,11 @@ package kl_record_agent_tb_pkg;
           kl_check::check(last, $sformatf("%s: write response not last", who));
           if (status == RECORD_OK) begin
             board.write(current.record, current.first, current.data, current.strobe);
-          end else if (status == RECORD_STOPPED) begin
-            kl_check::check(stopped(), $sformatf("%s: write stopped", who));
-            stopped_misses++;
           end else begin
-            kl_check::check((status == RECORD_HOST_ERROR) && board.error_justified(
-                            current.record, current.first, current.first, accept_cycle), $sformatf(
+            // a write may carry a published change, so only a stop ends it without effect
+            kl_check::check((status == RECORD_STOPPED) && stopped(), $sformatf(
                             "%s: write answered %s", who, status.name()));
-            host_failures++;
+            stopped_misses++;
           end
         end
         RECORD_CLOSE: begin

@@ -101,7 +101,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Write-slot port multiplexer (`slot_port_mux`) | 4,019 | 0 | +1,058.5 ps | `i_valid[1]` to `o_ready[0]`, 3 (11) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
 | Write-slot scheduler (`slot_scheduler`) | 179,749 | 152 | +53.4 ps | `i_slot[0]` to a `u_wide_lane.u_payload_ram` macro, 26 (51) |
-| Record agent (`record_agent`) | fails in synthesis | | | |
+| Record agent (`record_agent`) | not finished | | | |
 | Root publisher with the root builder (`root_publisher`) | fails in synthesis | | | |
 | Node allocator, 45 classes (`node_alloc`) | not run | | | |
 | Change engine with the cluster builder (`change_engine`) | not run | | | |
@@ -110,10 +110,10 @@ The update-side units take the sizes that `kl_lpm` gives them. Five of the nine 
 meet 2.78 ns. The write-slot scheduler has the least margin: its worst data paths start at the slot
 number input (`i_slot[0]`, a front-end register) and pass the slot arbitration and the SECDED write
 encoder to a lane's payload macro, with +53.4 ps left after the input budget, and its report of
-worst output paths had not finished. The record agent and the root publisher stop in the flow's
-memory check before mapping, because flop arrays outside the RAM wrapper (the record agent's
-per-slot beat valid and dirty arrays, 32 rows of 256 bits) are inferred as memories over the
-4,096-bit limit. The node allocator and the change engine were not run.
+worst output paths had not finished. The root publisher stops in the flow's memory check before
+mapping, because flop arrays outside the RAM wrapper are inferred as memories over the 4,096-bit
+limit. The record agent keeps each slot's beat valid and dirty bits in a register of its own and
+passes that check, but its run had not finished gate mapping when these results were taken. The node allocator and the change engine were not run.
 
 Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
@@ -218,7 +218,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; record agent and root publisher fail synthesis on the memory limit; node allocator and change engine not run | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; root publisher fails synthesis on the memory limit, record agent not finished; node allocator and change engine not run | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 48 rows: 44 killed (two of them, the change engine's, against a test that already fails, so they do not count yet), 1 proved equivalent by eqy, 2 waived, 1 does not build | `make mutants` |
 
@@ -238,8 +238,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   committed table held a /17, so a staged root-level change is seen before its commit or a root
   run is built wrong. This is a misforward and is not understood yet.
 - `cmd_host_error` fails: after AXI SLVERR and DECERR responses during churn, a lookup matched a
-  /19 that the model holds as never added (no uncertain change covers it), so a change reported as
-  failed, or a write-back retry, left a route in the table. Not understood yet.
+  /19 that the model does not hold (no uncertain change covers it). The suspected cause is a record
+  write made after publication to a beat that was not cached: its read returned an error, the record
+  agent answered the write with `RECORD_HOST_ERROR`, and the change context ignores the status of
+  its record writes, so the record kept a route that the change had deleted and a later rebuild of
+  the cluster brought it back. The record agent now retries such reads and goes fatal after eight
+  failures (`test_write_fetch_error` in the record agent's unit test). The top-level test has not
+  been run since, so it stays marked known.
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time and writes both families'
   descriptors before each flip, so two flips are never 16 cycles apart. Group publication of
   several changes of one VRF by one flip is not built.
@@ -258,14 +263,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - The scrubber's unit and top-level tests run, but no top-level test injects errors into the update
   side (ancestor copy, drain, ECMP member replacement over a bad word, an error in a line being
   replaced), and no test resets the block with route changes in flight.
-- `make synth` stops at the record agent, which fails unit synthesis with the root publisher
-  because flop arrays outside the RAM wrapper are inferred as memories over the flow's 4,096-bit
-  limit. The node allocator and the change engine have not been synthesized, the write-slot
+- `make synth` cannot finish, because the root publisher fails unit synthesis on flop arrays
+  outside the RAM wrapper that are inferred as memories over the flow's 4,096-bit limit. The record
+  agent passes that check, but its unit run has not finished. The node allocator and the change engine have not been synthesized, the write-slot
   scheduler (179,749 cells) is over the 40,000-cell layout limit, and `make pnr` does not exist yet
   (see the layout plan above).
-- `kl_root_publisher.sv`, `kl_change_context.sv`, `kl_change_level.sv`, `kl_change_walk.sv` and
-  `kl_record_agent.sv` are past the house limit of about 600 lines of logic per file, and
-  `kl_lpm.sv` is about 1,100 lines of wiring.
+- `kl_root_publisher.sv`, `kl_change_context.sv`, `kl_change_level.sv` and `kl_change_walk.sv`
+  are past the house limit of about 600 lines of logic per file, and `kl_lpm.sv` is about 1,100
+  lines of wiring.
 - Ready and valid outputs of several units (`o_req_ready`, `o_rsp_valid`, the allocator's, the
   dispatcher's, the engine's and the publisher's handshakes, the write-slot lanes' valids) are gated
   by `i_rst_n` without a register, so that nothing transfers in a reset cycle, and a path runs from
