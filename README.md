@@ -243,8 +243,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   agent answered the write with `RECORD_HOST_ERROR`, and the change context ignores the status of
   its record writes, so the record kept a route that the change had deleted and a later rebuild of
   the cluster brought it back. The record agent now retries such reads and goes fatal after eight
-  failures (`test_write_fetch_error` in the record agent's unit test). The top-level test has not
-  been run since, so it stays marked known.
+  failures (`test_write_fetch_error` in the record agent's unit test). With that change seed 1 runs
+  further (edge 639,101 instead of 396,540) and then fails differently: a lookup got a /16 match with
+  action drop and next hop 0 where the model holds a /17, the signature of the change engine's
+  empty-leaf fault above, so the test stays marked known.
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time and writes both families'
   descriptors before each flip, so two flips are never 16 cycles apart. Group publication of
   several changes of one VRF by one flip is not built.
