@@ -102,7 +102,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Write-slot port multiplexer (`slot_port_mux`) | 4,019 | 0 | +1,058.5 ps | `i_valid[1]` to `o_ready[0]`, 3 (11) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
 | Write-slot scheduler (`slot_scheduler`), before the staged payload write | 179,749 | 152 | +53.4 ps | `i_slot[0]` to a `u_wide_lane.u_payload_ram` macro, 26 (51) |
-| Record agent (`record_agent`) | fails in synthesis | | | |
+| Record agent (`record_agent`) | not finished | | | |
 | Root publisher with the root builder (`root_publisher`) | not run since its memory fix | | | |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | not measured, the timing step was stopped | |
 | Change engine with the cluster builder (`change_engine`) | did not finish (stopped in gate mapping after 110 minutes) | | | |
@@ -119,7 +119,8 @@ its round robin from `kl_change_arbiter`, and its row is also from before that c
 
 The record agent stopped in the flow's memory check before mapping, because flop arrays outside the
 RAM wrapper (its per-slot beat valid and dirty arrays, 32 rows of 256 bits) were inferred as
-memories over the 4,096-bit limit. The root publisher stopped there too, on the root builder's
+memories over the 4,096-bit limit. It now keeps each slot's beat valid and dirty bits in a register
+of its own and passes that check, but its run had not finished gate mapping. The root publisher stopped there too, on the root builder's
 three-line output queue (5,216 bits as the flow counts it). That queue is now a packed shift
 register, and a Yosys read of the unit at full size infers no memory over 4,096 bits, but the unit
 has not been synthesized again.
@@ -273,7 +274,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; record agent and root publisher fail synthesis on the memory limit; node allocator and change engine not run | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; root publisher fails synthesis on the memory limit, record agent not finished; node allocator and change engine not run | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 58 rows: 51 killed (two of them, the change engine's, against a test that failed at the time and passes now, not rerun since), 1 proved equivalent by eqy, 5 waived (M50 and M54 in the host-route updater and M55 in the node allocator by argument only, over the target), 1 does not build | `make mutants` |
 
@@ -291,8 +292,15 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   tests (`change_engine_leaf_copy_1`), but the top-level test has not been rerun since, so it stays
   listed.
 - `cmd_host_error` fails: after AXI SLVERR and DECERR responses during churn, a lookup matched a
-  /19 that the model holds as never added (no uncertain change covers it), so a change reported as
-  failed, or a write-back retry, left a route in the table. Not understood yet.
+  /19 that the model does not hold (no uncertain change covers it). The suspected cause is a record
+  write made after publication to a beat that was not cached: its read returned an error, the record
+  agent answered the write with `RECORD_HOST_ERROR`, and the change context ignores the status of
+  its record writes, so the record kept a route that the change had deleted and a later rebuild of
+  the cluster brought it back. The record agent now retries such reads and goes fatal after eight
+  failures (`test_write_fetch_error` in the record agent's unit test). With that change seed 1 runs
+  further (edge 639,101 instead of 396,540) and then fails differently: a lookup got a /16 match with
+  action drop and next hop 0 where the model holds a /17, the signature of the change engine's
+  empty-leaf fault above, so the test stays marked known.
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time, writes both families'
   descriptors before each flip and waits for the flip before the next job, so two flips are never 16
   cycles apart. Group publication of several changes of one VRF by one flip, and the overlap of one
@@ -341,9 +349,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   the RAM wrapper are inferred as memories over the flow's 4,096-bit limit. The node allocator and
   the change engine have not been synthesized, the write-slot scheduler (179,749 cells) is over the
   40,000-cell layout limit, and `make pnr` does not exist yet (see the layout plan above).
-- `kl_change_context.sv`, `kl_change_level.sv`, `kl_change_walk.sv` and
-  `kl_record_agent.sv` are past the house limit of about 600 lines of logic per file, and
-  `kl_lpm.sv` is about 1,100 lines of wiring.
+- `kl_change_context.sv`, `kl_change_level.sv` and `kl_change_walk.sv` are past the house limit of
+  about 600 lines of logic per file, and `kl_lpm.sv` is about 1,100 lines of wiring.
 - Ready and valid outputs of several units (`o_req_ready`, `o_rsp_valid`, the allocator's, the
   dispatcher's, the engine's and the publisher's handshakes, the write-slot lanes' valids) are gated
   by `i_rst_n` without a register, so that nothing transfers in a reset cycle, and a path runs from
