@@ -107,13 +107,6 @@ module kl_root_publisher
   localparam int unsigned RETIRE_W = $clog2(RETIRE_UNITS + 1);
   localparam int unsigned CHAIN_INDEX_W = (CHAINS > 1) ? $clog2(CHAINS) : 1;
   localparam int unsigned CHAIN_LEVEL_W = $clog2(CHAIN_DEPTH + 1);
-  localparam int unsigned ROOT_QUARTER_LINES = quarter_lines(ROOT_RUN_LINES, 0);
-  localparam int unsigned ROOT_HALF_LINES = half_lines(ROOT_RUN_LINES, 0);
-  localparam int unsigned ROOT_WHOLE_BASE = ROOT_QUARTER_LINES + ROOT_HALF_LINES;
-  localparam logic [CLASS_W-1:0] CLASS_ROOT_QUARTER = root_class(CLASS_QUARTER);
-  localparam logic [CLASS_W-1:0] CLASS_ROOT_HALF = root_class(CLASS_HALF);
-  localparam logic [CLASS_W-1:0] CLASS_ROOT_LINE = root_class(CLASS_LINE);
-  localparam logic [CLASS_W-1:0] CLASS_ROOT_FENCE = root_class(CLASS_FENCE);
   localparam logic [ROOT_BITS-1:0] FULL_RANGE = '1;
 
   // a staged edit leaves room for its own root lines and for the units the engine hands over
