@@ -53,6 +53,8 @@ class kl_tb_command_vrf;
 
   // IPv6 routes past the first pass in the certain table, by their first 80 bits
   int unsigned second_pass[bit [79:0]];
+  // build B host routes past /80, which recirculate only when they fell back to the trie
+  int unsigned host_second_pass[bit [79:0]];
 
   function new();
     base = new();
@@ -537,6 +539,17 @@ class kl_tb_command_model;
     if (op.family != FAMILY_IPV6 || op.length <= FIRST_PASS_BITS) return;
     path = op.prefix[127:48];
     had = vrf_state.base.present(op.family, op.length, op.prefix);
+    if (host_route(op.family, op.length)) begin
+      if (!op.remove && !had) begin
+        if (vrf_state.host_second_pass.exists(path)) vrf_state.host_second_pass[path]++;
+        else vrf_state.host_second_pass[path] = 1;
+      end
+      if (op.remove && had) begin
+        vrf_state.host_second_pass[path]--;
+        if (vrf_state.host_second_pass[path] == 0) vrf_state.host_second_pass.delete(path);
+      end
+      return;
+    end
     if (!op.remove && !had) begin
       if (vrf_state.second_pass.exists(path)) vrf_state.second_pass[path]++;
       else vrf_state.second_pass[path] = 1;
@@ -567,7 +580,9 @@ class kl_tb_command_model;
           return 2;
       end
     end
-    return vrf_state.enabled[FAMILY_IPV6] && vrf_state.second_pass.exists(path) ? 1 : 0;
+    if (!vrf_state.enabled[FAMILY_IPV6]) return 0;
+    if (vrf_state.second_pass.exists(path)) return 1;
+    return vrf_state.host_second_pass.exists(path) ? 2 : 0;
   endfunction
 
   local function void fold(kl_tb_command_vrf vrf_state, kl_tb_change_unit unit);
