@@ -145,6 +145,21 @@ module kl_scrubber_tb;
     while (passes_seen < target) @(negedge clk);
   endtask
 
+  // a pass that overruns its bound ends the test at once rather than at the timeout
+  task automatic wait_pass_within(int unsigned limit);
+    int unsigned target;
+    target = passes_seen + 1;
+    while (passes_seen < target) begin
+      if (cycle - model.pass_start > limit) begin
+        $display("FAIL clean pass still running %0d cycles after its start, bound %0d",
+                 cycle - model.pass_start, limit);
+        $display("0 passed, 1 failed");
+        $finish;
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -187,7 +202,7 @@ module kl_scrubber_tb;
     // a clean pass, as long as the slowest write slot's lines
     check_length = 1'b1;
     exact_length = 1'b1;
-    wait_passes(1);
+    wait_pass_within(FRAME * model.longest + FRAME);
 
     // random ready, errors, and writes of another port
     noise(1'b1);
