@@ -802,6 +802,12 @@ package kl_change_engine_tb_pkg;
       return -1;
     endfunction
 
+    function void stale_record(int unsigned record);
+      for (int unsigned b = 0; b < 256; b++) begin
+        for (int unsigned w = 0; w < BEAT_WORDS; w++) records[record][b][32*w+:32] = $urandom();
+      end
+    endfunction
+
     function beat_t record_beat(int unsigned record, int unsigned beat);
       if (records.exists(record) && records[record].exists(beat)) return records[record][beat];
       return '0;
@@ -1220,6 +1226,8 @@ package kl_change_engine_tb_pkg;
         else reserved[c]--;
         allocated[c][free_units[c][0]] = 1'b1;
         note(c, free_units[c][0], "allocated");
+        // host memory still holds the record's earlier use, which a new record must never show
+        if (c == CLASS_RECORD) stale_record(FIRST_ALLOC_RECORD + free_units[c][0]);
         void'(free_units[c].pop_front());
       end
       if (vif.free_valid && vif.free_ready) begin
