@@ -252,8 +252,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   relocation chains of up to eight moves that copy before they clear, and fall to the trie when the
   table has no place or already holds the route elsewhere. Changes outside a transaction publish by a
   step of the VRF's host-route generation, changes inside one with the commit's flip, and their
-  completions use the dispatcher's ordinary completion path. This path passes lint in both builds,
-  but its top-level tests have not run yet (see known issues).
+  completions use the dispatcher's ordinary completion path. The build B top-level tests of random
+  host routes, a table filled past its slots, delete and re-add in one grace period, both families
+  in one VRF and a generation wrap pass; host routes inside a transaction do not yet (see known
+  issues).
 - Murphi models of the publication and reclamation protocol: every design configuration passes
   `make model`, and `make model-variants` shows each removed rule failing.
 
@@ -265,49 +267,55 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,083 | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 948 | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
-| Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured yet (test written, not run) | `make test` (`top_ipv6_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test had not finished its first run when this was submitted | `make test` (`top_ipv6_cmd_burst_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units that finished; root publisher fails synthesis on the memory limit, record agent not finished; node allocator and change engine not run | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +53.4 ps (write-slot scheduler), worst of the 5 of 9 units timed, from before the scheduler change; root publisher and record agent not run to the end since their memory fixes; node allocator mapped but not timed; change engine does not finish | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 58 rows: 51 killed (two of them, the change engine's, against a test that failed at the time and passes now, not rerun since), 1 proved equivalent by eqy, 5 waived (M50 and M54 in the host-route updater and M55 in the node allocator by argument only, over the target), 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 62 rows: 55 killed, 1 proved equivalent by eqy, 5 waived (three of them, M50 and M54 in the host-route updater and M55 in the node allocator, by argument only, over the target), 1 does not build | `make mutants` |
 
 ## Known issues
 
-- The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
-  the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
-  VRF wait behind it. A direct entry that the drain reads uncorrectable is written back poisoned and
-  is not rebuilt from the records, so its /16 keeps punting. A direct root whose entries were
-  drained is never given up by its VRF before reset, because the entries are not cleared. No test
-  injects an error into a direct entry under a draining run.
-- `cmd_txn` seed 1 fails: inside a transaction, a lookup got a /16 match with next hop 0 where the
-  committed table held a /17. This is the signature of an ancestor copy that left the leaf line of
-  a fence node's last run line unwritten, which is fixed and covered by the change-engine unit
-  tests (`change_engine_leaf_copy_1`), but the top-level test has not been rerun since, so it stays
-  listed.
-- `cmd_host_error` fails: after AXI SLVERR and DECERR responses during churn, a lookup matched a
-  /19 that the model does not hold (no uncertain change covers it). The suspected cause is a record
-  write made after publication to a beat that was not cached: its read returned an error, the record
-  agent answered the write with `RECORD_HOST_ERROR`, and the change context ignores the status of
-  its record writes, so the record kept a route that the change had deleted and a later rebuild of
-  the cluster brought it back. The record agent now retries such reads and goes fatal after eight
-  failures (`test_write_fetch_error` in the record agent's unit test). With that change seed 1 runs
-  further (edge 639,101 instead of 396,540) and then fails differently: a lookup got a /16 match with
-  action drop and next hop 0 where the model holds a /17, the signature of the change engine's
-  empty-leaf fault above, so the test stays marked known.
+- IPv6 route changes at the top level fail. Deep IPv6 adds hang: in `ipv6_cmd_churn` (seeds 1
+  and 2) and `ipv6_cmd_flip_every_slot` the command watchdog finds no completion for 30,000 cycles
+  with 57 to 73 commands outstanding, the oldest an add of a /113, /124 or /128. In
+  `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` an add of an IPv6 /128 completes with
+  `CAPACITY` where the model expects `OK`. A change context reserves, per walk level, 16 lines and
+  16 leaf-backed lines, up to 14 levels for a deep IPv6 change, which is suspected to exceed the
+  testbench's class sizes and to keep contexts waiting for their reservation; this is not shown.
+  `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete` and `ipv6_cmd_both_families` pass.
+- `ipv6_cmd_levels`, `ipv6_cmd_ecc_second_pass` and `ipv6_cmd_burst` had not finished their first
+  run when this was submitted, so their result is not known and they are listed as known issues
+  until a run decides them. The IPv6 burst figure is not measured for the same reason.
+- The error and reset tests `ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`, `scrub_slots`,
+  `scrub_pass_churn` and `reset_churn` had not finished a run either and are listed as known
+  issues until one decides them. `scrub_pass_churn` needs one scrubber pass of over four million
+  cycles. No test covers an uncorrectable direct entry under an overlay drain.
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time, writes both families'
   descriptors before each flip and waits for the flip before the next job, so two flips are never 16
   cycles apart. Group publication of several changes of one VRF by one flip, and the overlap of one
   VRF's publication with the next one's build, are not built.
-- A change context reserves, per walk level, 16 lines and 16 leaf-backed lines, so few contexts run
-  at once when the leaf-backed class is small. No test injects an error into a context's unit lists
-  (memory 52), and no test makes a rebuild repeat after its lines were emitted.
+- Build B's `host_txn` fails: with host routes changed inside and outside transactions of two VRFs,
+  the command watchdog finds no completion for 30,000 cycles with four commands outstanding, the
+  oldest a /32 delete. The cause has not been looked for.
+- The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
+  the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
+  VRF wait behind it. A direct entry that the drain reads uncorrectable is written back poisoned and
+  is not rebuilt from the records, so its /16 keeps punting. A direct root whose entries were
+  drained is never given up by its VRF before reset, because the entries are not cleared.
+- A change context ignores the status of its record writes. The record agent no longer fails a
+  write on a host error (it retries the beat's read and goes fatal after eight failures), so a
+  write can fail only once the agent has stopped, but the context does not act on that either.
+- No test injects an error into a context's unit lists (memory 52), and no test makes a rebuild
+  repeat after its lines were emitted. When an uncorrectable error hits the fence line of a node
+  being replaced, its run lines are not known and stay allocated. A failed add can leave an empty
+  /8 sub-record linked in its top record.
 - The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
   that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
   eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
@@ -317,19 +325,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
   reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
   the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
-  four direct roots are taken by the largest VRFs. The count takes the overlays of the four
-  direct-root tables as drained, which the specification requires and the RTL does not do yet (see
-  above), so today those four tables do not fit at all. The RTL defaults are unchanged.
-- When an uncorrectable error hits the fence line of a node being replaced, its run lines are not
-  known and stay allocated. A failed add can leave an empty /8 sub-record linked in its top record.
-- The build B top-level host-route tests (`host_random`, `host_full`, `host_readd`, `host_txn`,
-  `host_dual_family`, `host_generation_wrap` in `dv/tests/top_b.list`) have not been run, and
-  neither have build A's top-level tests since the dispatcher and `kl_lpm` changed for them: the
-  top-level builds did not finish on the shared machine in the session that wrote them. The
-  host-route unit tests and lint of both builds were run.
-- Mutants M50 and M54 in `kl_host_update.sv` survive the host-route unit tests (random and
-  readd): each leaves a guarded rewrite or a flag that the next request clears, and neither has a
-  killing test or an equivalence proof yet, so `make mutants` fails on them.
+  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
@@ -337,20 +333,18 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   (a host-route change in a transaction fails with `BUSY` when three other VRFs have host-route
   changes staged). The top-level testbench runs build B with 4-bit generations and a 256-slot table
   only, so the full-size generation width is covered by the unit testbench alone.
-- Of the error and reset tests, `ecc_ecmp_replace`, `ecc_descriptor_rewrite` and
-  `ecc_command_fifo` pass on seed 1. `ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`,
-  `scrub_slots`, `scrub_pass_churn` and `reset_churn` have not been run yet, because the top-level
-  build finished on the shared machine only minutes before they were handed over. They are marked
-  `known` until a run gives each its verdict. `scrub_pass_churn` needs one scrubber pass of
-  over four million cycles.
-- No test covers an uncorrectable direct entry under an overlay drain, because the drain is not
-  built.
-- `make synth` stops at the record agent, which fails unit synthesis because flop arrays outside
-  the RAM wrapper are inferred as memories over the flow's 4,096-bit limit. The node allocator and
-  the change engine have not been synthesized, the write-slot scheduler (179,749 cells) is over the
+- Five mutants are waived, against the target of at most two. Three of them (M50 and M54 in
+  `kl_host_update.sv`, M55 in `kl_node_alloc.sv`) survive their unit tests and rest on an argument
+  in the mutant table, with no killing test and no equivalence proof.
+- Synthesis is incomplete. The root publisher and the record agent no longer hold flop arrays over
+  the flow's memory limit, but neither has finished a unit run since. The node allocator maps to
+  158,589 cells without a timing result, the change engine does not finish gate mapping in 110
+  minutes as one run, and the write-slot scheduler and port multiplexer have not been run since
+  their changes. The write-slot scheduler (179,749 cells before its change) is over the
   40,000-cell layout limit, and `make pnr` does not exist yet (see the layout plan above).
 - `kl_change_context.sv`, `kl_change_level.sv` and `kl_change_walk.sv` are past the house limit of
-  about 600 lines of logic per file, and `kl_lpm.sv` is about 1,100 lines of wiring.
+  about 600 lines of logic per file, `kl_root_publisher.sv` has about 550 lines of logic with 220 of
+  port connections, and `kl_lpm.sv` is about 1,100 lines of wiring.
 - Ready and valid outputs of several units (`o_req_ready`, `o_rsp_valid`, the allocator's, the
   dispatcher's, the engine's and the publisher's handshakes, the write-slot lanes' valids) are gated
   by `i_rst_n` without a register, so that nothing transfers in a reset cycle, and a path runs from
