@@ -290,13 +290,21 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   16 leaf-backed lines, up to 14 levels for a deep IPv6 change, which is suspected to exceed the
   testbench's class sizes and to keep contexts waiting for their reservation; this is not shown.
   `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete` and `ipv6_cmd_both_families` pass.
-- `ipv6_cmd_levels`, `ipv6_cmd_ecc_second_pass` and `ipv6_cmd_burst` had not finished their first
-  run when this was submitted, so their result is not known and they are listed as known issues
-  until a run decides them. The IPv6 burst figure is not measured for the same reason.
-- The error and reset tests `ecc_random`, `ecc_replace_line`, `ecc_ancestor_copy`, `scrub_slots`,
-  `scrub_pass_churn` and `reset_churn` had not finished a run either and are listed as known
-  issues until one decides them. `scrub_pass_churn` needs one scrubber pass of over four million
-  cycles. No test covers an uncorrectable direct entry under an overlay drain.
+- `ipv6_cmd_ecc_second_pass` fails before its check: no recirculating lookup read a stage's fence
+  line in its second pass, so the test could not place its error there.
+- `ipv6_cmd_levels` and `ipv6_cmd_burst` had not finished their first run when this was
+  submitted, so their result is not known and they are listed as known issues until a run decides
+  them. The IPv6 burst figure is not measured for the same reason.
+- `ecc_random` fails: a lookup that read an uncorrectable word, by the testbench's walk of the RAM
+  models, got a punt without the ECC-error flag. `ecc_ecmp_replace` fails: a lookup whose ECMP
+  member word the testbench holds as uncorrectable was forwarded (next hop 3,026, /16 match)
+  instead of punting. Neither has been traced, so a fault of the design and one of the testbench's
+  walk are both open.
+- The error and reset tests `scrub_slots`, `scrub_pass_churn` and `reset_churn` had not finished a
+  run when this was submitted and are listed as known issues until one decides them.
+  `scrub_pass_churn` needs one scrubber pass of over four million cycles. `ecc_ancestor_copy`,
+  `ecc_replace_line`, `ecc_descriptor_rewrite` and `ecc_command_fifo` pass. No test covers an
+  uncorrectable direct entry under an overlay drain.
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time, writes both families'
   descriptors before each flip and waits for the flip before the next job, so two flips are never 16
   cycles apart. Group publication of several changes of one VRF by one flip, and the overlap of one
