@@ -273,6 +273,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
+| Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,642 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
@@ -292,19 +293,21 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete` and `ipv6_cmd_both_families` pass.
 - `ipv6_cmd_ecc_second_pass` fails before its check: no recirculating lookup read a stage's fence
   line in its second pass, so the test could not place its error there.
-- `ipv6_cmd_levels` and `ipv6_cmd_burst` had not finished their first run when this was
-  submitted, so their result is not known and they are listed as known issues until a run decides
-  them. The IPv6 burst figure is not measured for the same reason.
+- `ipv6_cmd_levels` runs past the test runner's 30-minute limit. `ipv6_cmd_burst` fails like
+  `ipv6_cmd_full_rate`: an add of an IPv6 /111 with an ECMP group completes with `CAPACITY` where
+  the model expects `OK`. The IPv6 burst figure is therefore not measured.
 - `ecc_random` fails: a lookup that read an uncorrectable word, by the testbench's walk of the RAM
   models, got a punt without the ECC-error flag. `ecc_ecmp_replace` fails: a lookup whose ECMP
   member word the testbench holds as uncorrectable was forwarded (next hop 3,026, /16 match)
   instead of punting. Neither has been traced, so a fault of the design and one of the testbench's
   walk are both open.
-- The error and reset tests `scrub_slots`, `scrub_pass_churn` and `reset_churn` had not finished a
-  run when this was submitted and are listed as known issues until one decides them.
-  `scrub_pass_churn` needs one scrubber pass of over four million cycles. `ecc_ancestor_copy`,
-  `ecc_replace_line`, `ecc_descriptor_rewrite` and `ecc_command_fifo` pass. No test covers an
-  uncorrectable direct entry under an overlay drain.
+- `scrub_slots` fails: the first change completed 3,072 cycles after its start with the scrubber
+  off and 3,058 with it on, where the test requires the same time. `reset_churn` fails because its
+  cover point `reset.completions_held` (completions left unpopped across the reset) is never
+  reached, so the test does not yet hold completions over a reset. Neither is traced to the design
+  or the testbench. `ecc_ancestor_copy`, `ecc_replace_line`, `ecc_descriptor_rewrite`,
+  `ecc_command_fifo` and `scrub_pass_churn` pass. No test covers an uncorrectable direct entry
+  under an overlay drain.
 - `cmd_flip_every_slot` fails: the publisher serves one edit at a time, writes both families'
   descriptors before each flip and waits for the flip before the next job, so two flips are never 16
   cycles apart. Group publication of several changes of one VRF by one flip, and the overlap of one
