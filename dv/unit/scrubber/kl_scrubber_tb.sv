@@ -139,18 +139,12 @@ module kl_scrubber_tb;
     cycle++;
   end
 
-  task automatic wait_passes(int unsigned count);
+  // with a limit, a pass that overruns it ends the test at once rather than at the timeout
+  task automatic wait_passes(int unsigned count, int unsigned limit = 0);
     int unsigned target;
     target = passes_seen + count;
-    while (passes_seen < target) @(negedge clk);
-  endtask
-
-  // a pass that overruns its bound ends the test at once rather than at the timeout
-  task automatic wait_pass_within(int unsigned limit);
-    int unsigned target;
-    target = passes_seen + 1;
     while (passes_seen < target) begin
-      if (cycle - model.pass_start > limit) begin
+      if ((limit != 0) && (cycle - model.pass_start > limit)) begin
         $display("FAIL clean pass still running %0d cycles after its start, bound %0d",
                  cycle - model.pass_start, limit);
         $display("0 passed, 1 failed");
@@ -202,7 +196,7 @@ module kl_scrubber_tb;
     // a clean pass, as long as the slowest write slot's lines
     check_length = 1'b1;
     exact_length = 1'b1;
-    wait_pass_within(FRAME * model.longest + FRAME);
+    wait_passes(1, FRAME * model.longest + FRAME);
 
     // random ready, errors, and writes of another port
     noise(1'b1);
