@@ -754,16 +754,32 @@ Every rule below holds while lookups run at full rate.
      - Outcome
    * - Two changes to one prefix
      - Applied and completed in command order.
-   * - Two changes under one VRF, family and /16 (lengths above 16)
-     - Applied and completed in command order.
-   * - Changes under different /16s
-     - Processed in parallel. The order of their publications and completions is free.
-   * - Root-level changes (lengths 0 to 16), VRF configuration, begin and commit of one VRF
+   * - Two changes of one node (lengths above 16)
+     - Applied and completed in command order. The node of a change is the cluster that holds its
+       prefix, named by the VRF, the family and the prefix's first 8k + 8 address bits for a length
+       from 8k + 9 to 8k + 16. A prefix of length L = 8k + 16 belongs instead to the node one level
+       down, named by its own L address bits (the cluster below it, whether or not that cluster
+       exists), where the family has that level (IPv4 /24, IPv6 /24 and /32 to /120). Changes of
+       different nodes are ordered only as the rows below say.
+   * - Changes of different nodes, including sibling clusters under one /16 and a cluster and its
+       ancestors
+     - Processed in parallel. The order of their completions is free. Every published version holds
+       each change whole or not at all, and a version that holds a change holds every earlier change of
+       the same node.
+   * - A change whose node is busy
+     - Waits aside. Later commands of other nodes and other VRFs keep being processed, up to 16
+       commands waiting aside at once. With 16 waiting, the next command that would wait stops the
+       command FIFO until one of them is issued.
+   * - Root-level changes (lengths 0 to 16) of one VRF, both families
      - Applied and completed in command order for that VRF.
-   * - A change and a later begin or commit of the same VRF
-     - Begin takes effect only after every earlier change of the VRF is published, so an earlier
-       change is never captured by the transaction. Later changes of the VRF wait until the begin has
-       taken effect, and changes after a commit wait until its flip.
+   * - A begin or commit and any other command of the same VRF
+     - A begin or commit is carried out only after every earlier command of its VRF has completed (a
+       change inside a transaction completes once it is staged), so an earlier change is never
+       captured by the transaction. Every later command of the VRF waits until the begin has
+       completed, or until the commit has completed, which is after its flip. Commands of other VRFs
+       are not held.
+   * - VRF configuration after any other command
+     - Applied after every earlier command has completed, and before any later command starts.
    * - A next-hop or ECMP write after any other command
      - Applied after every earlier command has completed and after every lookup admitted before the
        last earlier publication has made its next-hop read, and before any later command starts. A lookup
@@ -781,7 +797,7 @@ Every rule below holds while lookups run at full rate.
      - Never see a newer version and then an older one, in admission order.
    * - A lookup during a next-hop or ECMP write
      - Reads the whole entry either before or after the write.
-   * - Two changes under different /16s that need the last units of one node-memory class
+   * - Two changes of different nodes that need the last units of one node-memory class
      - A change completes with ``CAPACITY`` when free and deferred units cannot cover its
        reservation at the moment it is answered, even if a change in flight will free units at its
        publication. Which of the two changes succeeds, or whether both do, depends on timing.
@@ -836,8 +852,8 @@ whatever its status and wherever the route ends up, except one that fails with `
 
 A route therefore lives in exactly one of the two places, and a delete finds it by trying the table
 and then the trie. Where a host route lives is not visible at the ports. Host-route commands are
-carried out one at a time, in command order with every other command under the same VRF, family
-and /16, and the dispatcher takes no later command while one is in the table.
+carried out one at a time, in command order with every other change of the same node, and the
+dispatcher takes no later command while one is in the table.
 
 The lookup side treats the table as part of the VRF's table version.
 

@@ -539,7 +539,8 @@ Dispatching host routes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 In build B (``BUILD_B`` = 1) the dispatcher sends an IPv4 /32 or IPv6 /128 route command whose VRF
-family is enabled and whose lock key is free to ``kl_host_generation`` instead of a change context,
+family is enabled, whose first lock is free and which has no waiting entry ahead of it to
+``kl_host_generation`` instead of a change context,
 and waits at the head for its status. ``OK``, ``EXISTS``, ``BUSY`` and a modify's ``CAPACITY`` are
 completed at once through the head's completion. An add that ends with ``CAPACITY`` and a modify or
 delete that ends with ``NOT_FOUND`` go back to the head's decision as ordinary route changes, and
@@ -840,8 +841,8 @@ descriptor is written with miss action drop and a next hop with action drop.
 Update path
 -----------
 
-Commands leave the command FIFO through ``kl_cmd_dispatch``, which decodes and checks them, keeps
-their order, and hands each to the unit that carries it out. Route changes go to one of eight change
+Commands leave the command FIFO through ``kl_cmd_dispatch``, which decodes and checks them, orders
+them per node, and hands each to the unit that carries it out. Route changes go to one of eight change
 contexts in ``kl_change_engine``. VRF configuration and transaction begin and commit go to
 ``kl_root_publisher``. Next-hop and ECMP writes go to ``kl_result_writer``. Every unit reports back
 to the dispatcher, which posts the completion. Types shared by these units are in ``kl_update_pkg``.
@@ -849,33 +850,209 @@ to the dispatcher, which posts the completion. Types shared by these units are i
 Dispatch and ordering
 ~~~~~~~~~~~~~~~~~~~~~
 
-The dispatcher takes commands in FIFO order and never reorders them. One command at a time sits in
-its head register. The field checks of the command table are made as the command enters the head,
-and the decision is made in the next cycle from the head and the dispatcher's own state. A command
-leaves the head when it is issued to a change context, when its completion is posted, or, for a
-command that runs alone, when its unit reports done. The next command can enter at the same edge,
-so a route change leaves the head in two cycles when a context is free.
+The dispatcher takes commands in FIFO order. One command at a time sits in its head register. The
+field checks of the command table are made as the command enters the head, and the decision is made
+in the next cycle from the head and the dispatcher's own state. A command leaves the head when it is
+issued to a change context, when it is placed in the waiting set, when its completion is posted, or,
+for a command that runs alone, when its unit reports done. The next command can enter at the same
+edge, so a route change leaves the head in two cycles.
 
-A route change is issued to an idle context together with its lock key, which is the VRF, the family
-and the first 16 address bits for a length above 16, and the VRF and a root flag for a length of 16
-or less, so root-level changes of both families of a VRF keep their command order. A context is idle when the dispatcher holds no key for it and its
-``i_context_busy`` bit is low, and the lowest idle context is chosen when the change is decided. A
-change whose key is held by a context waits at the head of the FIFO, and so does every later command,
-because the lock is granted in command order. Changes with different keys run in parallel in up to
-eight contexts. The dispatcher keeps the key, tag and opcode of each context, and when the engine
-reports the context done it posts the completion with the engine's status and frees the key. A
-change of a VRF with an open transaction is issued with its staged flag set.
+Route changes are ordered per node. Changes that lock the same node are carried out and completed in
+command order, and changes of different nodes run in parallel in up to eight contexts and complete in
+any order. A change whose first lock is held never stops the dispatcher. It is placed in the waiting
+set and later commands keep issuing. Every command posts one completion, in the order its work ends.
 
-VRF configuration, begin, commit, and next-hop and ECMP writes run alone. Such a command waits
-until no context holds a key, every ``i_context_busy`` bit is low and ``i_publisher_idle`` is high,
-and no later command is decided before its completion is posted. A begin while the VRF's
-transaction is open, and a commit while it is not, complete with ``TXN_ORDER`` at that point and are
-never sent to the publisher. Any other control command is sent to the publisher, and its
-completion carries the publisher's status. The dispatcher keeps the enable bit of every VRF and
-family (2,048 bits) and the open-transaction bit of every VRF (1,024 bits), all cleared by reset.
-A configuration that completes with ``OK`` sets the enable bit of its VRF and family to the
-command's enable bit, a successful begin sets the open bit and a successful commit clears it. A
-command that fails leaves both unchanged.
+Node names
+^^^^^^^^^^
+
+A node is one cluster of the walk, or the root level of a VRF. Its name (``node_name_t``, 135 bits)
+is the VRF, the family, the level and the address bits above the cluster's stride, with the lower
+address bits zero. Level k (1 to 14 for IPv6, 1 and 2 for IPv4) holds the prefixes of lengths 8k + 9
+to 8k + 16, so the name of a level-k cluster keeps the first 8k + 8 address bits. Level 0 is the root
+level of a VRF (lengths 0 to 16). Its name has the family and every address bit zero, so root-level
+changes of both families of a VRF share one name.
+
+.. list-table:: ``node_name_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 134:125
+     - VRF
+   * - 124
+     - Family (zero at level 0)
+   * - 123:120
+     - Level
+   * - 119:0
+     - Address bits 127:8, of which the first 8 × level + 8 are kept and the rest are zero (all
+       zero at level 0)
+
+The dispatcher forms the first lock of a route change from its length L and address.
+
+.. list-table:: First lock of a route change
+   :header-rows: 1
+
+   * - Change
+     - First lock
+   * - L of 16 or less
+     - Level 0 of the VRF
+   * - L above 16 with L = 8t + 16 and t below the family's last level (IPv4 /24, IPv6 /24, /32 up
+       to /120)
+     - The child's name, level t + 1 with the first L address bits, whether or not the child exists
+   * - Any other L above 16
+     - The target cluster, level t = (L - 9) / 8 with the first 8t + 8 address bits
+
+The full-length prefix of a cluster at an address with a child is stored as the header leaf of that
+child, and the child's name is known at dispatch whether or not the child exists, so such a change
+locks below its own target first. The first lock is always the deepest node on the change's path.
+All the locks a change ever holds are on that one path, so the dispatcher keeps only the change's
+path (VRF, family and address bits 127:8) for its context and a lock is named by its level.
+
+Issue
+^^^^^
+
+A route change at the head is issued at once when its first lock is free, no context has asked for
+that node, no entry of the waiting set is ahead of it (see below), and a context is idle. The lowest
+idle context is chosen, and the first lock is entered for it in the lock table in the same edge. A
+context is idle when the dispatcher holds no command for it and its ``i_context_busy`` bit is low. A
+change whose only obstacle is the lack of an idle context waits at the head, because every later
+change would need a context too. A change whose first lock is held or asked for, or which has a
+waiting entry ahead of it, is placed in the waiting set. Within one cycle the dispatcher issues at
+most one change, and a ready entry of the waiting set goes before the head. A change of a VRF with
+an open transaction is issued with its staged flag set. The dispatcher keeps the path, first level,
+tag and opcode of each context, and when the engine reports the context done it posts the completion
+with the engine's status and clears the context's locks.
+
+Waiting set
+^^^^^^^^^^^
+
+The waiting set holds 16 entries (``WAIT_ENTRIES``), two for each context. It needs at least one per
+context, so that a change queued behind every busy node can sit aside while the others run, and the
+second eight let a fence and the changes of its VRF behind it wait without stopping the other VRFs.
+An entry costs about 200 flip-flops, so 16 entries are 3,200.
+
+.. list-table:: Waiting entry
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``valid``, ``running``
+     - Entry in use, and for a fence, sent to the publisher
+   * - ``command``
+     - The decoded command (tag, opcode, VRF, family, length, address, result)
+   * - ``sequence``
+     - 7-bit sequence number given to the command as it entered the head
+   * - ``level``
+     - Level of the first lock (its name follows from the command's address)
+   * - ``behind``
+     - One bit per entry: the entries it must follow
+   * - ``blocked``
+     - Its first lock was found held at its last examination
+
+A command's ``behind`` bits are set when it enters the waiting set and cleared as those entries leave.
+A route change is behind every entry with the same first lock and every fence of its VRF. A fence is
+behind every entry of its VRF. Entries with no ``behind`` bit set are examined one a cycle, oldest
+sequence number first among those not blocked. A change is issued when its first lock is free and a
+context is idle, and otherwise it is marked blocked. A fence is sent to the publisher when no context
+runs a command of its VRF. Every release of a lock clears every ``blocked`` bit, so the next
+examinations find the freed node in command order. Sequence numbers are compared modulo 128, which is
+safe because at most 25 commands (eight contexts, 16 entries and the head) hold one.
+
+A head command with a ``behind`` bit set, or a route change whose first lock is held or asked for,
+goes to the waiting set. Issue stops only when the waiting set is full and the head must go aside,
+and while a command that runs alone waits.
+
+Fences
+^^^^^^
+
+Transaction begin and commit are fences of their VRF. A fence always takes an entry of the waiting
+set, and keeps it from the head until its completion. It is sent to the publisher once every earlier
+command of its VRF has completed, which for a change inside a transaction is once it is staged. Every
+later command of the VRF is behind the fence, so it waits aside until the begin completes or the
+commit has flipped. Commands of other VRFs keep issuing. A begin while the VRF's transaction is open,
+and a commit while it is not, complete with ``TXN_ORDER`` when they would be sent, and are never sent
+to the publisher. The dispatcher keeps the open-transaction bit of every VRF (1,024 bits), cleared by
+reset, set by a successful begin and cleared by a successful commit.
+
+Commands that run alone
+^^^^^^^^^^^^^^^^^^^^^^^
+
+VRF configuration and next-hop and ECMP writes are barriers and run alone. Such a command waits at
+the head until the waiting set is empty, no context holds a command, every ``i_context_busy`` bit is
+low and ``i_publisher_idle`` is high, and no later command is decided before its completion is
+posted. A configuration's completion carries the publisher's status. The dispatcher keeps the enable
+bit of every VRF and family (2,048 bits), cleared by reset. A configuration that completes with
+``OK`` sets the enable bit of its VRF and family to the command's enable bit, and a command that
+fails leaves it unchanged.
+
+Lock table
+^^^^^^^^^^
+
+The lock table (``kl_node_locks``, inside the dispatcher) holds every lock that a context can hold.
+Because the locks of a change lie on one path, one row per context is enough: the path, a held bit
+per level (levels 0 to 14) and an asked level with its valid bit. The table therefore holds the 120
+locks of eight contexts on the deepest IPv6 path (14 cluster levels, or level 0 for a root-level
+change) in eight rows of 131 path bits, 15 held bits and 5 asked bits.
+
+A name N of level l is held by a context when the context's held bit l is set, its VRF matches, and
+for l above zero its family and first 8l + 8 address bits match. The compare forms the equality of
+the VRF and family and of the first two address bytes and each later byte (15 groups), takes the
+running AND of the groups up to the name's level, and selects the held bit of that level. Per row
+this is 131 XNOR gates, an AND tree of four levels of 4-input gates, a 15-to-1 select and the
+final AND, about twelve gate levels. The eight rows are ORed in two more levels. The table has three
+such compare ports: the head's first lock against held and asked levels, the waiting candidate's
+first lock against held levels, and a context's ancestor request against held levels, 3,144 XNOR
+gates in all. The head's compare with the 16 waiting entries' names (2,160 XNOR gates) gives its
+``behind`` bits. At about 60 ps a gate level at the slow corner each compare takes about 0.7 ns, so it
+fits one 2.78 ns cycle after its registered inputs. The choice of the oldest waiting candidate
+(a tree of 7-bit compares over 16 entries) is registered one cycle ahead of its compare, so that a
+grant in one cycle is seen by the next examination.
+
+Ancestor locks
+^^^^^^^^^^^^^^
+
+A context asks for one lock at a time, always of a level above every lock it holds, and only while
+it holds no shared unit (builder, node port, allocator walk class or record mutex). It asks by level
+on the ``i_lock_*`` port, and the dispatcher forms the name from the context's path. Requests of
+different contexts are examined one a cycle, oldest sequence number first, together with the waiting
+candidate. A request whose node is free is granted with a pulse on ``o_lock_grant`` and the held bit
+is set. A request whose node is held stays asked and blocked until a lock is released. A context
+releases all its locks at once, with ``i_lock_release``, and keeps running until its publication.
+
+No wait cycle can form. A waiting entry and a context that is reserving lines wait for nothing that
+a lock holder waits for. A context that waits for a lock waits for a level above every lock it holds,
+so along a chain of waits the level strictly falls, and level 0 and level 1 locks wait for no lock.
+Shared units are asked for only with no lock request pending and are released without a lock wait,
+and the publisher, the scheduler and the epoch tracker never wait for a lock. Reservations that wait
+for deferred lines wait for a grace period, which ends without any change.
+
+.. list-table:: Lock port between the dispatcher and the change engine
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``i_lock_valid``
+     - ``CONTEXTS``
+     - In
+     - Context c asks for one lock. Held high until granted.
+   * - ``i_lock_level``
+     - ``CONTEXTS`` × ``LEVEL_W``
+     - In
+     - Level asked for, below the context's shallowest held level and 1 or more.
+   * - ``o_lock_grant``
+     - ``CONTEXTS``
+     - Out
+     - One-cycle pulse: the asked lock is held from the next edge. At most one bit a cycle.
+   * - ``i_lock_release``
+     - ``CONTEXTS``
+     - In
+     - One-cycle pulse: every lock of the context is freed at this edge.
+   * - ``o_change_level``
+     - ``LEVEL_W``
+     - Out
+     - With ``o_change``, the level of the first lock, already held.
 
 A next-hop or ECMP write also waits for the drained flag. The flag is set by reset, cleared by
 every flip, and set again when the epoch tracker reports the drain of the epoch that was current at
@@ -905,10 +1082,10 @@ Commands that fail at the dispatcher post their completion without reaching a un
      - At once
    * - Route change while ``i_fatal`` is high
      - ``FATAL``
-     - Once no context holds its key
+     - When it would be issued, so after the earlier changes of its first lock
    * - Begin with the transaction open, commit without one
      - ``TXN_ORDER``
-     - When the command would run alone
+     - When the fence would be sent to the publisher
 
 The field checks cover the reserved bits of words 0 and 1 for every opcode, and for each opcode the
 fields it uses. Opcode 0 and opcodes above 9 are unknown. A route change must have a length of at
@@ -922,17 +1099,18 @@ host can leave old values in the staging words. The ECC case keeps the tag and o
 which may be wrong.
 
 A failed command waits for the earlier commands so that its completion keeps command order. A route
-change of a disabled VRF can complete at once because no context can hold a key of that VRF and
-family: the configuration that disabled it ran alone. ``i_fatal`` is checked when a route change is
-decided, so a change decided before the fatal status rose is still issued and completes with the
-engine's status. Commands other than route changes are not affected by ``i_fatal``.
+change of a disabled VRF can complete at once because no context or waiting entry can hold a
+change of that VRF and family: the configuration that disabled it ran alone. ``i_fatal`` is checked
+when a route change is decided at the head and again when its waiting entry is issued, so a change
+issued before the fatal status rose completes with the engine's status. Commands other than route changes are not affected by ``i_fatal``.
 
-Completions from the engine and from the head can arrive in the same cycle, so they enter a queue of
-four entries in front of ``o_cpl``. ``o_done_ready`` is high while the queue has a free entry, a
-completion from the head is posted only while two entries are free, and a command that runs alone is
-started only while one entry is free. The publisher's and the writer's done pulses have no ready, and
-that free entry is theirs, because no change can finish while such a command runs. A held
-completion port therefore stops the dispatcher without losing a completion.
+Completions from the engine, the head and the publisher can arrive in the same cycle, so they enter
+a queue of eight entries in front of ``o_cpl``. The publisher's and the writer's done pulses have no
+ready, so the queue keeps one free entry for every fence at the publisher and for a command that runs
+alone. ``o_done_ready`` is high while the free entries outnumber those kept, a completion from the
+head or the waiting set is posted only while they outnumber them by two, and a fence is sent or a
+command that runs alone is started only while they outnumber them by one. A held completion port
+therefore stops the dispatcher without losing a completion.
 
 .. list-table::
    :header-rows: 1
@@ -943,7 +1121,8 @@ completion port therefore stops the dispatcher without losing a completion.
      - From ``kl_csr``, at an edge with valid and ready high
    * - ``o_cpl_valid``, ``i_cpl_ready``, ``o_cpl``
      - To ``kl_csr``, held stable until taken
-   * - ``o_change_valid``, ``i_change_ready``, ``o_change_context``, ``o_change``
+   * - ``o_change_valid``, ``i_change_ready``, ``o_change_context``, ``o_change``,
+       ``o_change_level``
      - To the change engine, held stable until taken; the context is idle while offered
    * - ``i_done_valid``, ``o_done_ready``, ``i_done_context``, ``i_done_status``
      - From the change engine, for a context that holds a key
@@ -955,6 +1134,8 @@ completion port therefore stops the dispatcher without losing a completion.
      - To the result writer, done as a pulse in the cycle of the handshake or later
    * - ``i_flip``, ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
      - From the scheduler's flip pulse and the epoch tracker's ``o_epoch`` and drain report
+   * - ``i_lock_valid``, ``i_lock_level``, ``o_lock_grant``, ``i_lock_release``
+     - From the change engine, one request per context held until granted (see the lock port)
    * - ``i_publisher_idle``, ``i_context_busy``, ``i_fatal``
      - Levels
 
@@ -1012,46 +1193,77 @@ empty in the cache and is not read from host memory.
 Change contexts
 ~~~~~~~~~~~~~~~
 
-A context first reserves the worst case of lines its change can need, then walks the records from
-the top record down, reading one child record word per level, to the record of the target cluster.
-On the way it opens a missing /8 sub-record or cluster record for an add, taking a new record number.
-Creating a sub-record reads and writes the top record's child record word under one mutex shared by
-all contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the
-change.
+A context is issued its change with the change's first lock already held. It first reserves the
+worst case of lines its change can need, then walks the records from the top record down, reading
+one child record word per level, to the record of the target cluster. The walk holds no ancestor's
+lock, so what it reads of an ancestor is only a guess, used to find the records and to start reading
+early. What it reads at and below the first lock is final, because the words that name a node (its
+parent's child record word and child node word, and the full-length position word over it) are
+written only by holders of that node's lock, and a node with a child is never removed. Creating a
+/8 sub-record reads and writes the top record's child record word under one mutex shared by all
+contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the change.
 
-For a length above 16 the context loads the target cluster into the cluster builder from its
-position words (with the changed word substituted) and child node words, and the header from the
-parent record's full-length position word at the cluster's address (none at stage 1). It emits the
-new node into allocated lines through the node port of the write-slot scheduler. When the changed
-prefix has the cluster's full length and its address has a child, the child is rebuilt instead,
-because the leaf is its header. Every ancestor between the rebuilt node and stage 1 is copied from
-node memory with one child pointer replaced, and the new stage-1 pointer is sent to the publisher as
-an edit with scope 0 and child mode replace, or clear when the cluster became empty. A parent whose
-child appears or disappears is rebuilt from its record rather than copied.
+For a length above 16 the context then builds its levels from the deepest up. Before it builds an
+ancestor level it asks the dispatcher for that level's lock, and once it is granted it reads the
+ancestor's child record word and child node word in the parent record again (for level 1, in the /8
+sub-record). They give whether the ancestor exists, its record number and its newest node, which may
+not be published yet. From these the context plans the level again: create it (with a new record
+number) when it is missing, rebuild it from its record when its child appears or disappears or its
+full-length prefix over the child changes, remove it when it becomes empty, and otherwise copy its
+newest node with one child pointer replaced. The reservation covers the worst of these plans. A
+level that is created or removed changes its parent's child entry, so its parent is rebuilt rather
+than copied. The parent's lock is the next one up the path and is taken anyway.
 
-For a length of 16 or less the context edits the position word in the top record or the /8
-sub-record and sends the publisher an edit over the prefix's range with scope equal to the length,
-and the prefix's own leaf for an add or modify or the leaf of the longest shorter present prefix for
-a delete, found by reading the position words of the shorter lengths. A length of 0 is a default
-route edit.
+The context loads a rebuilt cluster into the cluster builder from its position words (with the
+changed word substituted) and child node words, and the header from the parent record's full-length
+position word at the cluster's address (none at stage 1). It emits the new node into allocated lines
+through the node port of the write-slot scheduler. When the changed prefix has the cluster's full
+length and its address has a child, the child is rebuilt instead, because the leaf is its header.
+The new stage-1 pointer is sent to the publisher as an edit with scope 0 and child mode replace, or
+clear when the cluster became empty.
 
-Records are written only after the publisher reports the edit published or staged. The context then
-frees the lines it unlinked, deferred, or hands them to the transaction's chain when staged, and
-reports done. A failed change frees its new lines at once and writes no record. The record agent
+For a length of 16 or less the context holds its VRF's level-0 lock and no other. It edits the
+position word in the top record or the /8 sub-record and sends the publisher an edit over the
+prefix's range with scope equal to the length, and the prefix's own leaf for an add or modify or the
+leaf of the longest shorter present prefix for a delete, found by reading the position words of the
+shorter lengths. A length of 0 is a default route edit.
+
+The publisher answers an edit twice: accepted, once it has applied the edit to its pending copy and,
+for a stage-1 cluster created or removed, written the /8 sub-record's child words, and published or
+staged later. A refused edit (``CAPACITY``) makes the change fail. After the acceptance the context
+writes its records: the position and node words of every level it rebuilt and the child words that
+each of its levels changes in its parent. It then waits until the scheduler has performed every node
+write it queued, so that a later change copying one of its nodes reads the new line, and releases
+all its locks. The context frees the lines it unlinked when the edit is published, deferred, or hands
+them to the transaction's chain when staged, and then reports done. A line that a later change
+unlinks before the earlier change's flip is freed under the later flip, which is never earlier. A
+failed change frees its new lines at once, writes no record and releases its locks. The record agent
 never fails a record write on a host-memory error, because it reads a partly written beat again until
-the read succeeds or the fatal host-memory status stops changes, so the records follow every
-published change.
+the read succeeds or the fatal host-memory status stops changes, so the records always name the
+newest version of every node. Word writes into one beat are masked, so holders of different locks
+can write different words of one record.
+
+The publisher publishes edits in the order it accepted them and answers them in that order, so every
+published version holds whole changes, and changes of one node complete in command order.
+
+The design gives no bound in cycles on the duration of one change, because a record read waits on
+host memory, whose latency the block does not bound, and a reservation can wait for a grace period.
+Every chain of lock waits falls in level and ends, but how long a change waits depends on the
+changes ahead of it on its path. A testbench therefore sets its command watchdog from its own host-memory model: the limit on cycles
+without a completion is at least twice the duration of the deepest IPv6 change measured with all
+eight contexts busy at the model's slowest latency.
 
 A context is built from a few parts. ``kl_change_control`` sequences the change and holds its
 reservation. ``kl_change_walk`` walks the records down to the target, and ``kl_change_level`` builds
 one node at a time from the deepest level up, copying it in ``kl_change_level_sequence`` or
 rebuilding it from its record in ``kl_change_level_rebuild``. ``kl_change_publish`` forms the root
-edit and the record writes that follow publication, and ``kl_change_lists`` holds the created and
+edit and the record writes that follow its acceptance, and ``kl_change_lists`` holds the created and
 unlinked unit lists and drives the free port. Every record access is a job of open, one read
 span or one beat write, and close, so a context holds one cache slot at a time (two jobs of one
 level share the open). The walk reads at most four single beats per level: the child node word,
 the child record word and the full-length position word over the child, and at the target the
-changed prefix's position word. A new record number is taken, and the new record opened empty with
+changed prefix's position word. After each ancestor lock it reads the two child words of that
+level again, one beat each. A new record number is taken, and the new record opened empty with
 its parent word written, under the mutex. A new /8 sub-record is also linked into the top record at
 once, after the top record's child word has been read again inside the mutex.
 
@@ -1442,7 +1654,7 @@ and every older one have drained, the list's safe pointer moves to the recorded 
 of the safe pointer can be allocated. Allocated plus free plus deferred units equal the capacity of
 every class at all times.
 
-A change reserves its worst-case lines before it takes its lock. When free and deferred units together
+A change reserves its worst-case lines before it takes any lock beyond its first. When free and deferred units together
 cannot cover the reservation, it fails with ``CAPACITY``. When they can but the free units that no
 other change has reserved cannot, it waits while holding nothing. The change engine then offers the
 allocator only that change's reservation until it is granted or refused, so later changes cannot
@@ -1460,9 +1672,14 @@ for the allocator at a small size (``make formal``).
 Decisions from the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. The /16 lock
-is granted in command order, including to changes still reserving lines and to changes that end in a
-capacity error, because otherwise a later delete can overtake an earlier add. The allocator never
+The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. The first
+lock of a change is granted in command order for its node, at issue, including to changes still
+reserving lines and to changes that end in a capacity error, because otherwise a later delete can
+overtake an earlier add. The first lock is the change's place in that order, and a change that waits
+for deferred lines keeps it while it holds no units. After each lock a change reads the node's
+existence and newest pointer again, and releases its locks only after its records and node writes
+are done, because a change that planned from its walk creates a cluster twice, and one that copies a
+line still queued puts back an old version. The allocator never
 hands out a line whose previous write is still queued. The drained state used by the next-hop
 barrier and by a released direct root is a flag set when that epoch retires, never a later comparison
 of epoch numbers. Nodes built and then replaced inside one transaction also go on the transaction's
@@ -1471,13 +1688,13 @@ chain.
 Transactions
 ~~~~~~~~~~~~
 
-A begin takes effect only after every earlier change of its VRF is published, and later changes of
-the VRF wait until it has taken effect. Inside a transaction a change is built normally and staged in
+A begin takes effect only after every earlier command of its VRF has completed, and later commands
+of the VRF wait aside until it has taken effect (see the fences of the dispatcher). Inside a transaction a change is built normally and staged in
 the pending descriptor, compact root or overlay, and it releases its lock and context and posts its
 completion once staged. A live node that a staged change replaces is still reachable from the live
 root until the commit flip, so it is kept on a per-transaction chain (in host memory) and counted as
 allocated. After the commit flip the chain is moved to the free lists under the epoch current at that
-flip. Changes after a commit wait until its flip.
+flip. Commands of the VRF after a commit wait aside until its flip.
 
 Direct roots
 ~~~~~~~~~~~~
