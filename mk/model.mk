@@ -6,7 +6,8 @@ MODEL_TIMEOUT := 300
 MODEL_RUMUR_FLAGS := --pack-state off --deadlock-detection stuck --colour off
 
 # runs of the design, each a source model and the constants it overrides
-MODEL_RUNS := messages_reclaim messages_families messages_transactions messages_direct pipeline
+MODEL_RUNS := messages_reclaim messages_families messages_transactions messages_direct pipeline \
+  nodes_paths nodes_fence nodes_waiting_full
 
 MODEL_SOURCE_messages_reclaim := messages
 MODEL_SET_messages_reclaim :=
@@ -21,11 +22,19 @@ MODEL_SET_messages_direct := VRF_COUNT=2 LINE_COUNT=1 HOST_ROUTES_V4=true HOST_R
   HOST_NEXT_HOPS=false HOST_CONFIGURE=true LOOKUP_V4=true LOOKUP_V6=false STOPPING_TRAFFIC=false
 MODEL_SOURCE_pipeline := pipeline
 MODEL_SET_pipeline :=
+MODEL_SOURCE_nodes_paths := nodes
+MODEL_SET_nodes_paths :=
+MODEL_SOURCE_nodes_fence := nodes
+MODEL_SET_nodes_fence := HOST_SHORT=false HOST_HEADER=false HOST_TRANSACTIONS=true
+MODEL_SOURCE_nodes_waiting_full := nodes
+MODEL_SET_nodes_waiting_full := WAIT_ENTRIES=1
 
 # variants, each without one rule of the design and with the result it must give
 MODEL_VARIANTS := messages_tag_compare messages_tag_compare_stopping messages_barrier_early \
   messages_release_early messages_lock_unordered messages_one_family messages_begin_early \
-  messages_chain_none messages_direct_early pipeline_wrap pipeline_recirculation pipeline_release
+  messages_chain_none messages_direct_early pipeline_wrap pipeline_recirculation pipeline_release \
+  nodes_header_target_first nodes_header_unlocked nodes_no_reread nodes_release_early \
+  nodes_head_passes nodes_no_wake nodes_grant_held nodes_done_unordered nodes_no_fence
 
 MODEL_SOURCE_messages_tag_compare := messages
 MODEL_SET_messages_tag_compare := SAFE_POINTER=false STOPPING_TRAFFIC=false
@@ -74,6 +83,42 @@ MODEL_EXPECT_pipeline_recirculation := line rewritten while a lookup or the live
 MODEL_SOURCE_pipeline_release := pipeline
 MODEL_SET_pipeline_release := RELEASE_AFTER_WRITE=false
 MODEL_EXPECT_pipeline_release := line rewritten while a lookup or the live root can read it
+
+MODEL_SOURCE_nodes_header_target_first := nodes
+MODEL_SET_nodes_header_target_first := CHILD_LOCK_FIRST=false
+MODEL_EXPECT_nodes_header_target_first := deadlock
+
+MODEL_SOURCE_nodes_header_unlocked := nodes
+MODEL_SET_nodes_header_unlocked := HEADER_LOCKS_CHILD=false
+MODEL_EXPECT_nodes_header_unlocked := changes of one node completed out of command order
+
+MODEL_SOURCE_nodes_no_reread := nodes
+MODEL_SET_nodes_no_reread := REREAD_AFTER_LOCK=false
+MODEL_EXPECT_nodes_no_reread := a change put back an old version of another change
+
+MODEL_SOURCE_nodes_release_early := nodes
+MODEL_SET_nodes_release_early := RELEASE_AFTER_RECORDS=false
+MODEL_EXPECT_nodes_release_early := a change put back an old version of another change
+
+MODEL_SOURCE_nodes_head_passes := nodes
+MODEL_SET_nodes_head_passes := HEAD_CHECKS_WAITING=false
+MODEL_EXPECT_nodes_head_passes := changes of one node completed out of command order
+
+MODEL_SOURCE_nodes_no_wake := nodes
+MODEL_SET_nodes_no_wake := WAKE_ON_RELEASE=false
+MODEL_EXPECT_nodes_no_wake := deadlock
+
+MODEL_SOURCE_nodes_grant_held := nodes
+MODEL_SET_nodes_grant_held := GRANT_CHECKS_HOLDER=false
+MODEL_EXPECT_nodes_grant_held := a node lock has at most one holder
+
+MODEL_SOURCE_nodes_done_unordered := nodes
+MODEL_SET_nodes_done_unordered := DONE_IN_ACCEPT_ORDER=false
+MODEL_EXPECT_nodes_done_unordered := changes of one node completed out of command order
+
+MODEL_SOURCE_nodes_no_fence := nodes
+MODEL_SET_nodes_no_fence := $(MODEL_SET_nodes_fence) FENCES=false
+MODEL_EXPECT_nodes_no_fence := a change inside a transaction was published before its commit
 
 .PHONY: model model-variants
 
