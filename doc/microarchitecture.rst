@@ -1243,8 +1243,10 @@ the read succeeds or the fatal host-memory status stops changes, so the records 
 newest version of every node. Word writes into one beat are masked, so holders of different locks
 can write different words of one record.
 
-The publisher publishes edits in the order it accepted them and answers them in that order, so every
-published version holds whole changes, and changes of one node complete in command order.
+The publisher publishes edits in the order it accepted them and answers them in that order, and the
+engine reports contexts done in the order of those answers. Every published version therefore holds
+whole changes, and changes of one node complete in command order even when one flip publishes
+several of them.
 
 The design gives no bound in cycles on the duration of one change, because a record read waits on
 host memory, whose latency the block does not bound, and a reservation can wait for a grace period.

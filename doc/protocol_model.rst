@@ -2,12 +2,14 @@ Protocol models
 ===============
 
 The publication and reclamation protocol is checked in two Murphi models, written before the RTL of
-the root publisher, the write-slot scheduler, the epoch tracker and the node allocator. The message
+the root publisher, the write-slot scheduler, the epoch tracker and the node allocator, and the
+ordering of route changes per node in a third. The message
 model treats the command front end, the change contexts, the root publisher, the write-slot
 scheduler, the epoch tracker, the allocator and the lookups as units that exchange messages, with no
 notion of time. The pipeline model runs the lookup pipeline and the write-slot scheduler edge by edge
-with the slot counter, the write slots, back-to-back flips and a recirculating lookup. Both are
-checked with rumur, the explicit-state Murphi checker of the Debian package of that name.
+with the slot counter, the write slots, back-to-back flips and a recirculating lookup. The
+node-lock model runs the dispatcher's locks, waiting set and fences against two change contexts. All
+three are checked with rumur, the explicit-state Murphi checker of the Debian package of that name.
 
 Every run of the design passes. Each rule that the models check was then removed in turn, and every
 removal gives a counterexample. These counterexamples, and the rules they led to, are listed under
@@ -267,6 +269,76 @@ Checks
      - From every state a state is reachable in which the updater is idle and every deferred line
        of every memory has become allocatable.
 
+Node-lock model
+---------------
+
+Contents
+~~~~~~~~
+
+The node-lock model checks the ordering of route changes per node, written before the RTL of the
+dispatcher's waiting set and lock table. It has one VRF and one /16 with its stage-1 cluster S and
+two stage-2 children C0 and C1, and four prefixes: a short prefix of S (first lock S), the
+full-length prefix of S at C0's address, which is C0's header leaf (first lock C0), a prefix inside
+C0 (first lock C0) and one inside C1 (first lock C1). The host pushes adds and deletes of these
+prefixes, and in ``nodes_fence`` begins and commits, into the head register. The dispatcher issues a
+change whose first lock is free to an idle context, or places it in the waiting set, and examines the
+waiting entries as the microarchitecture describes (ordered entries, ``behind`` and ``blocked``
+bits, every release clearing every ``blocked`` bit). A begin or commit always waits aside and is sent
+to the publisher once every earlier command has completed.
+
+A context walks without locks, builds its deepest node from the records (C0's header from the
+record of S), asks for the lock of S when it holds a child's lock, and copies the newest version of
+S, read again after the lock, with its child's part replaced. The publisher accepts the edit into its
+pending copy. The context then writes its records, counts its node writes as done, and releases its
+locks. Outside a transaction the publisher flips, and the engine reports contexts done in the order
+of acceptance. Each step is one rule, so every interleaving of the contexts, the dispatcher and the
+publisher is explored. A version of the /16 is the presence of the four prefixes, and a copy of S
+carries the parts of C0 and C1 that it embeds.
+
+.. list-table:: Sizes of the node-lock model
+   :header-rows: 1
+
+   * - Item
+     - Size
+   * - Nodes
+     - 3 (S, C0, C1)
+   * - Change contexts
+     - 2
+   * - Waiting entries
+     - 2, or 1 in ``nodes_waiting_full``
+   * - Commands
+     - at most 3 outstanding, sequence numbers restarting after every 4 commands once none is
+       outstanding
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is checked
+   * - Lock ownership
+     - No node lock has two holders, and an idle context holds none.
+   * - No lost update
+     - When the publisher accepts an edit, every prefix other than the change's own must have the
+       value of the last accepted change of that prefix, so no header or copy puts back an old
+       version. Outside a transaction and with no edit between acceptance and flip, the live version
+       equals the accepted values.
+   * - Order
+     - A change completes only when no earlier change of the same node (by the design's node, not the
+       first lock a variant forms) is outstanding in a context or the waiting set.
+   * - Transactions
+     - A flip other than a commit's never publishes a staged change.
+   * - Deadlock and progress
+     - No reachable state without an enabled rule (the host can always push or restart), and from
+       every reachable state a state with no command outstanding is reachable.
+
+Cover properties confirm that the runs reach sibling clusters locked at once, a header change meeting
+a change inside its child, two adds both asking for S while it is missing, a change waiting on C0
+while another change removes C0, a begin pushed while an earlier change runs, and a full waiting set
+with the head waiting.
+
 Findings
 --------
 
@@ -330,6 +402,51 @@ stated.
        and VRF 0's pending drain then writes the entry under VRF 1.
      - A direct root stays owned until its drains are done and the grace period has passed, and a
        reassignment before then fails with ``BUSY``.
+   * - ``nodes_header_target_first``
+     - ``deadlock``
+     - A change to the /24 of C0's address locks S and then asks for C0, while an add inside C0 holds
+       C0 and asks for S.
+     - A change to a cluster's full-length prefix over a child locks the child's name first, and
+       locks are taken deepest-first along one path.
+   * - ``nodes_header_unlocked``
+     - ``changes of one node completed out of command order``
+     - The /24 change locks only S. An add inside C0 pushed after it takes C0, and the two no longer
+       share a lock. Given the other order of steps the add's copy of S puts back C0's old header
+       (the lost modify of the review), but the order check fails first.
+     - The same rule: the header change holds C0's lock.
+   * - ``nodes_no_reread``
+     - ``a change put back an old version of another change``
+     - Adds inside C0 and C1 walk while S is empty. The first publishes S, and the second builds S
+       from what its walk read and drops the first add (two creators of S).
+     - After each lock a change reads the node's existence and newest pointer again and plans from
+       that.
+   * - ``nodes_release_early``
+     - ``a change put back an old version of another change``
+     - An add inside C0 releases C0 once its edit is accepted, before its record write. A /24
+       change over C0 rebuilds C0's header from the stale record and drops the add.
+     - Locks are released only after the change's records and node writes are done.
+   * - ``nodes_head_passes``
+     - ``changes of one node completed out of command order``
+     - A change to C0 waits aside. C0's lock is freed, and a later change to C0 at the head takes it
+       before the waiting entry is examined.
+     - A head change goes aside when a waiting entry has its first lock.
+   * - ``nodes_no_wake``
+     - ``deadlock``
+     - A waiting entry is marked blocked and nothing clears the mark, so it is never examined again.
+     - Every release clears every ``blocked`` bit.
+   * - ``nodes_grant_held``
+     - ``a node lock has at most one holder``
+     - An ancestor request for S is granted while a change with first lock S holds it.
+     - An ancestor lock is granted only when no context holds it.
+   * - ``nodes_done_unordered``
+     - ``changes of one node completed out of command order``
+     - Two changes to C0 are published by one flip, and the engine reports the later one done first.
+     - The engine reports contexts done in the order the publisher accepted their edits.
+   * - ``nodes_no_fence``
+     - ``a change inside a transaction was published before its commit``
+     - On ``nodes_fence``, an add inside C1 runs, begin is carried out at once, and an add inside C0
+       is issued staged and accepted first. The earlier add's flip then publishes the staged add.
+     - Begin and commit are fences of their VRF.
    * - ``pipeline_wrap``
      - ``lookup read a line of another version``
      - A recirculating lookup selects a version just before a change that rewrites all three lines.
@@ -353,8 +470,17 @@ Decisions
 
 Writing the models required the following decisions, which the RTL must follow.
 
-* The /16 lock is granted in command order. A change that is still reserving lines keeps its place,
-  and a change that fails for capacity posts its completion only when its turn at the lock comes.
+* The first lock of a change is granted in command order for its node, at issue. A change that is
+  still reserving lines keeps its place, and a change that fails for capacity posts its completion
+  only when its turn at the lock comes.
+* A change whose first lock is held, or asked for by a context, or named by a waiting entry, waits
+  aside. An ancestor lock may go to a later change before an earlier waiting one, because they are
+  changes of different nodes and the lock order then cannot form a cycle. The lock table grants the
+  oldest requester it examines.
+* The publisher answers an edit first when it accepts it into its pending copy, and the change
+  writes its records and waits for its node writes before it releases its locks, so the next holder
+  reads the newest version. The engine reports contexts done in the order of acceptance, because one
+  flip can publish two changes of one node.
 * A change reserves its line before it takes the lock. It fails with ``CAPACITY`` when no line is
   free or deferred, and otherwise waits while holding nothing.
 * The allocator does not hand out a line whose previous write is still queued. This can happen only
@@ -371,8 +497,8 @@ Writing the models required the following decisions, which the RTL must follow.
   direct root is given up, is kept as a flag set when that epoch retires. Comparing the recorded
   number later would meet the same reuse of numbers as the free lists.
 * A begin takes effect once no context holds a change of its VRF and no pointer update of the VRF
-  waits at the publisher. The dispatcher stops at a change of a VRF whose begin has not taken effect
-  or whose commit has not flipped, and the commands behind it wait too.
+  waits at the publisher. A later command of the VRF waits aside until the begin has taken effect or
+  the commit has flipped, and commands of other VRFs keep issuing.
 * A commit waits until every earlier change of its VRF is staged. Every node that a staged change
   replaces goes on the chain, including one that was built inside the same transaction and never
   published. That keeps the chain simple at the cost of capacity until the commit.
@@ -406,6 +532,15 @@ memory, the direct roots and their drain, the completion buffer and the scrubber
 lines per memory or two recirculating lookups make the run about twelve times larger, close to the
 five-minute limit, and idle admission slots take it past the limit.
 
+The node-lock model has one /16 of one VRF with two levels, three nodes, two contexts and four
+prefixes, each present or absent. It leaves out record numbers and the allocator, so a cluster
+created twice shows only as a lost prefix, not as a leaked record, and a removed cluster's record is
+not reused. Rebuilding a node from its record and copying it give the same version in the model.
+Reservations, host-memory latency, shared units, root-level changes, barriers, VRF configuration,
+other VRFs, lookups and epochs are left out, and node writes are done with the record writes in one
+step. The lock table and waiting set are modelled by their rules, not by their compare logic or
+sequence numbers, and the grant of an ancestor lock against a waiting entry is left free.
+
 Cases for the testbench
 -----------------------
 
@@ -424,8 +559,8 @@ so that freed lines come back to the head of their free list quickly.
 3. **Flip before the node write.** Add prefixes under new /16s, each creating a stage-1 node, in a
    burst, with lookups of each prefix issued in the first cycles after its completion. Every
    response must match a version of the table.
-4. **Lock order under one /16.** Exhaust the free units of the node class so that only deferred
-   units remain. Push add P and then delete P under the same /16. The add waits for a grace period
+4. **Lock order under one node.** Exhaust the free units of the node class so that only deferred
+   units remain. Push add P and then delete P in the same cluster. The add waits for a grace period
    and the delete needs no line, yet the completions must come in command order and the final table
    must not hold P. Repeat with the add failing with ``CAPACITY`` behind an earlier change of the
    /16 whose record read is held by the host-memory model. The failure's completion must come after
@@ -457,3 +592,33 @@ so that freed lines come back to the head of their free list quickly.
 11. **Flip in the slot before a root write.** Push a root-level change whose new root line is
     written in a slot after the descriptor slot of its frame, with lookups admitted in the cycles
     right after the descriptor slot. Every response must match a version of the table.
+
+The cases below come from the node-lock model and name the top-level test that carries each. In
+each, 10.1/16 of one VRF is used, S is its stage-1 cluster and C_x the stage-2 cluster of 10.1.x/24.
+The command watchdog is set as the microarchitecture's change contexts section says.
+
+12. **Sibling clusters (``node_siblings``).** Push adds of 10.1.2.1/32 and 10.1.3.1/32 back to back
+    with S present, then a burst of changes alternating between C_2 and C_3. Both first changes must
+    be issued before either completes, and the final table and every response must match the
+    reference model.
+13. **Header leaf and its child (``node_header_pair``).** With 10.1.2.0/24 and 10.1.2.1/32 present,
+    push a modify of the /24 and an add of 10.1.2.2/32, then the same pair in the other order. Both
+    must complete, in command order, and lookups of 10.1.2.0 to 10.1.2.255 after the completions
+    must see the new /24 leaf and the new /32.
+14. **Two creators (``node_two_creators``).** With nothing under 10.1/16, push adds of 10.1.2.1/32
+    and 10.1.5.0/24 back to back. Both must be found afterwards, and the unit audit must count one
+    stage-1 record and no leaked record number.
+15. **Removed while waiting (``node_removed_wait``).** With only 10.1.2.1/32 under C_2, push its
+    delete, which removes C_2, and then an add of 10.1.2.7/32 and a modify of 10.1.2.0/24. The add
+    must create C_2 again and the final table must match the reference model.
+16. **Change before a begin (``node_txn_fence``).** With the host-memory model slow for one record,
+    push an add of 10.1.2.1/32, then begin, an add of 10.1.3.1/32, and commit, all in one VRF, with a
+    change of another VRF behind them. The first add must complete before the begin, the staged add
+    must stay invisible until the commit's completion, and the other VRF's change must complete
+    without waiting for the commit.
+17. **Full waiting set (``node_waiting_full``).** Keep one deep IPv6 change running in a cluster and
+    push 17 more changes to that cluster, then changes to other clusters. The 17th must stop the
+    command FIFO until a waiting entry issues, and every change must complete, the ones of the busy
+    cluster in command order.
+18. **One flip for two changes of one node (``node_done_order``).** Push two adds inside C_2 back
+    to back while the publisher groups edits. Their completions must come in command order.
