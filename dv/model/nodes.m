@@ -248,7 +248,7 @@ begin
   endif;
 end;
 
-procedure complete(sequence : sequence_t);
+procedure complete();
 begin
   outstanding := outstanding - 1;
 end;
@@ -374,23 +374,16 @@ ruleset i : entry_t do
     waiting[i].running := true;
   end;
 
-  rule "publisher carries out a begin"
-    i < waiting_count & waiting[i].running & waiting[i].command.kind = COMMAND_BEGIN
+  rule "publisher carries out a fence"
+    i < waiting_count & waiting[i].running
   ==>
   begin
-    open := true;
-    complete(waiting[i].command.sequence);
-    remove_entry(i);
-  end;
-
-  rule "publisher flips a commit"
-    i < waiting_count & waiting[i].running & waiting[i].command.kind = COMMAND_COMMIT
-  ==>
-  begin
-    live := pending;
-    staged_changes := false;
-    open := false;
-    complete(waiting[i].command.sequence);
+    if waiting[i].command.kind = COMMAND_COMMIT then
+      live := pending;
+      staged_changes := false;
+    endif;
+    open := waiting[i].command.kind = COMMAND_BEGIN;
+    complete();
     remove_entry(i);
   end;
 end;
@@ -525,7 +518,7 @@ ruleset c : context_t do
           "changes of one node completed out of command order";
       endif;
     end;
-    complete(context[c].command.sequence);
+    complete();
     undefine context[c];
     context[c].state := CONTEXT_IDLE;
   end;
