@@ -161,19 +161,19 @@ begin
   return exists c : context_t do context[c].state != CONTEXT_IDLE end;
 end;
 
+function same_lock(a : command_t; b : command_t) : boolean;
+begin
+  return a.kind = COMMAND_CHANGE & b.kind = COMMAND_CHANGE
+    & first_lock(a.prefix) = first_lock(b.prefix);
+end;
+
 -- an earlier entry that entry i must follow
 function behind(i : entry_t) : boolean;
 begin
-  for j : entry_t do
-    if j < i then
-      if waiting[j].command.kind != COMMAND_CHANGE then return true; endif;
-      if waiting[i].command.kind != COMMAND_CHANGE then return true; endif;
-      if first_lock(waiting[j].command.prefix) = first_lock(waiting[i].command.prefix) then
-        return true;
-      endif;
-    endif;
+  return exists j : entry_t do
+    j < i & (waiting[j].command.kind != COMMAND_CHANGE | waiting[i].command.kind != COMMAND_CHANGE
+             | same_lock(waiting[j].command, waiting[i].command))
   end;
-  return false;
 end;
 
 -- the head must go aside rather than issue
@@ -181,16 +181,11 @@ function head_aside() : boolean;
 begin
   if head.kind != COMMAND_CHANGE then return true; endif;
   if held(first_lock(head.prefix)) | asked_for(first_lock(head.prefix)) then return true; endif;
-  for j : entry_t do
-    if j < waiting_count then
-      if FENCES & waiting[j].command.kind != COMMAND_CHANGE then return true; endif;
-      if HEAD_CHECKS_WAITING & waiting[j].command.kind = COMMAND_CHANGE
-         & first_lock(waiting[j].command.prefix) = first_lock(head.prefix) then
-        return true;
-      endif;
-    endif;
+  return exists j : entry_t do
+    j < waiting_count
+    & ((FENCES & waiting[j].command.kind != COMMAND_CHANGE)
+       | (HEAD_CHECKS_WAITING & same_lock(waiting[j].command, head)))
   end;
-  return false;
 end;
 
 -- the entry that the dispatcher examines: the oldest not blocked, not running and not behind another
@@ -201,12 +196,9 @@ begin
   if FENCES & behind(i) then return false; endif;
   if !FENCES & waiting[i].command.kind = COMMAND_CHANGE then
     -- without fences an entry still keeps its place among changes of its node
-    for j : entry_t do
-      if j < i & waiting[j].command.kind = COMMAND_CHANGE
-         & first_lock(waiting[j].command.prefix) = first_lock(waiting[i].command.prefix) then
-        return false;
-      endif;
-    end;
+    if exists j : entry_t do j < i & same_lock(waiting[j].command, waiting[i].command) end then
+      return false;
+    endif;
   endif;
   for j : entry_t do
     if j < i & !waiting[j].blocked & !waiting[j].running
