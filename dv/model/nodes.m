@@ -22,7 +22,8 @@ const
   HOST_CHILD_1 : true;
   HOST_TRANSACTIONS : false;
 
-  -- prefixes: a short prefix of s, s's full-length prefix over c0 (c0's header), one in c0, one in c1
+  -- prefixes: a short prefix of s, s's full-length prefix over c0 (c0's header), one in c0 and
+  -- one in c1
   PREFIX_SHORT : 0;
   PREFIX_HEADER : 1;
   PREFIX_CHILD_0 : 2;
@@ -188,7 +189,8 @@ begin
   end;
 end;
 
--- the entry that the dispatcher examines: the oldest not blocked, not running and not behind another
+-- the entry that the dispatcher examines: the oldest not blocked, not running and not behind
+-- another
 function examined(i : entry_t) : boolean;
 begin
   if i >= waiting_count then return false; endif;
@@ -444,7 +446,8 @@ ruleset c : context_t do
     p := context[c].command.prefix;
     for q : prefix_t do
       if q != p then
-        assert context[c].edit[q] = accepted[q] "a change put back an old version of another change";
+        assert context[c].edit[q] = accepted[q]
+          "a change put back an old version of another change";
       endif;
     end;
     accepted[p] := context[c].edit[p];
