@@ -23,9 +23,10 @@ rumur, compiles the verifier with ``cc -O2 -mcx16`` and executes the verifiers o
 each on two threads. The target fails when a run reports an error, a deadlock or a liveness
 violation, or does not finish within 300 seconds. ``make model-variants`` builds each variant, which
 is a run with one rule of the design removed, and fails unless every variant reports the check given
-for it below. Both targets work in ``build/model`` and run outside CI. The last ``make model`` took
-11 minutes 42 seconds on a machine shared with simulator builds, which gave the times in the table.
-``messages_transactions`` finished in 300 seconds, at the limit.
+for it below. Both targets work in ``build/model`` and run outside CI. The times in the table are
+those of the last ``make model``, on a machine shared with other builds, and the runs took 383
+seconds together, compilation not counted. ``messages_transactions`` has taken up to 300 seconds,
+the limit, on a busier machine.
 
 .. list-table:: Runs of the design, two threads each
    :header-rows: 1
@@ -41,31 +42,49 @@ for it below. Both targets work in ``build/model`` and run outside CI. The last 
      - 1 VRF, 4 lines
      - may stop, or never stops
      - 725,242
-     - 71 s
+     - 77 s
    * - ``messages_families``
      - IPv4 and IPv6 route changes, without limit
      - 1 VRF, 3 lines, 1 command outstanding
      - never stops
      - 352,901
-     - 61 s
+     - 28 s
    * - ``messages_transactions``
      - IPv6 route changes, next-hop writes, begin and commit, up to 8 commands
      - 1 VRF, 3 lines
      - never stops
      - 1,880,251
-     - 300 s
+     - 118 s
    * - ``messages_direct``
      - IPv4 route changes and root configuration, without limit
      - 2 VRFs, 1 direct root
      - never stops
      - 435,338
-     - 75 s
+     - 62 s
    * - ``pipeline``
      - route changes at every level, descriptor-only changes
      - 2 lines per memory, 1 recirculating lookup
      - full rate
      - 256,071
-     - 30 s
+     - 38 s
+   * - ``nodes_paths``
+     - route changes of four prefixes in S, C0's header, C0 and C1, without limit
+     - 3 nodes, 2 contexts, 2 waiting entries
+     - none
+     - 474,960
+     - 25 s
+   * - ``nodes_fence``
+     - route changes in C0 and C1, begin and commit, without limit
+     - 3 nodes, 2 contexts, 2 waiting entries
+     - none
+     - 92,694
+     - 8 s
+   * - ``nodes_waiting_full``
+     - as ``nodes_paths``
+     - 3 nodes, 2 contexts, 1 waiting entry
+     - none
+     - 436,392
+     - 27 s
 
 Message model
 -------------
