@@ -55,7 +55,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent is marked `equivalent` and has its `.eqy` file, or its `.sby` file and the script that runs it, in `dv/mutants/`, and the target runs that proof again and fails if it does not pass |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
 | `make capacity` | Node-memory lines, root lines and shadow records that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take, against the full-size defaults of `kl_lpm` (about 20 seconds) |
-| `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
+| `make model` | The Murphi models of the publication protocol and of per-node ordering (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
 | `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and the OpenROAD
@@ -320,9 +320,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   completions use the dispatcher's ordinary completion path. The build B top-level tests of random
   host routes, a table filled past its slots, delete and re-add in one grace period, both families
   in one VRF, a generation wrap and host routes inside and outside transactions of two VRFs pass.
-- Murphi models of the publication and reclamation protocol: every design configuration passes
-  when run to its end (`make model`; see the known issues for its run time), and
-  `make model-variants` shows each removed rule failing.
+- Murphi models of the publication and reclamation protocol and of per-node ordering of route
+  changes: every design configuration passes when run to its end (`make model`; see the known
+  issues for its run time), and `make model-variants` shows each removed rule failing except the
+  two tag-compare variants named in the known issues.
 
 ## Measured results
 
@@ -434,6 +435,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `messages_transactions` run explores 1,880,251 states and finished in 300 seconds (`make model`, on
   a machine shared with simulator builds), at the five-minute limit set for each run. It has not been
   timed on a free machine or cut down, so a slower machine fails it on time.
+- `make model-variants` fails on two variants of the message model. `messages_tag_compare` reports
+  no error after 1,031,034 states (232 s on one thread), where the liveness violation
+  `every command completes` is expected, and `messages_tag_compare_stopping` did not finish within
+  the 300-second limit. Neither has been examined further: the message model was last changed by the
+  rule that lets a waiting reservation close the epoch, which may hide the counterexample, and the
+  machine was shared with other runs. The other 19 variants, the nine node-lock variants included,
+  report their expected checks.
 - `cmd_flip_every_slot` fails: no two flips come one write slot apart (796 flips for 800 changes,
   none 16 cycles after the previous). The publisher now folds queued edits of one table into one
   flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
