@@ -12,7 +12,10 @@ node-lock model runs the dispatcher's locks, waiting set and fences against two 
 three are checked with rumur, the explicit-state Murphi checker of the Debian package of that name.
 
 Every run of the design passes. Each rule that the models check was then removed in turn, and every
-removal gives a counterexample. These counterexamples, and the rules they led to, are listed under
+removal gives a counterexample, except that the last ``make model-variants`` (1,321 seconds in all)
+found no error in ``messages_tag_compare`` after 1,031,034 states and stopped
+``messages_tag_compare_stopping`` at the 300-second limit. Those two have not been examined again.
+These counterexamples, and the rules they led to, are listed under
 `Findings`_, and each one is written as a directed test under `Cases for the testbench`_.
 
 Running the models
