@@ -122,9 +122,11 @@ command and that command's opcode, and its reserved bits must be zero.
 
 The interface specification fixes part of the completion order, and the agent checks it. A
 next-hop or ECMP write completes after every earlier command and before every later one. Commands of
-one lock key complete in command order. A lock key is the VRF, the family and the first 16 address
-bits for a route change of length above 16, and the VRF alone for a route change of length 16 or
-less, a VRF configuration, a begin or a commit. Commands that the model expects to fail with
+one lock key complete in command order. A lock key is the VRF and the cluster that a route change
+of length above 16 rebuilds (its family, level and the address bits above that level's stride, so
+/17 to /24 share the /16's key and /25 to /32 the /24's), and the VRF alone for a route change of
+length 16 or less, a VRF configuration, a begin or a commit. Changes to different clusters under
+one /16 may therefore complete and become visible in either order. Commands that the model expects to fail with
 ``BAD_COMMAND`` are exempt from the lock-key rule.
 
 A command watchdog runs in every test, counted in cycles. When commands are outstanding and neither
@@ -150,7 +152,8 @@ queue order, from the interface specification.
        ECMP group of 4,096 or above, or a VRF and family that are not enabled. Otherwise
        ``EXISTS`` for an add of a present prefix and ``NOT_FOUND`` for a modify or delete of a
        missing one. Otherwise ``CAPACITY`` when the change would raise the compact IPv4 root of the
-       VRF above 256 runs, and ``OK``.
+       VRF above its run limit, and ``OK``. The limit is 256 runs, or 512 in ``root_512_runs``,
+       which checks the compact root of 512 runs.
    * - ``VRF_CONFIGURE``
      - ``BAD_COMMAND`` for a reserved operand bit or a miss action other than drop or punt.
        ``BUSY`` for a change of root kind while the VRF holds routes, or a direct root held by

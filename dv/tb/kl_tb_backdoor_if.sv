@@ -186,6 +186,10 @@ interface kl_tb_backdoor_if;
         !kl_tb_top.u_dut.alloc_free_valid;
   endfunction
 
+  function automatic int unsigned busy_contexts();
+    return $countones(kl_tb_top.u_dut.context_busy);
+  endfunction
+
   // transaction chains of the publisher, chain c at lines c * CHAIN_DEPTH upwards
   localparam int unsigned CHAINS = 4;
   localparam int unsigned CHAIN_DEPTH = 256;

@@ -93,6 +93,11 @@ class kl_tb_command_model;
   bit class_capacity_possible;
   int unsigned unforeseen_failures;
 
+  // runs of a compact root
+  int unsigned root_run_limit = 256;
+
+  int cluster_keys[bit [LENGTH_W+ADDR_W:0]];
+
   int unsigned units_folded;
   int unsigned searches;
   int unsigned open_units_seen;
@@ -128,9 +133,16 @@ class kl_tb_command_model;
     return vrfs.exists(vrf) && vrfs[vrf].txn != null;
   endfunction
 
-  static function int route_key(bit family, int unsigned length, bit [ADDR_W-1:0] address);
+  // Lock key of a route change: the VRF's root for lengths 0 to 16, otherwise the cluster that the
+  // length ends in, named by the family and the address bits above that cluster's stride.
+  function int route_key(bit family, int unsigned length, bit [ADDR_W-1:0] address);
+    bit [LENGTH_W+ADDR_W:0] name;
+    int unsigned base;
     if (length <= ROOT_BITS) return ROOT_KEY;
-    return {15'd0, family, address[127:112]};
+    base = ROOT_BITS + STRIDE_BITS * ((length - ROOT_BITS - 1) / STRIDE_BITS);
+    name = {family, LENGTH_W'(base), address & tb_mask(base)};
+    if (!cluster_keys.exists(name)) cluster_keys[name] = ROOT_KEY + 1 + cluster_keys.num();
+    return cluster_keys[name];
   endfunction
 
   static function bit allows_length(bit family, int unsigned length);
@@ -300,7 +312,8 @@ class kl_tb_command_model;
             || vrf_state.deep[command.address[127:112]] <= 1);
     if (capacity_possible) runs_before = root_runs(vrf_state);
     ordered_apply(vrf_state, op);
-    if (capacity_possible && runs_before <= 256 && root_runs(vrf_state) > 256) begin
+    if (capacity_possible && runs_before <= root_run_limit
+        && root_runs(vrf_state) > root_run_limit) begin
       restore(vrf_state, unit);
       set_allowed(command, STATUS_CAPACITY);
       return;

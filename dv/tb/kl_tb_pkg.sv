@@ -155,6 +155,8 @@ package kl_tb_pkg;
   `include "kl_tb_tests_errors.svh"
   `include "kl_tb_tests_reset.svh"
   `include "kl_tb_tests_corner.svh"
+  `include "kl_tb_tests_nodes.svh"
+  `include "kl_tb_tests_bursts.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

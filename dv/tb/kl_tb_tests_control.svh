@@ -650,6 +650,66 @@ class kl_tb_tests;
         kl_tb_test_ecc_drain test = new(env);
         return test;
       end
+      "node_siblings": begin
+        kl_tb_test_node_siblings test = new(env);
+        return test;
+      end
+      "node_header_pair": begin
+        kl_tb_test_node_header_pair test = new(env);
+        return test;
+      end
+      "node_two_creators": begin
+        kl_tb_test_node_two_creators test = new(env);
+        return test;
+      end
+      "node_txn_fence": begin
+        kl_tb_test_node_txn_fence test = new(env);
+        return test;
+      end
+      "node_removed_wait": begin
+        kl_tb_test_node_removed_wait test = new(env);
+        return test;
+      end
+      "node_waiting_full": begin
+        kl_tb_test_node_waiting_full test = new(env);
+        return test;
+      end
+      "node_sibling_add_delete": begin
+        kl_tb_test_node_sibling_add_delete test = new(env);
+        return test;
+      end
+      "cmd_drain_concurrent": begin
+        kl_tb_test_cmd_drain_concurrent test = new(env);
+        return test;
+      end
+      "pool_quarters_then_lines": begin
+        kl_tb_test_pool_quarters_then_lines test = new(env);
+        return test;
+      end
+      "root_512_runs": begin
+        kl_tb_test_root_512_runs test = new(env);
+        return test;
+      end
+      "direct_txn_overlay_limit": begin
+        kl_tb_test_direct_txn_overlay_limit test = new(env);
+        return test;
+      end
+      "cmd_burst_loaded": begin
+        kl_tb_test_cmd_burst_loaded test = new(env);
+        return test;
+      end
+      "ipv6_cmd_burst_mix": begin
+        kl_tb_test_ipv6_cmd_burst_mix test = new(env);
+        return test;
+      end
+      "cmd_burst_mixed": begin
+        kl_tb_test_cmd_burst_mixed test = new(env);
+        return test;
+      end
+      "cmd_burst_one16": begin
+        kl_tb_test_cmd_burst_one16 test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

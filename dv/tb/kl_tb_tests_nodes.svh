@@ -1,0 +1,861 @@
+// route changes ordered per node and the shared run-line pool, through commands
+virtual class kl_tb_node_test extends kl_tb_ipv6_command_test;
+
+  bit watching;
+  int unsigned peak_busy;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  function bit [ADDR_W-1:0] ipv6(bit [15:0] g0, bit [15:0] g1, bit [15:0] g2 = 0,
+                                 bit [15:0] g3 = 0);
+    return {g0, g1, g2, g3, 64'd0};
+  endfunction
+
+  // push by family, so that an add gives its own family's generator a key
+  task issue(kl_tb_command command, bit wait_done = 0);
+    if (command.family == FAMILY_IPV6) send6(command, wait_done);
+    else send(command, wait_done);
+  endtask
+
+  task issue_all(kl_tb_command commands[$]);
+    foreach (commands[i]) issue(commands[i]);
+  endtask
+
+  task wait_all(kl_tb_command commands[$]);
+    foreach (commands[i]) env.commands.wait_done(commands[i]);
+  endtask
+
+  function void probe_all(kl_tb_command commands[$], int unsigned count = 4);
+    foreach (commands[i]) begin
+      if (!commands[i].is_route()) continue;
+      if (commands[i].family == FAMILY_IPV6)
+        probe6(commands[i].vrf, commands[i].address, commands[i].length, count);
+      else probe(commands[i].vrf, commands[i].address, commands[i].length, count);
+    end
+  endfunction
+
+  function void expect_status(kl_tb_command command, status_e status);
+    if (command.status != status)
+      kl_tb_report::fail($sformatf(
+                         "%s completed with %s, expected %s",
+                         command.show(),
+                         kl_tb_command::status_name(
+                             command.status
+                         ),
+                         kl_tb_command::status_name(
+                             status
+                         )
+                         ));
+  endfunction
+
+  // the most change contexts busy at once while watching is set
+  task watch_contexts();
+    int unsigned busy;
+    while (watching) begin
+      env.wait_cycles(1);
+      busy = env.image.backdoor.busy_contexts();
+      if (busy > peak_busy) peak_busy = busy;
+    end
+  endtask
+
+  // mean cycles from push to completion, one change at a time
+  task single_latency(kl_tb_command commands[$], output real mean);
+    longint total;
+    total = 0;
+    foreach (commands[i]) begin
+      issue(commands[i], 1);
+      total += commands[i].completed - commands[i].pushed;
+    end
+    mean = real'(total) / commands.size();
+  endtask
+
+  // A batch pushed at once. The changes in flight at once are taken as the batch size times the
+  // single-change latency over the span from the first push to the last completion.
+  task batch(string label, kl_tb_command commands[$], real single, output real overlap);
+    longint first;
+    longint last;
+    peak_busy = 0;
+    watching  = 1;
+    fork
+      watch_contexts();
+    join_none
+    issue_all(commands);
+    wait_all(commands);
+    watching = 0;
+    first = commands[0].pushed;
+    last = 0;
+    foreach (commands[i]) begin
+      if (commands[i].pushed < first) first = commands[i].pushed;
+      if (commands[i].completed > last) last = commands[i].completed;
+    end
+    overlap = commands.size() * single / real'(last - first);
+    kl_tb_report::note($sformatf(
+                       "overlap %s: %0d changes in %0d cycles, single change %0.0f cycles, changes in flight at once %0.2f, busy contexts at most %0d",
+                       label,
+                       commands.size(),
+                       last - first,
+                       single,
+                       overlap,
+                       peak_busy
+                       ));
+    env.wait_cycles(2);
+  endtask
+
+endclass
+
+class kl_tb_test_node_siblings extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 800;
+  localparam int unsigned SIBLINGS = 16;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kl_tb_command list[$];
+    real single4;
+    real single6;
+    real one16;
+    real spread;
+    real under32;
+    configure_both(VRF, ACTION_PUNT);
+
+    // /24s of the 10.1/16 cluster, one /32 in each of 32 /24s, one /32 under 16 other /16s and a
+    // /48 in each of 32 /40s of 2001:db8::/32
+    for (int unsigned i = 0; i < 8; i++) add(VRF, ipv4(10, 1, i, 0), 24, routes.result());
+    for (int unsigned i = 0; i < 2 * SIBLINGS; i++)
+      add(VRF, ipv4(10, 1, 32 + i, 1), 32, routes.result());
+    for (int unsigned i = 0; i < SIBLINGS; i++)
+      add(VRF, ipv4(10, 100 + i, 5, 1), 32, routes.result());
+    for (int unsigned i = 0; i < 2 * SIBLINGS; i++)
+      add6(VRF, ipv6(16'h2001, 16'h0db8, {8'(i), 8'h00}), 48, routes.result());
+    env.commands.wait_idle();
+    env.lookup.generator.ipv6_percent = 40;
+    start_traffic('{VRF}, 100, 100);
+
+    list = {};
+    for (int unsigned i = 0; i < 4; i++)
+      list.push_back(route_command(
+                     OP_ROUTE_ADD, VRF, ipv4(10, 1, 32 + SIBLINGS + i, 9), 32, routes.result()));
+    single_latency(list, single4);
+    list = {};
+    for (int unsigned i = 0; i < 4; i++)
+      list.push_back(route6_command(
+                     OP_ROUTE_ADD,
+                     VRF,
+                     ipv6(
+                         16'h2001, 16'h0db8, {8'(SIBLINGS + i), 8'h01}
+                     ),
+                     48,
+                     routes.result()
+                     ));
+    single_latency(list, single6);
+
+    // /32s in different /24s of one /16 together with changes of the /16's own cluster
+    list = {};
+    for (int unsigned i = 0; i < SIBLINGS - 4; i++)
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, ipv4(10, 1, 32 + i, 20), 32, routes.result()
+                     ));
+    for (int unsigned i = 0; i < 4; i++)
+      list.insert(3 * i, route_command(OP_ROUTE_MODIFY, VRF, ipv4(10, 1, i, 0), 24, routes.result()
+                  ));
+    batch("IPv4 under 10.1/16", list, single4, one16);
+    probe_all(list);
+
+    list = {};
+    for (int unsigned i = 0; i < SIBLINGS; i++)
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, ipv4(10, 100 + i, 5, 20), 32, routes.result()
+                     ));
+    batch("IPv4 under 16 /16s", list, single4, spread);
+    probe_all(list);
+
+    list = {};
+    for (int unsigned i = 0; i < SIBLINGS; i++)
+      list.push_back(
+          route6_command(
+          OP_ROUTE_ADD, VRF, ipv6(16'h2001, 16'h0db8, {8'(i), 8'h01}), 48, routes.result()));
+    batch("IPv6 /48s under 2001:db8::/32", list, single6, under32);
+    probe_all(list);
+
+    wait_directed6();
+    stop_traffic();
+    if (one16 < 2.0)
+      kl_tb_report::fail($sformatf(
+                         "changes of sibling clusters under one /16 ran %0.2f at once (under 16 /16s %0.2f), so they serialize",
+                         one16,
+                         spread
+                         ));
+    if (under32 < 2.0)
+      kl_tb_report::fail($sformatf(
+                         "IPv6 changes of sibling clusters under one /32 ran %0.2f at once, so they serialize",
+                         under32
+                         ));
+  endtask
+
+endclass
+
+class kl_tb_test_node_header_pair extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 810;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kl_tb_command list[$];
+    kl_tb_command full;
+    kl_tb_command below;
+    kl_tb_command full6;
+    kl_tb_command below6;
+    configure_both(VRF, ACTION_DROP);
+
+    // 10.1.2.0/24 over 10.1.2.1/32, and 2001:db8:1::/48 over 2001:db8:1:100::/56, so that the
+    // child clusters start with a header leaf
+    add(VRF, ipv4(10, 1, 2, 0), 24, routes.result());
+    add(VRF, ipv4(10, 1, 2, 1), 32, routes.result());
+    add(VRF, ipv4(10, 1, 3, 0), 24, routes.result());
+    add6(VRF, ipv6(16'h2001, 16'h0db8, 16'h0001), 48, routes.result());
+    add6(VRF, ipv6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 56, routes.result());
+    env.commands.wait_idle();
+    env.lookup.generator.ipv6_percent = 40;
+    start_traffic('{VRF}, 100, 100);
+
+    for (int unsigned round = 0; round < 6; round++) begin
+      full = route_command(OP_ROUTE_MODIFY, VRF, ipv4(10, 1, 2, 0), 24, routes.result());
+      below = route_command(OP_ROUTE_ADD, VRF, ipv4(10, 1, 2, 2 + round), 32, routes.result());
+      full6 = route6_command(OP_ROUTE_MODIFY, VRF, ipv6(16'h2001, 16'h0db8, 16'h0001), 48,
+                             routes.result());
+      below6 = route6_command(
+          OP_ROUTE_ADD,
+          VRF,
+          ipv6(
+              16'h2001, 16'h0db8, 16'h0001, 16'(16'h0200 + 16'h0100 * round)
+          ),
+          56,
+          routes.result()
+      );
+      if (round % 2 == 0) list = '{full, below, full6, below6};
+      else list = '{below, full, below6, full6};
+      issue_all(list);
+      for (int unsigned i = 0; i < 8; i++) probe(VRF, ipv4(10, 1, 2, 0), 24, 4);
+      wait_all(list);
+      kl_tb_report::note($sformatf(
+                         "round %0d: full-length change %s, the change below it %s",
+                         round,
+                         round % 2 == 0 ? "first" : "second",
+                         full.completed < below.completed ? "completed second" : "completed first"
+                         ));
+
+      // both changes must show once both have completed
+      probe(VRF, ipv4(10, 1, 2, 0), 24, 40);
+      probe_all(list, 8);
+      wait_directed6();
+    end
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_node_two_creators extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 820;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{"cmd.ROUTE_ADD.OK"};
+  endfunction
+
+  virtual task body();
+    kl_tb_command list[$];
+    configure_both(VRF, ACTION_PUNT);
+    add(VRF, ipv4(10, 2, 1, 0), 24, routes.result());
+    add6(VRF, ipv6(16'h2001, 16'h0db8), 32, routes.result());
+    env.commands.wait_idle();
+    env.lookup.generator.ipv6_percent = 40;
+    start_traffic('{VRF}, 100, 100);
+
+    // each round under /16s with nothing below them
+    for (int unsigned round = 0; round < 4; round++) begin
+      list = {};
+      list.push_back(route_command(
+                     OP_ROUTE_ADD, VRF, ipv4(10, 10 + round, 2, 1), 32, routes.result()));
+      list.push_back(route_command(
+                     OP_ROUTE_ADD, VRF, ipv4(10, 10 + round, 5, 0), 24, routes.result()));
+      list.push_back(
+          route6_command(
+          OP_ROUTE_ADD, VRF, ipv6(16'(16'h2100 + round), 16'h0002, 16'h0001), 48, routes.result()));
+      list.push_back(route6_command(
+                     OP_ROUTE_ADD, VRF, ipv6(16'(16'h2100 + round), 16'h0500), 24, routes.result()
+                     ));
+      if (round % 2 == 1) list.reverse();
+      issue_all(list);
+      wait_all(list);
+      probe_all(list, 8);
+      wait_directed6();
+      audit_units($sformatf("after round %0d", round));
+    end
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_node_txn_fence extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 830;
+  localparam int unsigned OTHER = 831;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{"cmd.TXN_BEGIN.OK", "cmd.TXN_COMMIT.OK"};
+  endfunction
+
+  // new clusters of another VRF, so that the record cache writes back and drops older records
+  task crowd_cache(int unsigned round);
+    for (int unsigned i = 0; i < 40; i++)
+      add(OTHER, ipv4(20 + round, i, 1, 1), 32, routes.result());
+    env.commands.wait_idle();
+  endtask
+
+  virtual task body();
+    kl_tb_command list[$];
+    kl_tb_command slow;
+    kl_tb_command commit;
+    int unsigned reads;
+    longint waited;
+    configure_both(VRF, ACTION_DROP);
+    configure_vrf(OTHER, ACTION_DROP);
+    add(VRF, ipv4(10, 1, 2, 0), 24, routes.result());
+    add(VRF, ipv4(10, 1, 2, 5), 32, routes.result());
+    add(VRF, ipv4(10, 1, 3, 0), 24, routes.result());
+    add(VRF, ipv4(10, 1, 3, 5), 32, routes.result());
+    add6(VRF, ipv6(16'h2001, 16'h0db8, 16'h0001), 48, routes.result());
+    env.commands.wait_idle();
+    crowd_cache(0);
+    env.lookup.generator.ipv6_percent = 20;
+    start_traffic('{VRF, OTHER}, 100, 100);
+
+    for (int unsigned round = 0; round < 4; round++) begin
+      // a change held by a slow record read, or a deep IPv6 change
+      if (round < 2) begin
+        env.host.read_latency_min = 4000;
+        env.host.read_latency_max = 5000;
+        slow = route_command(OP_ROUTE_ADD, VRF, ipv4(10, 1, 2, 10 + round), 32, routes.result());
+      end else begin
+        slow = route6_command(
+            OP_ROUTE_ADD,
+            VRF,
+            ipv6(
+                16'h2001, 16'h0db8, 16'h0001, 16'(round)
+            ) | 128'(round),
+            128,
+            routes.result()
+        );
+      end
+      reads = env.host.read_count;
+      issue(slow);
+      waited = env.cycle;
+      while (env.host.read_count == reads && env.cycle - waited < 400) env.wait_cycles(1);
+      env.host.read_latency_min = 50;
+      env.host.read_latency_max = 400;
+      kl_tb_report::note($sformatf(
+                         "round %0d: %s, %0d record reads issued in its first %0d cycles",
+                         round,
+                         slow.show(),
+                         env.host.read_count - reads,
+                         env.cycle - waited
+                         ));
+
+      // a transaction under the same /16, one change in the slow change's cluster
+      list = {};
+      list.push_back(transaction_command(OP_TXN_BEGIN, VRF));
+      list.push_back(route_command(
+                     OP_ROUTE_ADD, VRF, ipv4(10, 1, 3, 10 + round), 32, routes.result()));
+      list.push_back(route_command(
+                     OP_ROUTE_ADD, VRF, ipv4(10, 1, 2, 20 + round), 32, routes.result()));
+      list.push_back(route_command(OP_ROUTE_MODIFY, VRF, ipv4(10, 1, 2, 0), 24, routes.result()));
+      list.push_back(route_command(OP_ROUTE_MODIFY, VRF, ipv4(10, 1, 3, 5), 32, routes.result()));
+      commit = transaction_command(OP_TXN_COMMIT, VRF);
+      list.push_back(commit);
+      issue_all(list);
+      while (!commit.done) begin
+        probe_all(list, 2);
+        env.wait_cycles(200);
+      end
+      list.push_back(slow);
+      wait_all(list);
+      kl_tb_report::note($sformatf(
+                         "round %0d: slow change completed %0d cycles %s the commit",
+                         round,
+                         slow.completed > commit.completed ? slow.completed - commit.completed
+                             : commit.completed - slow.completed,
+                         slow.completed > commit.completed ? "after" : "before"
+                         ));
+      probe_all(list, 8);
+      wait_directed6();
+      crowd_cache(round + 1);
+    end
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_node_removed_wait extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 840;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kl_tb_command list[$];
+    configure_both(VRF, ACTION_PUNT);
+
+    // clusters that hold a single route: 10.1.(10+r).0/24 with one /32, 10.(20+r)/16 with one
+    // /24, and 2001:db8:(r+1)::/48 with one /56
+    add(VRF, ipv4(10, 1, 2, 0), 24, routes.result());
+    for (int unsigned r = 0; r < 4; r++) begin
+      add(VRF, ipv4(10, 1, 10 + r, 5), 32, routes.result());
+      add(VRF, ipv4(10, 20 + r, 3, 0), 24, routes.result());
+      add6(VRF, ipv6(16'h2001, 16'h0db8, 16'(r + 1), 16'h0100), 56, routes.result());
+    end
+    env.commands.wait_idle();
+    env.lookup.generator.ipv6_percent = 30;
+    start_traffic('{VRF}, 100, 100);
+
+    for (int unsigned r = 0; r < 4; r++) begin
+      list = {};
+      list.push_back(route_command(OP_ROUTE_DELETE, VRF, ipv4(10, 1, 10 + r, 5), 32));
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, ipv4(10, 1, 10 + r, 9), 32, routes.result()));
+      if (r % 2 == 1)
+        list.push_back(route_command(OP_ROUTE_ADD, VRF, ipv4(10, 1, 10 + r, 5), 32, routes.result()
+                       ));
+      list.push_back(route_command(OP_ROUTE_DELETE, VRF, ipv4(10, 20 + r, 3, 0), 24));
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, ipv4(10, 20 + r, 4, 1), 32, routes.result()));
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, ipv4(10, 20 + r, 3, 0), 24, routes.result()));
+      list.push_back(route6_command(
+                     OP_ROUTE_DELETE, VRF, ipv6(16'h2001, 16'h0db8, 16'(r + 1), 16'h0100), 56));
+      list.push_back(
+          route6_command(
+          OP_ROUTE_ADD, VRF, ipv6(16'h2001, 16'h0db8, 16'(r + 1), 16'h0200), 56, routes.result()));
+      issue_all(list);
+      probe_all(list, 2);
+      wait_all(list);
+      probe_all(list, 8);
+      wait_directed6();
+    end
+    stop_traffic();
+    audit_units("at the end");
+  endtask
+
+endclass
+
+class kl_tb_test_node_waiting_full extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 850;
+  localparam int unsigned OTHER = 851;
+  localparam int unsigned CHANGES = 48;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  // next change of one prefix: add when absent, otherwise modify or delete
+  function kl_tb_command cycle_change(bit family, bit [ADDR_W-1:0] address, int unsigned length,
+                                      int unsigned i);
+    bit present_now;
+    opcode_e opcode;
+    present_now = env.model.commands.ordered(VRF).present(family, length, address);
+    opcode = !present_now ? OP_ROUTE_ADD : (i % 3 == 0 ? OP_ROUTE_DELETE : OP_ROUTE_MODIFY);
+    return route_command(opcode, VRF, address, length, routes.result(), family);
+  endfunction
+
+  task conflicting(bit family, output kl_tb_command same[$], output kl_tb_command others[$]);
+    kl_tb_command command;
+    bit [ADDR_W-1:0] address;
+    same   = {};
+    others = {};
+    for (int unsigned i = 0; i < CHANGES; i++) begin
+      if (family == FAMILY_IPV6)
+        address = ipv6(16'h2001, 16'h0db8, 16'h0001, 16'(16'h0200 + i % 6));
+      else address = ipv4(10, 1, 2, 2 + i % 6);
+      command = cycle_change(family, address, family == FAMILY_IPV6 ? 64 : 32, i);
+      same.push_back(command);
+      issue(command);
+      if (i % 4 == 3) begin
+        command = route_command(
+            OP_ROUTE_ADD,
+            i % 8 == 3 ? OTHER : VRF,
+            ipv4(
+                10, 1 + family, 40 + i, 1
+            ),
+            32,
+            routes.result()
+        );
+        if (!present(command.vrf, command.address, 32)) begin
+          others.push_back(command);
+          issue(command);
+        end
+      end
+    end
+  endtask
+
+  virtual task body();
+    kl_tb_command same[$];
+    kl_tb_command others[$];
+    longint last_same;
+    int unsigned passed;
+    configure_both(VRF, ACTION_DROP);
+    configure_vrf(OTHER, ACTION_PUNT);
+    add(VRF, ipv4(10, 1, 2, 0), 24, routes.result());
+    add(VRF, ipv4(10, 1, 2, 1), 32, routes.result());
+    add(OTHER, ipv4(10, 1, 2, 0), 24, routes.result());
+    add6(VRF, ipv6(16'h2001, 16'h0db8, 16'h0001, 16'h0200), 56, routes.result());
+    env.commands.wait_idle();
+    env.lookup.generator.ipv6_percent = 30;
+    start_traffic('{VRF, OTHER}, 100, 100);
+
+    for (int unsigned family = 0; family < 2; family++) begin
+      conflicting(family, same, others);
+      wait_all(same);
+      wait_all(others);
+      last_same = 0;
+      foreach (same[i]) if (same[i].completed > last_same) last_same = same[i].completed;
+      passed = 0;
+      foreach (others[i]) if (others[i].completed < last_same) passed++;
+      kl_tb_report::note($sformatf(
+                         "%s: %0d changes of one cluster and %0d of other clusters, %0d of those completed before the last of the one cluster",
+                         family ? "IPv6" : "IPv4",
+                         same.size(),
+                         others.size(),
+                         passed
+                         ));
+      probe_all(same, 2);
+      probe_all(others, 2);
+      wait_directed6();
+    end
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_node_sibling_add_delete extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 860;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kl_tb_command list[$];
+    kl_tb_command pair[$];
+    kl_tb_command sibling[$];
+    bit [ADDR_W-1:0] address;
+    configure_both(VRF, ACTION_PUNT);
+    add(VRF, ipv4(10, 1, 2, 0), 24, routes.result());
+    add(VRF, ipv4(10, 1, 2, 1), 32, routes.result());
+    add6(VRF, ipv6(16'h2001, 16'h0db8, 16'h0001, 16'h0100), 56, routes.result());
+    env.commands.wait_idle();
+    env.lookup.generator.ipv6_percent = 30;
+    start_traffic('{VRF}, 100, 100);
+
+    // a sibling creates its cluster, so it holds the common parent, while one prefix of an
+    // existing cluster is added and deleted
+    for (int unsigned round = 0; round < 6; round++) begin
+      sibling = {};
+      sibling.push_back(route_command(
+                        OP_ROUTE_ADD, VRF, ipv4(10, 1, 20 + round, 1), 32, routes.result()));
+      sibling.push_back(route6_command(
+                        OP_ROUTE_ADD,
+                        VRF,
+                        ipv6(
+                            16'h2001, 16'h0db8, 16'(10 + round), 16'h0100
+                        ),
+                        56,
+                        routes.result()
+                        ));
+      pair = {};
+      address = ipv4(10, 1, 2, 50 + round);
+      pair.push_back(route_command(OP_ROUTE_ADD, VRF, address, 32, routes.result()));
+      if (round % 3 == 2)
+        pair.push_back(route_command(OP_ROUTE_MODIFY, VRF, address, 32, routes.result()));
+      pair.push_back(route_command(OP_ROUTE_DELETE, VRF, address, 32));
+      address = ipv6(16'h2001, 16'h0db8, 16'h0001, 16'(16'h0200 + 16'h0100 * round));
+      pair.push_back(route6_command(OP_ROUTE_ADD, VRF, address, 56, routes.result()));
+      pair.push_back(route6_command(OP_ROUTE_DELETE, VRF, address, 56));
+      if (round % 2 == 0) list = {sibling, pair};
+      else list = {pair, sibling};
+      issue_all(list);
+      probe_all(list, 2);
+      wait_all(list);
+      probe_all(list, 6);
+      wait_directed6();
+    end
+    stop_traffic();
+    audit_units("at the end");
+  endtask
+
+endclass
+
+class kl_tb_test_cmd_drain_concurrent extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 870;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    bit [15:0] pool[$];
+    bit [ADDR_W-1:0] address;
+    int unsigned vrfs[$];
+    configure_vrf(VRF, ACTION_PUNT, 1, 1);
+    kl_tb_route_generator::make_pool(16, pool);
+    pools[VRF] = pool;
+    compact_vrfs(VRF + 1, 3, 8);
+    vrfs = '{VRF, VRF + 1, VRF + 2, VRF + 3};
+    for (int unsigned i = 0; i < 150; i++) random_change(VRF, 0, 0, 100);
+    for (int unsigned i = 0; i < 60; i++) random_change(VRF + 1 + i % 3, 0, 0, 100);
+    env.commands.wait_idle();
+    start_traffic(vrfs, 100, 100);
+
+    // a short prefix starts a drain over its direct entries while the VRF and others change
+    for (int unsigned round = 0; round < 8; round++) begin
+      address = ipv4(40 + round % 4, 0, 0, 0);
+      if (present(VRF, address, 8)) modify(VRF, address, 8, routes.result());
+      else add(VRF, address, 8, routes.result());
+      if (round % 2 == 1) add(VRF, ipv4(40 + round % 4, 64 + round, 0, 0), 16, routes.result());
+      for (int unsigned i = 0; i < 24; i++) begin
+        if (i % 4 == 0) random_change(VRF, 0, 0, 50);
+        else random_change(VRF + 1 + i % 3, 0, 0, 50);
+        if (i % 6 == 0)
+          add(VRF, ipv4(40 + round % 4, 16 * (i / 6), round + 1, 0), 24, routes.result());
+      end
+      for (int unsigned j = 0; j < 32; j++) probe(VRF, ipv4(40 + round % 4, 8 * j, 0, 0), 16, 2);
+      env.wait_cycles(kl_tb_random::range(0, 3000));
+    end
+    env.commands.wait_idle();
+    for (int unsigned r = 0; r < 4; r++)
+      for (int unsigned j = 0; j < 32; j++) probe(VRF, ipv4(40 + r, 8 * j, 0, 0), 16, 2);
+    env.wait_cycles(30000);
+    for (int unsigned r = 0; r < 4; r++)
+      for (int unsigned j = 0; j < 32; j++) probe(VRF, ipv4(40 + r, 8 * j, 0, 0), 16, 2);
+    wait_directed();
+    kl_tb_report::note(
+        $sformatf("changes refused with CAPACITY: %0d", env.commands.status_count[STATUS_CAPACITY]
+        ));
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
+
+  localparam int unsigned FIRST_VRF = 880;
+  localparam int unsigned VRFS = 8;
+  localparam int unsigned PER_CLUSTER = 14;
+  localparam int unsigned GROWING = 4;
+
+  // every quarter node fits while the stage has run lines that are not leaf-backed, and none
+  // fits once every run line is carved
+  localparam int unsigned SURE_QUARTERS = 4 * (TB_STAGE_RUN_LINES - TB_STAGE_LEAF_LINES);
+  localparam int unsigned MOST_QUARTERS = 4 * TB_STAGE_RUN_LINES;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  // a stage-2 cluster with a single /32: 14 /24s under each /16, so stage 1 stays a line node
+  function kl_tb_command quarter(int unsigned k, opcode_e opcode = OP_ROUTE_ADD,
+                                 int unsigned host = 7);
+    int unsigned n;
+    n = k / VRFS;
+    return route_command(
+        opcode,
+        FIRST_VRF + k % VRFS,
+        ipv4(
+            11 + n / (256 * PER_CLUSTER), (n / PER_CLUSTER) % 256, n % PER_CLUSTER, host
+        ),
+        32,
+        RESULT_W'(1 + k % 2000)
+    );
+  endfunction
+
+  virtual task body();
+    kl_tb_command fill[$];
+    kl_tb_command command;
+    int unsigned vrfs[$];
+    int unsigned first_capacity;
+    env.watchdog = 40000000;
+    for (int unsigned v = 0; v < VRFS; v++) begin
+      configure_vrf(FIRST_VRF + v, ACTION_DROP);
+      vrfs.push_back(FIRST_VRF + v);
+    end
+
+    // half nodes of seven adjacent /32s, one /32 short of a line node
+    for (int unsigned g = 0; g < GROWING; g++)
+      for (int unsigned h = 1; h <= 7; h++)
+        add(FIRST_VRF, ipv4(12, g, 1, h), 32, RESULT_W'(100 * g + h));
+    env.commands.wait_idle();
+    start_traffic(vrfs, 100, 100);
+
+    // quarters until the first refusal
+    first_capacity = 0;
+    for (int unsigned k = 0; k < MOST_QUARTERS + 8; k++) begin
+      if (k == SURE_QUARTERS) begin
+        env.commands.wait_idle();
+        env.model.commands.class_capacity_possible = 1;
+      end
+      command = quarter(k);
+      issue(command);
+      fill.push_back(command);
+      if (env.commands.status_count[STATUS_CAPACITY] > 0) break;
+      if (k % 500 == 499)
+        kl_tb_report::note($sformatf("%0d quarter nodes requested at edge %0d", k + 1, env.cycle));
+    end
+    env.commands.wait_idle();
+    foreach (fill[i]) begin
+      if (fill[i].status == STATUS_CAPACITY) begin
+        first_capacity = i + 1;
+        break;
+      end
+    end
+    kl_tb_report::note($sformatf(
+                       "quarter nodes: first CAPACITY on request %0d (every one up to %0d must fit, none past %0d)",
+                       first_capacity,
+                       SURE_QUARTERS,
+                       MOST_QUARTERS
+                       ));
+    if (first_capacity == 0)
+      kl_tb_report::fail(
+          $sformatf(
+          "%0d quarter nodes fitted in a stage of %0d run lines", fill.size(), TB_STAGE_RUN_LINES));
+
+    // three quarters back: free pieces, but no whole line
+    env.model.commands.class_capacity_possible = 1;
+    for (int unsigned i = 0; i < 3; i++) begin
+      command = quarter(i, OP_ROUTE_DELETE);
+      issue(command, 1);
+    end
+    env.wait_cycles(2000);
+    for (int unsigned g = 0; g < GROWING; g++) begin
+      command =
+          route_command(OP_ROUTE_ADD, FIRST_VRF, ipv4(12, g, 1, 8), 32, RESULT_W'(100 * g + 8));
+      issue(command, 1);
+      expect_status(command, STATUS_CAPACITY);
+    end
+    command = quarter(8, OP_ROUTE_ADD, 9);
+    issue(command, 1);
+    expect_status(command, STATUS_OK);
+    probe_all(fill, 1);
+    wait_directed();
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_root_512_runs extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 890;
+  localparam int unsigned RUN_LIMIT = 512;
+  localparam bit [15:0] FIRST = 16'h0a01;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kl_tb_command command;
+    int unsigned  runs;
+    env.model.commands.root_run_limit = RUN_LIMIT;
+    configure_vrf(VRF, ACTION_PUNT);
+    start_traffic('{VRF}, 100, 100);
+
+    // adjacent /16s with distinct leaves: a leading run, one run each and a trailing run
+    for (int unsigned i = 0; i < RUN_LIMIT - 2; i++) begin
+      add(VRF, {16'(FIRST + i), 112'd0}, 16, RESULT_W'(1 + i));
+      if (i % 64 == 63) env.commands.wait_idle();
+    end
+    env.commands.wait_idle();
+    runs = env.model.commands.root_runs(env.model.commands.state(VRF));
+    kl_tb_report::note($sformatf("compact root built to %0d runs", runs));
+    if (runs != RUN_LIMIT)
+      kl_tb_report::fail($sformatf("the table holds %0d runs, not %0d", runs, RUN_LIMIT));
+
+    // one run past the limit, a child that adds no run, and a child that adds two
+    command = route_command(OP_ROUTE_ADD, VRF, {16'(FIRST + RUN_LIMIT - 2), 112'd0}, 16, 7);
+    send(command, 1);
+    expect_status(command, STATUS_CAPACITY);
+    command = route_command(OP_ROUTE_ADD, VRF, ipv4(10, 5, 9, 0), 24, 8);
+    send(command, 1);
+    expect_status(command, STATUS_OK);
+    command = route_command(OP_ROUTE_ADD, VRF, ipv4(48, 0, 9, 0), 24, 9);
+    send(command, 1);
+    expect_status(command, STATUS_CAPACITY);
+    command = route_command(OP_ROUTE_MODIFY, VRF, {16'(FIRST + 100), 112'd0}, 16, 10);
+    send(command, 1);
+    expect_status(command, STATUS_OK);
+    for (int unsigned i = 0; i < 64; i++) probe(VRF, {16'(FIRST + 8 * i), 112'd0}, 16, 2);
+    probe(VRF, ipv4(10, 5, 9, 0), 24, 8);
+    wait_directed();
+    stop_traffic();
+  endtask
+
+endclass
+
+class kl_tb_test_direct_txn_overlay_limit extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 895;
+  localparam int unsigned RUN_LIMIT = 512;
+  localparam bit [15:0] FIRST = 16'h1000;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    kl_tb_command list[$];
+    kl_tb_command command;
+    kl_tb_command past;
+    kl_tb_command modify_at_limit;
+    kl_tb_command commit;
+    int unsigned spaced;
+    configure_vrf(VRF, ACTION_PUNT, 1, 2);
+    start_traffic('{VRF}, 100, 100);
+    env.wait_cycles(1000);
+
+    // spaced /16s add two runs each to a pass-through overlay, and one beside the last adds one
+    spaced = (RUN_LIMIT - 1) / 2;
+    send(transaction_command(OP_TXN_BEGIN, VRF));
+    for (int unsigned i = 0; i < spaced; i++) begin
+      command =
+          route_command(OP_ROUTE_ADD, VRF, {16'(FIRST + 2 * i), 112'd0}, 16, RESULT_W'(1 + i));
+      send(command);
+      list.push_back(command);
+    end
+    command = route_command(OP_ROUTE_ADD, VRF, {16'(FIRST + 2 * spaced - 1), 112'd0}, 16, 600);
+    send(command);
+    list.push_back(command);
+    past = route_command(OP_ROUTE_ADD, VRF, {16'h4000, 112'd0}, 16, 601);
+    send(past);
+    modify_at_limit = route_command(OP_ROUTE_MODIFY, VRF, {FIRST, 112'd0}, 16, 602);
+    send(modify_at_limit);
+    commit = transaction_command(OP_TXN_COMMIT, VRF);
+    send(commit, 1);
+    env.commands.wait_idle();
+    foreach (list[i]) expect_status(list[i], STATUS_OK);
+    expect_status(past, STATUS_CAPACITY);
+    expect_status(modify_at_limit, STATUS_OK);
+    expect_status(commit, STATUS_OK);
+    for (int unsigned i = 0; i < 64; i++) probe(VRF, {16'(FIRST + 8 * i), 112'd0}, 16, 2);
+    probe(VRF, {16'h4000, 112'd0}, 16, 4);
+    wait_directed();
+    stop_traffic();
+  endtask
+
+endclass
