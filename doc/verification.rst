@@ -571,6 +571,95 @@ written since the last reset (or since the start) fails the test.
 
 The README's known issues give the state of each of these tests.
 
+Node ordering and run-line pool tests
+-------------------------------------
+
+These tests cover route changes ordered per cluster rather than per /16, the run lines of a stage
+shared by every node size, and compact roots and overlays of 512 runs. Each runs under full-rate
+lookups with the command watchdog, and every response is checked by the command model, whose lock
+key is the cluster. A test that needs an exact status beside the model's checks it itself. Overlap
+is reported as the changes in flight at once, estimated as the batch size times the mean latency
+of one change issued alone over the batch's span from first push to last completion, together with
+the most change contexts busy at once (read through the backdoor).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``node_siblings``
+     - One VRF of both families. Sixteen changes pushed at once under 10.1/16 (twelve /32 adds in
+       existing clusters of different /24s and four /24 modifies), the same number of /32 adds
+       under sixteen different /16s, and sixteen /48 adds in sibling /40 clusters under
+       2001:db8::/32. Prints the overlap of each batch and fails when a batch under one /16 or
+       one /32 runs fewer than two changes at once.
+   * - ``node_header_pair``
+     - 10.1.2.0/24 over 10.1.2.1/32, and 2001:db8:1::/48 over a /56: six rounds, alternating the
+       command order, of a modify of the full-length prefix pushed together with an add of a
+       sibling below it (a /32 and a /56). Lookups across the /24 after both completed must show
+       both changes.
+   * - ``node_two_creators``
+     - Four rounds under /16s with nothing below them: 10.x.2.1/32 and 10.x.5.0/24 added at once,
+       and an IPv6 /48 and /24 under one empty /16, in alternating order. Both must forward, the
+       unit audit must find no leaked unit, and the record numbers in use must grow by exactly one
+       per new cluster and /8 sub-record.
+   * - ``node_txn_fence``
+     - Four rounds of a slow change followed by a transaction under the same /16 (begin, two /32
+       adds, one of them in the slow change's cluster, a /24 modify, a /32 modify, commit). The
+       slow change is a /32 add pushed while host-memory reads take 4,000 to 5,000 cycles, which
+       affects every read issued in that window, or a /128 add. Lookups of the transaction's
+       prefixes run until the commit completes.
+   * - ``node_removed_wait``
+     - Four rounds in which the last route of a cluster is deleted with an add into that cluster
+       pushed right behind it: a /32 alone in its /24, a /24 alone under its /16 (with a /32 add
+       and the /24 re-added behind it) and an IPv6 /56 alone under its /48. Unit audit at the end.
+   * - ``node_waiting_full``
+     - 48 changes cycling through six /32s of one cluster (add, modify, delete in turn), with an
+       add to another cluster or VRF after every fourth, then the same with /64s of one IPv6
+       cluster. Every completion must follow the per-cluster order, and the test prints how many
+       of the other changes completed before the cluster's last.
+   * - ``node_sibling_add_delete``
+     - Six rounds of an add and a delete (in some rounds also a modify) of one /32 and one /56 in
+       existing clusters, pushed together with adds that create sibling clusters and so hold the
+       common parent, in alternating order. Unit audit at the end.
+   * - ``cmd_drain_concurrent``
+     - A direct-root VRF with 150 routes and three compact VRFs. Eight rounds of a /8 add or
+       modify that starts a drain, /16 and /24 adds under it and 24 changes spread over the
+       direct-root VRF and the others, with sweeps of the /8's /16s during the drain and after
+       30,000 cycles. Prints the changes refused with ``CAPACITY``.
+   * - ``pool_quarters_then_lines``
+     - Eight compact VRFs. Single-route stage-2 clusters (quarter nodes, 14 per /16) added until
+       the first refusal. Every request up to four quarters for each run line that is not
+       leaf-backed (3,584 at the testbench's sizes) must succeed, and one must be refused before
+       four per run line (4,096). Then three quarters are deleted, four half nodes grown by one
+       route to a line node must be refused with ``CAPACITY``, and a quarter node rebuilt must
+       succeed.
+   * - ``root_512_runs``
+     - 510 adjacent /16s with distinct leaves in a compact VRF, 512 runs. One more adjacent /16
+       must fail with ``CAPACITY``, a /24 under one of the /16s (no new run) must succeed, a /24
+       under an empty /16 (two runs) must fail, and a modify must succeed.
+   * - ``direct_txn_overlay_limit``
+     - A transaction on an empty direct-root VRF: 255 spaced /16 adds (two overlay runs each) and
+       one adjacent /16 reach 512 runs and must succeed, one more /16 must fail with ``CAPACITY``,
+       a modify at the limit must succeed and the commit must publish them.
+   * - ``cmd_burst_loaded``
+     - A direct-root VRF loaded through commands with 2,000 routes (``+LOAD_ROUTES``) in the
+       reference paper's length mix under 48 /16s, and four compact VRFs. Then 2,000 changes, 60%
+       on the loaded VRF. The testbench's stage memories hold a few thousand such routes, not 64K.
+   * - ``ipv6_cmd_burst_mix``
+     - 2,000 IPv6 changes in the provider length mix with 4% past /80 over eight VRFs, 40% of
+       them in one VRF under one /16.
+   * - ``cmd_burst_mixed``
+     - 2,000 changes, half IPv4 and half IPv6, over eight VRFs of both families.
+   * - ``cmd_burst_one16``
+     - 2,000 IPv4 changes of lengths 17 to 32 under 10.1/16 in one VRF. The figure has no target.
+
+The four burst tests run with host-memory latency of 50 to 400 cycles, full-rate lookups and the
+response port always ready, and print one line in a fixed form: the burst's name, the changes, the
+cycles from the first push to the last completion, the cycles per change with its target (at most
+1,440) and the lookup slots lost beyond the write slot (target none). ``+BURST_CHANGES`` changes the
+number of changes. They end with the unit audit.
+
 
 Host-route table
 ----------------

@@ -244,10 +244,10 @@ class kl_tb_test_node_header_pair extends kl_tb_node_test;
       for (int unsigned i = 0; i < 8; i++) probe(VRF, ipv4(10, 1, 2, 0), 24, 4);
       wait_all(list);
       kl_tb_report::note($sformatf(
-                         "round %0d: full-length change %s, the change below it %s",
+                         "round %0d: full-length change pushed %s, completed %s",
                          round,
-                         round % 2 == 0 ? "first" : "second",
-                         full.completed < below.completed ? "completed second" : "completed first"
+                         string'(round % 2 == 0 ? "first" : "second"),
+                         string'(full.completed < below.completed ? "first" : "second")
                          ));
 
       // both changes must show once both have completed
@@ -269,12 +269,27 @@ class kl_tb_test_node_two_creators extends kl_tb_node_test;
     required = '{"cmd.ROUTE_ADD.OK"};
   endfunction
 
+  // record numbers in use, read with the update side at rest after an audit
+  task records_in_use(output int unsigned used);
+    bit [31:0] free;
+    bit [31:0] deferred;
+    env.write_ok(REG_FREE_SELECT, 32'(kl_tb_unit_audit::RECORD_CLASS));
+    env.read_ok(REG_FREE_COUNT, free);
+    env.read_ok(REG_DEFERRED_COUNT, deferred);
+    used = kl_tb_unit_audit::RECORD_UNITS - free - deferred;
+  endtask
+
   virtual task body();
     kl_tb_command list[$];
+    int unsigned held_before;
+    int unsigned held_after;
+    int unsigned created;
     configure_both(VRF, ACTION_PUNT);
     add(VRF, ipv4(10, 2, 1, 0), 24, routes.result());
     add6(VRF, ipv6(16'h2001, 16'h0db8), 32, routes.result());
     env.commands.wait_idle();
+    wait_update_idle();
+    records_in_use(held_before);
     env.lookup.generator.ipv6_percent = 40;
     start_traffic('{VRF}, 100, 100);
 
@@ -297,6 +312,18 @@ class kl_tb_test_node_two_creators extends kl_tb_node_test;
       probe_all(list, 8);
       wait_directed6();
       audit_units($sformatf("after round %0d", round));
+
+      // one record per new cluster: two IPv4 and four IPv6, and the first round's /8 sub-record
+      records_in_use(held_after);
+      created = round == 0 ? 7 : 6;
+      if (held_after - held_before != created)
+        kl_tb_report::fail($sformatf(
+                           "round %0d took %0d record numbers for %0d new records",
+                           round,
+                           held_after - held_before,
+                           created
+                           ));
+      held_before = held_after;
     end
     stop_traffic();
   endtask
@@ -392,7 +419,7 @@ class kl_tb_test_node_txn_fence extends kl_tb_node_test;
                          round,
                          slow.completed > commit.completed ? slow.completed - commit.completed
                              : commit.completed - slow.completed,
-                         slow.completed > commit.completed ? "after" : "before"
+                         string'(slow.completed > commit.completed ? "after" : "before")
                          ));
       probe_all(list, 8);
       wait_directed6();
@@ -529,7 +556,7 @@ class kl_tb_test_node_waiting_full extends kl_tb_node_test;
       foreach (others[i]) if (others[i].completed < last_same) passed++;
       kl_tb_report::note($sformatf(
                          "%s: %0d changes of one cluster and %0d of other clusters, %0d of those completed before the last of the one cluster",
-                         family ? "IPv6" : "IPv4",
+                         string'(family ? "IPv6" : "IPv4"),
                          same.size(),
                          others.size(),
                          passed

@@ -455,6 +455,31 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   commit is the one publisher job that keeps the sequencer until its flip and the rewrite of both
   pending descriptors, instead of handing its flip to a waiter, so commits of different VRFs
   cannot flip in consecutive write slots as the review of the plan asks.
+- `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
+  1 twelve /32 adds in different /24s of 10.1/16 pushed with four /24 modifies took 35,866 cycles,
+  1.35 changes in flight at once against a single change's 3,021 cycles, with at most one change
+  context busy. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran 0.50 at once
+  with one context busy, while sixteen /32 adds under sixteen /16s ran 2.40 at once with all eight
+  contexts busy. The dispatcher locks a change's whole /16 instead of the clusters on its path.
+- `root_512_runs` fails: the compact root refuses a change past 256 runs. On seed 1 the 255th
+  adjacent /16 add (257 runs) completes with `CAPACITY` where the model, set to 512 runs, expects
+  `OK`.
+- `direct_txn_overlay_limit` fails: inside a transaction on an empty direct-root VRF the 45th
+  spaced /16 add (an overlay of 91 runs) and every later change of the transaction, the modify of
+  an existing route included, complete with `CAPACITY`, where up to 512 runs must be accepted.
+  The commit then succeeds with the first 44 adds. Why the limit falls at 89 runs was not probed.
+- `pool_quarters_then_lines` fails: stage 2 refuses the 449th single-route cluster with
+  `CAPACITY` (seed 1, edge 786,438) while its other classes hold free run lines, because quarter
+  nodes still have a fixed class of 448 at the testbench's sizes. The test's later steps (three
+  quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
+  up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
+  test runner's 30 minutes on a loaded machine.
+- The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design
+  that still locks whole /16s, so they show the command order kept, not the per-cluster cases of
+  the review. `node_txn_fence` slows its first change by raising the host-memory model's read
+  latency to 4,000 to 5,000 cycles for every read issued while that change starts, because the
+  model has no per-request latency.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
   the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
   VRF wait behind it. A direct entry that the drain reads uncorrectable is rebuilt from the records
