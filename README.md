@@ -487,7 +487,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design
   that still locks whole /16s, so they show the command order kept, not the per-cluster cases of
-  the review. `node_txn_fence` slows its first change by raising the host-memory model's read
+  the review. The record-number check of `node_two_creators` was added after that run and has
+  not been run (the run showed one record number per new cluster). `node_txn_fence` slows its first change by raising the host-memory model's read
   latency to 4,000 to 5,000 cycles for every read issued while that change starts, because the
   model has no per-request latency.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
