@@ -273,3 +273,88 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
      - Low
      - Not fixed. It is listed with the drain's other cost as a known issue.
      - Not covered by a test.
+
+The rows from 46 come from a review of the per-node ordering of route changes, which read its
+specification and the node-lock model but not the RTL, which still locks per /16.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 46
+     - A change waits for its reservation while it holds its first lock, and the allocator makes it
+       wait also for units that another change has reserved. With 20 free stage-1 run lines and
+       nothing deferred, an add of 10.1.2.1/32 is issued with C_2, is granted 16 of them, and walks.
+       An add of 10.1.0.0/20 is then issued with S (free, not yet asked for), and its 16 lines are
+       covered by free units but not by the 4 unreserved ones, so it waits holding S. The first add
+       asks for S and waits for it, and its reserved lines come back only at its completion. Neither
+       change can end, and the exclusive offer also holds back every later reservation. The
+       statement that a reserving context waits for nothing a lock holder waits for is wrong, and
+       the free-list text still says that a waiting change holds nothing.
+     - High
+     - Count only unreserved free units and deferred units for a change, and answer ``CAPACITY``
+       when they cannot cover it, so that a change that holds a lock waits only for a grace period.
+       The outcome stays timing-dependent, as row 24 states.
+     - Planned: a top-level case with a nearly full stage-1 class, a stage-2 change issued first and
+       a stage-1 change of its parent behind it.
+   * - 47
+     - A change that ends without an edit completes before an earlier change of its node. Add
+       10.1.2.1/32 (A) and add it again (B). A's edit is accepted, A writes its records, releases C_2
+       and S, and waits for its flip. B is issued with C_2, reads the position word that A wrote,
+       ends with ``EXISTS`` and is reported done at once, because only changes with an edit are
+       ordered by the publisher's answers. B's completion comes before A's ``OK``, and a lookup
+       admitted after it still misses 10.1.2.1. The same holds for ``NOT_FOUND``, a reservation's
+       ``CAPACITY``, a host-memory error in the walk, and ``FATAL`` from the dispatcher, which is
+       posted once C_2 is free and not, as its table says, after the earlier changes of its first
+       lock. The node-lock model has no change that fails.
+     - High
+     - A change that ends without an edit takes its place in the done order when it ends, and is
+       reported only after every edit accepted before then has been answered. A route change
+       refused for ``i_fatal`` is posted after every earlier command has completed. Add a failing
+       change to the node-lock model.
+     - Planned: both orders of add and repeated add, and add and delete of an absent prefix, in one
+       cluster, with the flip held back by a flip of another VRF.
+   * - 48
+     - A failed change frees a /8 sub-record that is still linked. An add of 10.1.2.1/32 in a VRF
+       without a 10/8 sub-record takes record number r, links it into the top record at once, and
+       lists r among its created units. The publisher refuses its edit with ``CAPACITY`` (a compact
+       root of 256 runs), and the change frees its new units at once, r included, while the top
+       record still names r. Another change takes r for a new cluster record and opens it empty. A
+       root-level add of 10.5.0.0/16 in the first VRF then writes its position word into that
+       cluster's record, and a later rebuild of the cluster publishes a route that was never added.
+     - High
+     - A /8 sub-record is taken off the created list when it is linked, so a failed change leaves
+       it linked and allocated. Its words stay empty, which row 28 shows gives the same root entry.
+     - Planned: a refused first add under a new /8, then a root-level add under the same /8 and an
+       add in another VRF that takes a new record.
+   * - 49
+     - A record created below an ancestor that the change does not hold yet gets a stale parent
+       word. S holds only 10.1.0.0/20 in record r. A delete of the /20 (first lock S) and an add of
+       10.1.2.1/32 (first lock C_2) are issued together. The add walks while S exists and creates
+       C_2's record with parent word r. The delete removes S and frees r at its publication. The add
+       is then granted S, finds it missing, creates it in a new record and links C_2 there, and C_2's
+       parent word still names r, which can be reused. Two adds that create a missing S meet the
+       same case, and nothing says what parent word a record gets while its parent is missing.
+     - Low
+     - Write the parent word with the record writes that follow the acceptance, when the parent's
+       number is final.
+     - Planned: a unit audit that checks every record's parent word after case 15 of the node-lock
+       cases.
+   * - 50
+     - Sequence numbers can span more than half of 128. The claim that they are safe because at
+       most 25 commands hold one bounds the number of holders, not their age. A deep IPv6 change at
+       sequence 0 runs through slow record reads while the other seven contexts complete 70 changes
+       of other VRFs. When it then asks for an ancestor lock, a waiting entry with sequence 70 is
+       compared as older and is examined first, and the inversion lasts for the next 64 commands.
+       Order within one node is kept by the ``behind`` bits, so only the fairness of examination
+       is lost.
+     - Low
+     - Replace the sequence compare by an age matrix over the head, the 16 waiting entries and the
+       eight contexts, set when a command enters the head, or state the span that the compare
+       needs and hold the head when it would be exceeded.
+     - Planned: a long IPv6 change under slow host memory with more than 64 later commands.
