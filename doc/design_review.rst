@@ -343,8 +343,8 @@ specification and the node-lock model but not the RTL, which still locks per /16
      - Low
      - Write the parent word with the record writes that follow the acceptance, when the parent's
        number is final.
-     - Planned: a unit audit that checks every record's parent word after case 15 of the node-lock
-       cases.
+     - Planned: a record audit of parent words after a delete that removes S meets an add below
+       it, and after ``node_two_creators``.
    * - 50
      - Sequence numbers can span more than half of 128. The claim that they are safe because at
        most 25 commands hold one bounds the number of holders, not their age. A deep IPv6 change at
