@@ -140,8 +140,30 @@ Root stage
 
 The root node memory holds compact roots and overlays in the four node formats, with 80-bit
 ``root_entry_t`` entries and 16-bit boundaries. A root run line is 1,280 bits of 16 entries in four
-quarters of 320 bits. A root fence line holds 16 ``root_fence_entry_t`` (valid, 16-bit boundary,
-14-bit run line). The first entry of every root node has boundary 0.
+quarters of 320 bits. A root fence line has the same width and holds 32 ``root_fence_entry_t`` of 40
+bits, entry i in bits 40i + 39 down to 40i, so word q of the line holds entries 8q to 8q + 7. A root
+fence node therefore covers up to 32 run lines and 512 runs. The first entry of every root node has
+boundary 0.
+
+.. list-table:: ``root_fence_entry_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 39:33
+     - Reserved, written as zero
+   * - 32
+     - Valid
+   * - 31:16
+     - Boundary, the boundary of the first entry of its run line
+   * - 15:0
+     - Run line (``ROOT_LINE_W`` = 16)
+
+The fence read at offset 3 selects, among the 32 valid entries, the one of highest index with
+boundary at or below key bits 127:112, and the run read at offset 5 searches that run line's 16
+entries, so a compact root of 512 runs costs the same two reads and the latency stays 44 cycles. The
+32-way compare adds one level to the fence select after correction, and the root stage's synthesis
+at the full size must show it within the clock period.
 
 A direct root is a RAM of 65,536 ``direct_entry_t`` (48 bits) indexed by key bits 127:112. It holds
 the child pointer of the stage-1 node and the leaf of the longest prefix of length 1 to 16 covering
@@ -168,7 +190,7 @@ descriptor has no root node, or no entry qualifies, R is treated as a pass entry
        length, otherwise D's leaf
      - Child mode pass: D's child. Replace: R's child. Clear: none.
 
-A root fence read uses all four quarters of the fence line, and a root run read uses the node's
+A root fence read uses all four words of the fence line, and a root run read uses the node's
 quarters, as in the walk stages. A compact root holds only override entries with scope length 16, so
 its entries define leaf and child alone. When the combined leaf is invalid and the descriptor has a default route, the best match is
 the default route with length 0. When the descriptor is not valid the lookup misses.
@@ -1004,9 +1026,10 @@ Record numbers 0 to 2,047 are the top records, one per ``{vrf, family}``, which 
 and the prefixes of lengths 1 to 8 and point at the /8 sub-records.
 A /8 sub-record holds lengths 9 to 16 and points at the stage-1 cluster records of its /16s. A
 stage-k cluster record holds the lengths of walk stage k and points at the stage-(k + 1) records.
-Record numbers 2,048 to 4,095 are the run-list records of the root publisher, one per ``{vrf,
+Record numbers 2,048 to 6,143 are the run-list records of the root publisher, two per ``{vrf,
 family}``, holding the current compact root or overlay as run r (``root_entry_t``) in bits 79:0 of
-beat r. Record numbers from 4,096 up are allocated from the record class. A new record is opened
+beat r of record 2,048 + {vrf, family} for runs 0 to 255, and of beat r - 256 of record 4,096 +
+{vrf, family} for runs 256 to 511. Record numbers from 6,144 up are allocated from the record list. A new record is opened
 empty in the cache and is not read from host memory.
 
 Change contexts
@@ -1064,9 +1087,9 @@ copy reads the old lines one at a time through the ancestor port while it holds 
 line below ``STAGE_LEAF_LINES`` is replaced by a new leaf-backed run line and its leaf line is
 copied unchanged. A copy that the builder answers with a rebuild, or a leaf line with an
 uncorrectable word, hands its new units to a rebuild of the node from its record. The rebuild takes
-one of these units whenever it needs a unit of the same class, allocates only when none is left,
-and frees the unused ones at once. A rebuild that must itself be repeated does the same, so a level
-never holds more than one node's units of a class. The run lines under a fence line that reads
+one of these units whenever it needs a unit of the same memory and kind, allocates only when none
+is left, and frees the unused ones at once. A rebuild that must itself be repeated does the same, so
+a level never holds more than one node's units of a kind. The run lines under a fence line that reads
 uncorrectable are not known, so they stay allocated.
 
 .. list-table:: Reservation of one change
@@ -1075,14 +1098,19 @@ uncorrectable are not known, so they stay allocated.
    * - Change
      - Units reserved
    * - Length above 16, for each walk level from 1 to the deepest node
-     - 1 quarter, 1 half, 16 lines, 16 leaf-backed lines and 1 fence line of the level's stage,
-       at most 63 per class
+     - In the run-line pool of the level's stage: 1 quarter, 1 half, 16 lines and 16 leaf-backed
+       lines. In the stage's fence lines: 1 fence line.
    * - Add of length above 16
      - Target level plus 1 record numbers
    * - Add of length 9 to 16
      - 1 record number
    * - Other changes
      - None, and no reservation is made
+
+Levels k and k + 8 share stage k, so an IPv6 change can ask a stage pool for 2 quarters, 2 halves,
+32 lines and 32 leaf-backed lines, and its stage's fence list for 2 fence lines. Each count is at most
+63. The allocator sums a reservation's demand per memory and kind and checks it as Node memory
+allocation describes, so a change that is short only in one stage holds back only that stage.
 
 The deepest node is one level below the target when the changed prefix has the full length of its
 cluster and the walk may continue (IPv4 stops at level 2). The units that a change does not use are
@@ -1095,8 +1123,8 @@ fence node with 16 run lines at each of 14 levels. The unlinked list therefore h
 numbers of an add of a /128. A list is written while the change builds and read back one entry per
 three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated,
 and the error is reported with memory number 52 and line {context, list, entry} (list 1 for the
-unlinked units). The builder, the node port, the allocator's walk classes and the
-mutex with the record class are each held by one context at a time, granted round robin.
+unlinked units). The builder, the node port, the allocator's unit requests in the walk
+memories and the mutex with the record numbers are each held by one context at a time, granted round robin.
 
 Root publisher
 ~~~~~~~~~~~~~~
@@ -1123,17 +1151,21 @@ then reports done.
      - Both families' copy entries of the VRF, two cycles.
    * - Open
      - ``RECORD_OPEN`` of record ``RUN_LIST_RECORD_BASE + {vrf, family}``, as a new record when the
-       run count is 0.
+       run count is 0. Runs 256 to 511 live in record ``RUN_LIST_RECORD_BASE + 2,048 + {vrf,
+       family}``, which is opened after the first is closed, in the load and in the write-back, only
+       when the list has or gets more than 256 runs.
    * - Load
      - ``RECORD_READ`` of beats 0 to runs - 1 into the builder. A run count of 0 loads the empty list
        instead: one override run of scope 16 with no leaf and child mode clear for a compact root,
        or one pass run for an overlay. The load is skipped when the builder still holds this list
        from the previous successful edit.
    * - Edit
-     - ``kl_root_builder`` edit. More than 256 runs fails with ``CAPACITY`` and changes nothing.
+     - ``kl_root_builder`` edit. More than 512 runs (``MAX_RUNS``) fails with ``CAPACITY`` and
+       changes nothing.
    * - Reserve and allocate
-     - The exact units of the new node in the root classes: one quarter, half or line unit, or one
-       fence unit and one line unit per run line. The allocator's wait answer is retried.
+     - The exact units of the new node in the root pool and root fence list: one quarter, half or
+       line, or one fence line and one line per run line (up to 32). The allocator's wait answer is
+       retried.
    * - Emit
      - Run lines and then the fence line on the node port (``SLOT_MEM_ROOT_RUN`` and
        ``SLOT_MEM_ROOT_FENCE``), each line's runs written to the record beside it.
@@ -1147,19 +1179,19 @@ then reports done.
      - Replaced root units freed deferred by the waiter after ``i_flip_valid`` for the VRF, or
        pushed on the chain when staged.
 
-The copy is one ``kl_ram`` of 1,024 lines of two 73-bit words (the descriptor and a 9-bit run count),
+The copy is one ``kl_ram`` of 1,024 lines of two 74-bit words (the descriptor and a 10-bit run count),
 word f for family f. A valid bit per descriptor, held in flops and cleared by reset, marks the words
 written since reset, and a word without it reads as the empty descriptor (not valid, miss action
 drop, no default route, no root). The copy needs no initialization pass for that reason. A word read
 uncorrectable is written back and to the pending bank poisoned, so its family punts instead of
 misforwarding, and it stays poisoned until reset.
 
-A run-list record holds run r in bits 79:0 of beat r. When the root is a fence node, bits 93:80 of
-beats 0 to 15 also hold the numbers of its run lines in order, so a later edit knows which lines it
+A run-list record holds run r in bits 79:0 of beat r. When the root is a fence node, bits 95:80 of
+beats 0 to 31 of the first record also hold the numbers of its run lines in order, so a later edit knows which lines it
 replaces without reading the root fence line. An edit writes back only the beats of runs whose
 boundary is at or above the first address of the edit's range, because runs below it keep their
 index and content, together with the first beats that carry run-line numbers. Each record write is one request
-and its acknowledgement, so an edit that moves most of 256 runs spends several cycles per run on
+and its acknowledgement, so an edit that moves most of 512 runs spends several cycles per run on
 record writes.
 
 A list that an edit returns to the empty list leaves the family without a root: the descriptor's
@@ -1185,11 +1217,11 @@ family is empty when its run count is 0 and it has no default route.
        the VRF flips, both are rewritten into the new pending bank, every chain unit is freed
        deferred and the chain is closed.
 
-A chain is a FIFO of ``CHAIN_DEPTH`` units (class and unit) in one ``kl_ram`` of ``CHAINS *
+A chain is a FIFO of ``CHAIN_DEPTH`` units (memory and node pointer) in one ``kl_ram`` of ``CHAINS *
 CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain`` at any time
 outside a commit, and the chain port stalls while the chain is full. A staged run-list edit is
-refused with ``CAPACITY`` unless its chain has room for 81 units: 17 for the root lines it replaces
-and 64 for the units that the engine hands over for the same change, which is the most a change may
+refused with ``CAPACITY`` unless its chain has room for 97 units: 33 for the root lines it replaces
+(32 run lines and a fence line) and 64 for the units that the engine hands over for the same change, which is the most a change may
 hand over. A unit handed over for a VRF without an open transaction is taken and dropped, and an
 assertion reports it. A chain unit read uncorrectable at commit is not freed, and the ECC event
 reports it.
@@ -1382,16 +1414,345 @@ A direct root whose entries the drain has written is never empty again as far as
 concerned, so it is not given up to another VRF or root kind until reset, because its entries are
 not cleared.
 
-Allocation classes
-~~~~~~~~~~~~~~~~~~
+Node memory allocation
+~~~~~~~~~~~~~~~~~~~~~~
 
-Each walk stage has five classes (quarters, halves, lines, leaf-backed lines and fence lines), the
-root node memory four (quarters, halves, lines and fence lines), and record numbers one. Run lines 0
-to ``STAGE_LEAF_LINES`` - 1 are leaf-backed, the next eighth of the rest hold quarters, the next
-quarter of the rest halves, and the remainder whole lines. The root run lines are split the same way
-without leaf-backed lines. ``FREE_SELECT`` numbers the classes as 5(k - 1) + c for stage k (c = 0
-quarter, 1 half, 2 line, 3 leaf-backed line, 4 fence), 40 to 43 for the root node memory, and 44 for
-record numbers.
+``kl_node_alloc`` hands out the units of every node memory. The run lines of each walk stage form one
+pool shared by every node size, and so do the root run lines. Quarter and half nodes are carved from
+pool lines as they are asked for, and a line whose pieces are all free again is a whole free line
+once more, so no node size runs out while its stage has free space. Walk fence lines, root fence
+lines and record numbers are single-size units and keep FIFO free lists (see Free lists below).
+
+.. list-table:: Allocator memories
+   :header-rows: 1
+
+   * - Memory m
+     - Units
+     - Kept as
+   * - 0 to 7: run lines of walk stage m + 1
+     - Quarter, half, line and leaf-backed line
+     - Pool
+   * - 8 to 15: fence lines of walk stage m - 7
+     - Fence line
+     - FIFO free list
+   * - 16: root run lines
+     - Quarter, half and line
+     - Pool
+   * - 17: root fence lines
+     - Fence line
+     - FIFO free list
+   * - 18: record numbers
+     - Record number
+     - FIFO free list
+
+Pool state
+^^^^^^^^^^
+
+Every pool line has a 4-bit free mask, bit q set when quarter q is free and may be handed out. A
+quarter that is allocated, written or waiting for its grace period has its bit clear. Pieces are
+never queued in a free list, so a line is whole and free exactly when its mask is 1111, and no piece
+of it can be handed out twice (review of the first build, merged lines). Each line is in one of six
+categories, given by its mask and, for a whole line, by whether it has a leaf line.
+
+.. list-table:: Line categories
+   :header-rows: 1
+
+   * - Category
+     - Free mask
+     - Free singles
+     - Free aligned halves
+   * - A
+     - 0001, 0010, 0100, 1000
+     - 1
+     - 0
+   * - D
+     - 0101, 1010, 1001, 0110
+     - 2
+     - 0
+   * - B
+     - 0011, 1100
+     - 0
+     - 1
+   * - C
+     - 0111, 1011, 1101, 1110
+     - 1
+     - 1
+   * - F
+     - 1111, line at or above ``STAGE_LEAF_LINES``
+     - Whole line
+     - Whole line
+   * - L
+     - 1111, line below ``STAGE_LEAF_LINES`` (leaf-backed)
+     - Whole line
+     - Whole line
+
+A line of mask 0000 is in no category. An aligned half is quarters 0 and 1 or quarters 2 and 3, and
+a single is a free quarter that is not part of a free aligned half. The root pool has no leaf-backed
+lines and no category L.
+
+The masks and two levels of summary bitmaps are held as follows. At the full size every pool has at
+most 131,072 lines (``LINE_W`` is 17), so level 2 never exceeds 128 bits per category.
+
+.. list-table:: Pool bitmap levels
+   :header-rows: 1
+
+   * - Level
+     - Storage
+     - Contents
+     - Full size, stage 1 (98,304 lines)
+   * - 0
+     - ``kl_ram`` of ceil(lines / 16) words of 64 bits
+     - The free masks of lines 16w to 16w + 15 in word w, line 16w + i in bits 4i + 3 down to 4i
+     - 6,144 words
+   * - 1
+     - ``kl_ram`` of ceil(lines / 1,024) words of 6 x 64 bits
+     - For each category, bit j of word g set when mask word 64g + j holds a line of that category
+     - 96 words
+   * - 2
+     - Flops, 6 x ceil(lines / 1,024) bits
+     - For each category, bit g set when level-1 word g has that category's bit set anywhere
+     - 6 x 96 bits
+
+Every level is written by the initialization pass: each line below the pool's size is free, in
+category F or L, and the bits of lines past the size are clear. The pool keeps counters of its whole
+free lines in F and L, its free singles and its free aligned halves, and its deferred quarters. They
+are updated from the old and new category of the line that each operation changes, and give the
+CSR counts and the reservation checks without reading the RAMs.
+
+Search pipeline
+^^^^^^^^^^^^^^^
+
+Every pool operation (an allocation of a quarter, half, line or leaf-backed line, a free of a piece,
+or the release of a deferred piece) runs through one pipeline of fixed depth 5, as below, with E0
+the edge that accepts it. A RAM read takes two edges as in the lookup pipeline.
+
+.. list-table:: Pool pipeline
+   :header-rows: 1
+
+   * - Edge
+     - Action in the cycle before the edge, and at the edge
+   * - E0
+     - The operation is accepted.
+   * - E1
+     - The category is chosen from the nonzero level-2 bitmaps in the order of the table below and
+       its level-2 bitmap is priority-encoded. A free or release takes the group of its own line.
+       The level-1 word g is sampled.
+   * - E2
+     - Level-1 word registered.
+   * - E3
+     - Word corrected, and the category's 64 bits priority-encoded. Mask word 64g + j is sampled.
+   * - E4
+     - Mask word registered.
+   * - E5
+     - Word corrected. The first line of the category in the word is chosen (a free names its own
+       line), its new mask and category are formed, and the grant is registered. The mask word and
+       the level-1 word are written back, the level-2 bits of the old and new categories are
+       updated, and so are the counters.
+
+Because every operation writes the bitmaps that the next one reads, one operation is accepted every
+five cycles per pool. A stage's run memory takes at most one line write per 16-cycle frame, so the
+pool is never the limit of a change. Allocations take priority over deferred releases, and frees over
+both, because a free is handed over from a list that must drain. There is no loop over a RAM: each
+operation reads one word of each level once.
+
+.. list-table:: Best-fit carving
+   :header-rows: 1
+
+   * - Request
+     - Categories tried, in order
+     - Quarter or half taken
+   * - Quarter
+     - A, D, C, B, F, then L when lending is allowed
+     - In A or D the lowest free quarter. In C the single outside the free half. In B, F or L
+       quarter 0 of the free half (lowest).
+   * - Half
+     - B, C, F, then L when lending is allowed
+     - The lowest free aligned half.
+   * - Line
+     - F, then L when lending is allowed
+     - Whole line.
+   * - Leaf-backed line
+     - L
+     - Whole line.
+
+Lending of category L is allowed while the whole free lines in L exceed the leaf-backed lines that
+granted reservations still hold plus ``LEAF_RESERVE`` (256, the leaf-backed lines of eight contexts'
+worst reservations in one stage, two walk levels each). A leaf-backed line handed out for another
+node is an ordinary line until it is whole again, when it returns to L.
+
+Frees and deferred pieces
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A free names a node pointer (format, line and quarter). A quarter sets one mask bit, a half two, and
+a line or fence run line four. An immediate free goes straight through the pipeline. A deferred
+free is appended, with the epoch of its free, to the pool's deferred FIFO (``DEFERRED_DEPTH``
+entries of a node pointer), and its bits stay clear, so a line with a deferred piece is never whole.
+When an epoch and every older one have drained, the entries up to the tail recorded at that
+epoch's close are released one by one through the pipeline and set their bits then. A deferred
+FIFO that holds more than ``DEFERRED_DEPTH`` - 256 entries asks the epoch tracker to close the open
+epoch, by the rule of a waiting reservation, and holds the free port while it is full, so it never
+overflows and always empties within two grace periods.
+
+Reservation checks
+^^^^^^^^^^^^^^^^^^
+
+A reservation names its demand per memory: quarters, halves, lines and leaf-backed lines for a
+pool, and units for a list. Fence run lines without a child with leaf are lines. The allocator keeps
+the total that granted reservations still hold, per memory and kind, and checks the new demand added
+to it. For a pool, with q, h, l and f the held plus new demand of quarters, halves, lines and
+leaf-backed lines, S the free singles, H the free aligned halves in partial lines, and W and W_L the
+whole free lines of categories F and L:
+
+- leaf-backed lines: f <= W_L
+- lines borrowed from L: B = max(0, W_L - f - ``LEAF_RESERVE``)
+- lines and pieces: l + ceil(max(0, q - S) / 4) + ceil(max(0, h - H) / 2) + P <= W + B
+
+P is 1 when q or h is not zero and 0 otherwise. It covers a quarter request that, under best fit,
+splits an aligned half that a half request later needs. Line and fence demand is thus checked
+against whole lines only, and quarter and half demand against both pieces and whole lines (review
+of the first build, one free count). The divisions are shifts. A list checks its units against its
+free units.
+
+The check is made twice. With the counts of free units alone it decides a grant. With each deferred
+piece counted as if released, and deferred whole lines counted as whole, it separates a wait from
+``CAPACITY``: when the demand does not fit even then, the reservation fails with ``CAPACITY``, and
+otherwise it is answered wait and holds nothing. A deferred piece is counted as a single, and a
+deferred line as whole, which can only overstate the supply, so a reservation answered wait is
+checked again on every retry and fails with ``CAPACITY`` once nothing of its memory is deferred
+and it still does not fit.
+
+Each memory has an owner register. The first reservation answered wait becomes the owner of each
+memory in which the free units fall short. A later reservation from another requester that has
+demand in an owned memory is answered wait, whatever the counts, and one without such demand is
+checked as usual, so a wait holds back later reservations only in the memories where it is short.
+An owner is cleared when its requester is granted or fails. Allocations, returns and frees of
+granted reservations go on in every memory. The publisher's root reservation is checked in the same
+way and owns only memories 16 and 17.
+
+Ports
+^^^^^
+
+.. list-table:: ``kl_node_alloc`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``i_reserve_valid``, ``o_reserve_ready``
+     - In, out
+     - 1
+     - Reservation handshake. One reservation is answered at a time.
+   * - ``i_reserve_requester``
+     - In
+     - 4
+     - Context 0 to 7, or 8 for the root publisher.
+   * - ``i_reserve_demand``
+     - In
+     - ``alloc_demand_t``
+     - Per pool quarters, halves, lines and leaf-backed lines, per list units, each 6 bits (at most
+       63).
+   * - ``o_reserve_answer_valid``, ``o_reserve_answer``
+     - Out
+     - 1, 2
+     - Grant, wait or ``CAPACITY``, two cycles after acceptance.
+   * - ``o_reserve_short``
+     - Out
+     - 19
+     - The memories in which a wait or ``CAPACITY`` answer fell short.
+   * - ``i_return_valid``, ``i_return_demand``
+     - In
+     - 1, ``alloc_demand_t``
+     - Unused units of a granted reservation given back.
+   * - ``i_unit_valid``, ``o_unit_ready``
+     - In, out
+     - 1
+     - Unit request handshake, one request at a time per memory.
+   * - ``i_unit_memory``, ``i_unit_kind``
+     - In
+     - 5, 3
+     - Memory and kind (quarter, half, line, leaf-backed line, fence line, record number).
+   * - ``o_grant_valid``, ``o_grant_memory``
+     - Out
+     - 1, 5
+     - A unit granted, five cycles after a pool request or two after a list request.
+   * - ``o_grant_pointer``
+     - Out
+     - ``node_ptr_t``
+     - Format, line and quarter of the node, or the record number in the line field.
+   * - ``i_free_valid``, ``o_free_ready``
+     - In, out
+     - 1
+     - Free handshake.
+   * - ``i_free_memory``, ``i_free_pointer``
+     - In
+     - 5, ``node_ptr_t``
+     - The unit freed. A fence format frees one fence line, and every run line is freed on its own.
+   * - ``i_free_deferred``
+     - In
+     - 1
+     - The unit was reachable and waits for the grace period of the current epoch.
+   * - ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
+     - In
+     - ``epoch_t``, 1, ``epoch_t``
+     - Epoch tracker state.
+   * - ``o_advance_request``
+     - Out
+     - 1
+     - Close the open epoch (a waiting reservation or a nearly full deferred FIFO).
+   * - ``i_select``, ``o_free_count``, ``o_deferred_count``
+     - In, out
+     - 8, 32, 32
+     - CSR counts, by the ``FREE_SELECT`` numbering below.
+   * - ``o_corrected``, ``o_fatal``
+     - Out
+     - 1
+     - A corrected word, or an uncorrectable word in a mask, summary or list RAM, which stops changes
+       with the fatal status.
+
+.. list-table:: ``FREE_SELECT`` values
+   :header-rows: 1
+
+   * - Value
+     - ``FREE_COUNT``
+     - ``DEFERRED_COUNT``
+   * - 4(k - 1), stage k
+     - Free quarters of the run-line pool
+     - Deferred quarters of the pool
+   * - 4(k - 1) + 1
+     - Whole free lines in category F
+     - 0
+   * - 4(k - 1) + 2
+     - Whole free lines in category L
+     - 0
+   * - 4(k - 1) + 3
+     - Free fence lines, never-used ones included
+     - Deferred fence lines
+   * - 32, 33, 34
+     - Root pool: free quarters, whole free lines, free fence lines
+     - Deferred quarters, 0, deferred fence lines
+   * - 35
+     - Free record numbers
+     - Deferred record numbers
+
+Conservation
+^^^^^^^^^^^^
+
+For every memory, allocated plus free plus deferred equals capacity, counted in quarters for a pool
+and in units for a list, at every edge. Free is the number of set mask bits, deferred the quarters in
+the deferred FIFO, and allocated the quarters handed out and not yet freed. Conservation, single
+allocation and reuse only after the grace period are proved with carving and merging at a small size
+(``make formal``), once the pool is built.
+
+Fragmentation margin
+^^^^^^^^^^^^^^^^^^^^
+
+A pool can refuse a line while it holds free quarters in partial lines. The capacity model therefore
+counts quarter and half nodes packed four and two to a line and adds a fragmentation margin of one
+eighth of those lines, and it keeps room for eight contexts' worst reservations and for the units
+that one grace period defers, which are the same units again (a change unlinks at most what it
+rebuilds). The full-size defaults are chosen so that the capacity shape fits with these margins
+(see the verification plan's Capacity section).
 
 Publication and reclamation
 ---------------------------
@@ -1432,30 +1793,24 @@ an epoch without a flip never reports an older count.
 Free lists
 ~~~~~~~~~~
 
-Each class of each memory (quarters, halves, run lines and fence lines of every stage, the same classes
-of the root node memory, and record numbers) has a FIFO free list filled behind a watermark of units
-never used. A line unlinked by a flip is appended to its list's tail. Entries are not compared with
-epoch tags when they are allocated, because a tag is reused every four epochs and a line freed long
-ago could carry the number of the current epoch and look busy while traffic keeps that epoch's count
-above zero. Instead, when an epoch closes, the tail of every list is recorded, and when that epoch
-and every older one have drained, the list's safe pointer moves to the recorded tail. Entries ahead
-of the safe pointer can be allocated. Allocated plus free plus deferred units equal the capacity of
-every class at all times.
+Walk fence lines, root fence lines and record numbers each have a FIFO free list filled behind a
+watermark of units never used, so a list never overflows and needs no initialization. A unit
+unlinked by a flip is appended to its list's tail. Entries are not compared with epoch tags when
+they are allocated, because a tag is reused every four epochs and a unit freed long ago could carry
+the number of the current epoch and look busy while traffic keeps that epoch's count above zero.
+Instead, when an epoch closes, the tail of every list and of every pool's deferred FIFO is recorded,
+and when that epoch and every older one have drained, the list's safe pointer moves to the recorded
+tail. List entries ahead of the safe pointer can be allocated, and deferred FIFO entries ahead of it
+are released into their pool.
 
-A change reserves its worst-case lines before it takes its lock. When free and deferred units together
-cannot cover the reservation, it fails with ``CAPACITY``. When they can but the free units that no
-other change has reserved cannot, it waits while holding nothing. The change engine then offers the
-allocator only that change's reservation until it is granted or refused, so later changes cannot
-take the units it waits for and it cannot starve. Only other contexts' new reservations are held
-back. Allocations, returns and frees of reservations already granted go on, and so does the
-publisher's root reservation. Every answer to the waiting change checks ``CAPACITY`` again, so
-whether two changes that meet on a nearly full class both succeed, or the later one fails, depends
-on their timing. A deferred free is presented no
-earlier than the edge that writes the flip which unlinked the unit. A unit that was never reachable
-(from a failed change) is free at once when its class has no deferred units, and otherwise joins the
-open epoch's deferred units, so each class stays one FIFO. ``FREE_COUNT`` includes reserved and
-never-used units. Conservation, single allocation and reuse only after the grace period are proved
-for the allocator at a small size (``make formal``).
+A change reserves its worst-case units before it takes its lock, and the reservation is checked as
+Node memory allocation describes. ``CAPACITY`` is returned only there, and by the root builder for a
+run list of more than 512 runs. A change answered wait holds nothing and offers its reservation
+again. Every answer checks ``CAPACITY`` again, so whether two changes that meet on a nearly full
+memory both succeed, or the later one fails, depends on their timing. A deferred free is presented
+no earlier than the edge that writes the flip which unlinked the unit. A unit that was never
+reachable (from a failed change) is freed at once. ``FREE_COUNT`` includes reserved and never-used
+units.
 
 Decisions from the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1493,11 +1848,21 @@ or clear. When a newer override N lands on an older run O, the two compose into 
 the larger of the two, the leaf is N's where O has no leaf or O's leaf length is at or below N's
 scope and O's otherwise, and the child is N's unless N's mode is pass. A pass run composes as an
 override with scope 0, no leaf and child mode pass. Equal neighbouring runs are merged, and an edit
-that would leave more than 256 runs is refused without a change. A compact root is the same list
-with every run at scope 16. A direct root stays owned by
+that would leave more than 512 runs is refused with ``CAPACITY`` and changes nothing. A compact root
+is the same list with every run at scope 16. A direct root stays owned by
 its VRF, with its last overlay, until every overriding run has drained and the grace period after the
 last drain write has passed. A VRF configuration that would give the root to another VRF, or change
 the VRF's root kind, before then fails with ``BUSY``.
+
+No drain runs while the VRF has an open transaction, so every staged edit of a direct-root VRF stays
+in its overlay until the commit. An edit adds at most two runs, and a transaction begins with at most
+``DRAIN_THRESHOLD`` (128) runs, because a published edit that leaves more queues a drain that runs
+before the begin is taken. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
+overlay would pass 512 runs or when the chain lacks room for the 97 units above, whichever comes
+first. Once the overlay is a fence node, each staged edit puts up to 33 replaced root lines on the
+chain, so at ``CHAIN_DEPTH`` 256 the chain is the limit that a transaction meets, and the run limit is
+reached only with a deeper chain. The change whose edit is refused fails as any failed change does,
+and the edits staged before it are published by the commit.
 
 Host routes (build B)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1522,11 +1887,11 @@ line, because an attached entry would cost a second slot. Each walk stage has a 
 ``STAGE_LEAF_LINES`` lines, read at the run offset with the same line address as the run memory. A
 leaf line holds 16 ``walk_leaf_t`` values, leaf i for entry i of the run line at that address, in
 four 84-bit words with SECDED each (word q holds leaves 4q to 4q + 3, leaf i in bits 21(i mod 4) + 20
-down to 21(i mod 4)). Only run lines 0 to ``STAGE_LEAF_LINES`` - 1 have a leaf line, and they form
-their own allocation class (leaf-backed run lines). A run line of a fence node that holds at least
-one child with leaf is taken from that class, and its whole leaf line is written with it, by the
-builder or by an ancestor copy alike. The other run lines of the node, and every other node, use
-the ordinary classes and never touch the leaf memory. Leaf-line writes go through the node port of
+down to 21(i mod 4)). Only run lines 0 to ``STAGE_LEAF_LINES`` - 1 have a leaf line (leaf-backed run
+lines). A run line of a fence node that holds at least one child with leaf is allocated as a
+leaf-backed line, and its whole leaf line is written with it, by the builder or by an ancestor copy
+alike. The other run lines of the node, and every other node, are allocated as ordinary lines or
+pieces and never touch the leaf memory, even when the pool lends them a leaf-backed line. Leaf-line writes go through the node port of
 the write-slot scheduler like run-line writes, so a flip is never released before them. A header is
 counted only when the parent cluster has a prefix of its full length over the child, so a cluster
 of 16 runs without one is a line node.
@@ -1542,9 +1907,9 @@ The leaf memory was chosen over a leaf line beside every run line because it add
 dense clusters need it. The alternative costs 336 data bits beside every 512-bit run line, which
 raises the coded run memory by about two thirds, while leaf memories of one eighth of the run lines
 add about 8% to it, and the node memory per route changes only for run lines that hold a child with
-a leaf. The leaf-backed lines are closed to other nodes, so a table without such clusters leaves an
-eighth of every stage's run lines unused, and a table with many of them can meet ``CAPACITY`` in the
-leaf-backed class while ordinary lines are free. One route
+a leaf. The pool lends leaf-backed lines to other nodes only above ``LEAF_RESERVE`` free ones, so a
+table without such clusters still uses them, and a table with many of them meets ``CAPACITY`` only
+when the leaf-backed lines themselves run out. One route
 change still rewrites at most two nodes, because a covering leaf stays inside its own cluster.
 
 Cluster builder
@@ -1579,8 +1944,8 @@ until the emission request takes it.
    * - ``o_result_error``
      - An uncorrectable error in the builder's prefix or child memory. The node must be discarded.
 
-The engine allocates the run lines flagged in ``o_result_leaf_lines`` from the leaf-backed class and
-the others from the line class, and passes all of them with the emission request. A fence node is
+The engine allocates the run lines flagged in ``o_result_leaf_lines`` as leaf-backed lines and the
+others as lines, and passes all of them with the emission request. A fence node is
 emitted as its run lines in order, each flagged one followed at once by its leaf line, and then the
 fence line, which carries ``o_line_last``. A leaf line has ``o_line_leaf`` set, the number of its run
 line, the 336 leaf bits in the low bits of ``o_line_data`` with zeros above them, and all four word
