@@ -9,12 +9,16 @@ In both families four VRFs are large and the rest are small, with heavy-tailed s
 Every cluster is expanded over its 256 addresses and merged into runs, and its node format and
 lines follow the microarchitecture's cluster formats: packed nodes count one entry per run, one per
 attached leaf and one for a header, and a fence node one entry per run, with its run lines that hold
-a child with leaf taken from the leaf-backed class. The four largest IPv4 tables take the direct
-roots with empty overlays, and every other table a compact root. Memory sizes are read from the
-parameter defaults of kl_lpm.
+a child with leaf taken as leaf-backed lines. The run lines of a stage are one pool: quarter and half
+nodes are packed four and two to a line, with a fragmentation margin of an eighth of those lines, and
+the pool keeps room for eight contexts' worst reservations and one grace period's deferred units.
+The four largest IPv4 tables take the direct roots with empty overlays, and every other table a
+compact root of at most 512 runs. Memory sizes are read from the parameter defaults of kl_lpm, or
+taken from the proposed sizes below with --sizes proposed.
 """
 import argparse
 import bisect
+import io
 import itertools
 import os
 import random
@@ -30,8 +34,26 @@ ROOT_BITS = 16
 STRIDE = 8
 STAGES = 8
 ENTRIES_PER_LINE = 16
-ROOT_RUN_LIMIT = 256
+ROOT_RUN_LIMIT = 512
+ROOT_FENCE_ENTRIES = 32
 DIRECT_ROOTS = 4
+
+# pool margins
+FRAGMENTATION = 8
+CONTEXTS = 8
+LEAF_RESERVE = 256
+# flips of one grace period (91 cycles at one descriptor write slot in 16), root units of each
+GRACE_FLIPS = 6
+
+# full-size defaults proposed for the pools, checked with --sizes proposed
+PROPOSED = {
+    "root_fence": 2048,
+    "root_run": 16384,
+    "stage_fence": [24576, 8192, 4096, 4096, 1024, 1024, 1024, 1024],
+    "stage_run": [114688, 32768, 32768, 32768, 12288, 12288, 8192, 8192],
+    "stage_leaf": [14336, 4096, 8192, 4096, 1536, 1536, 1024, 1024],
+    "records": 655360,
+}
 
 IPV4_ROUTES = 512 * 1024
 IPV6_ROUTES = 128 * 1024
@@ -96,9 +118,12 @@ def split_sizes(rng, total, count, large, large_share, smallest):
     return sizes + small_sizes
 
 
-def ipv4_table(rng, routes):
+def ipv4_table(rng, routes, placement):
     table = generate_table.Table(rng, 1024)
     counts = generate_table.length_counts(routes)
+    if placement == "random":
+        generate_table.random_table(table, counts)
+        return dict(table.routes)
     sixteens = max(2, round(routes * generate_table.SIXTEENS_PER_ROUTE))
     generate_table.clustered_table(table, counts, sixteens, 1.2, 0.3, 0.5, 0.5)
     return {(length, address): result for (length, address), result in table.routes.items()}
@@ -161,7 +186,7 @@ class Usage:
         self.records = 0
         self.clusters = 0
         self.largest_node = 0
-        self.over_root_limit = []
+        self.root_runs = []
         self.direct = []
 
 
@@ -296,8 +321,7 @@ def count_table(table, width, direct, usage, name):
         usage.direct.append(name)
         return
     runs = root_runs(table, width, stage1)
-    if runs > ROOT_RUN_LIMIT:
-        usage.over_root_limit.append((name, runs))
+    usage.root_runs.append((name, runs))
     if runs <= 4:
         usage.root_quarters += 1
     elif runs <= 8:
@@ -309,12 +333,16 @@ def count_table(table, width, direct, usage, name):
         usage.root_lines += (runs + ENTRIES_PER_LINE - 1) // ENTRIES_PER_LINE
 
 
-def classes(run_lines, leaf_lines):
-    """Run-line classes: leaf-backed, then an eighth of the rest quarters, a quarter halves."""
-    rest = run_lines - leaf_lines
-    quarter_lines = rest // 8
-    half_lines = rest // 4
-    return leaf_lines, quarter_lines, half_lines, rest - quarter_lines - half_lines
+def ceil(value, unit):
+    return -(-value // unit)
+
+
+def stage_room(stage):
+    """Run lines, leaf-backed lines and fence lines that eight contexts' worst reservations hold in
+    one stage, twice over: once reserved and once deferred for a grace period."""
+    levels = 2 if stage <= 6 else 1
+    ordinary = 16 * levels + ceil(levels, 4) + ceil(levels, 2) + 1
+    return 2 * CONTEXTS * ordinary, 2 * CONTEXTS * 16 * levels, 2 * CONTEXTS * levels
 
 
 def report(usage, sizes, out):
@@ -326,33 +354,36 @@ def report(usage, sizes, out):
         status = "fits" if used <= capacity else "DOES NOT FIT"
         rows.append(f"| {memory} | {used:,} | {capacity:,} | {share:.1f}% | {status} |")
         if used > capacity:
-            misses.append(f"{memory}: {used:,} lines needed, {capacity:,} at the full-size default")
+            misses.append(f"{memory}: {used:,} needed, {capacity:,} available")
 
     for stage in range(1, STAGES + 1):
         run_lines = sizes["stage_run"][stage - 1]
-        leaf, quarter, half, line = classes(run_lines, sizes["stage_leaf"][stage - 1])
-        q = (usage.quarters[stage] + 3) // 4
-        h = (usage.halves[stage] + 1) // 2
-        row(f"stage {stage} quarter class (run lines)", q, quarter)
-        row(f"stage {stage} half class (run lines)", h, half)
-        row(f"stage {stage} line class (run lines)", usage.lines[stage], line)
-        row(f"stage {stage} leaf-backed class (run and leaf lines)", usage.leaf_lines[stage], leaf)
-        row(f"stage {stage} run lines, all classes", q + h + usage.lines[stage]
-            + usage.leaf_lines[stage], run_lines)
-        row(f"stage {stage} fence lines", usage.fences[stage], sizes["stage_fence"][stage - 1])
-    _, quarter, half, line = classes(sizes["root_run"], 0)
-    q = (usage.root_quarters + 3) // 4
-    h = (usage.root_halves + 1) // 2
-    row("root quarter class (run lines)", q, quarter)
-    row("root half class (run lines)", h, half)
-    row("root line class (run lines)", usage.root_lines, line)
-    row("root fence lines", usage.root_fences, sizes["root_fence"])
-    row("shadow records", usage.records, sizes["records"])
+        leaf_lines = sizes["stage_leaf"][stage - 1]
+        pieces = ceil(usage.quarters[stage], 4) + ceil(usage.halves[stage], 2)
+        margin = ceil(pieces, FRAGMENTATION)
+        room, leaf_room, fence_room = stage_room(stage)
+        leaf_need = usage.leaf_lines[stage] + max(LEAF_RESERVE, leaf_room)
+        row(f"stage {stage} leaf-backed lines, with reserve and room", leaf_need, leaf_lines)
+        row(f"stage {stage} run-line pool, with margin and room",
+            usage.lines[stage] + pieces + margin + room + leaf_need, run_lines)
+        row(f"stage {stage} fence lines, with room", usage.fences[stage] + fence_room,
+            sizes["stage_fence"][stage - 1])
+    pieces = ceil(usage.root_quarters, 4) + ceil(usage.root_halves, 2)
+    root_lines = ROOT_RUN_LIMIT // ENTRIES_PER_LINE
+    row("root run-line pool, with margin and room",
+        usage.root_lines + pieces + ceil(pieces, FRAGMENTATION) + (1 + GRACE_FLIPS) * root_lines,
+        sizes["root_run"])
+    row("root fence lines, with room", usage.root_fences + 1 + GRACE_FLIPS, sizes["root_fence"])
+    row("shadow records, fixed ones and room", usage.records + 3 * 2 * VRFS + CONTEXTS * 15,
+        sizes["records"])
     row("direct roots", len(usage.direct), DIRECT_ROOTS)
-    for name, runs in usage.over_root_limit:
-        misses.append(f"{name}: compact root of {runs} runs, above the limit of {ROOT_RUN_LIMIT}")
+    largest = max((runs for _, runs in usage.root_runs), default=0)
+    row("runs of the largest compact root", largest, ROOT_RUN_LIMIT)
+    for name, runs in usage.root_runs:
+        if runs > ROOT_RUN_LIMIT:
+            misses.append(f"{name}: compact root of {runs} runs, above the limit of {ROOT_RUN_LIMIT}")
 
-    lines = ["| Memory | Lines used | Full-size lines | Share | |", "| --- | --- | --- | --- | --- |"]
+    lines = ["| Memory | Used | Full size | Share | |", "| --- | --- | --- | --- | --- |"]
     lines += rows
     lines.append("")
     lines.append(f"clusters: {usage.clusters:,}, largest cluster {usage.largest_node} runs")
@@ -367,15 +398,8 @@ def report(usage, sizes, out):
     return misses
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--rtl", default="rtl/kl_lpm.sv")
-    parser.add_argument("--out", required=True)
-    args = parser.parse_args()
-
-    rng = random.Random(args.seed)
-    sizes = parameter_defaults(args.rtl)
+def build(seed, placement):
+    rng = random.Random(seed)
     sizes4 = split_sizes(rng, IPV4_ROUTES, VRFS, LARGE_VRFS, LARGE_SHARE[4], 16)
     sizes6 = split_sizes(rng, IPV6_ROUTES, VRFS, LARGE_VRFS, LARGE_SHARE[6], 8)
     order = list(range(VRFS))
@@ -385,24 +409,42 @@ def main():
     total4 = 0
     total6 = 0
     for index, vrf in enumerate(order):
-        table = ipv4_table(rng, sizes4[index])
+        table = ipv4_table(rng, sizes4[index], placement)
         total4 += len(table)
         count_table(table, 32, index < LARGE_VRFS, usage, f"VRF {vrf} IPv4 ({len(table)} routes)")
         table = ipv6_table(rng, sizes6[index])
         total6 += len(table)
         count_table(table, 128, False, usage, f"VRF {vrf} IPv6 ({len(table)} routes)")
-
-    with open(args.out, "w", encoding="ascii") as stream:
-        header = (f"capacity: {total4:,} IPv4 and {total6:,} IPv6 routes over {VRFS} VRFs, "
-                  f"largest IPv4 tables {', '.join(str(s) for s in sizes4[:LARGE_VRFS])}, "
-                  f"largest IPv6 tables {', '.join(str(s) for s in sizes6[:LARGE_VRFS])}\n")
-        stream.write(header)
-        sys.stdout.write(header)
-        report(usage, sizes, stream)
-    with open(args.out, encoding="ascii") as stream:
-        sys.stdout.write(stream.read().split("\n", 1)[1])
+    header = (f"{placement} IPv4 placement: {total4:,} IPv4 and {total6:,} IPv6 routes over {VRFS} "
+              f"VRFs, largest IPv4 tables {', '.join(str(s) for s in sizes4[:LARGE_VRFS])}, "
+              f"largest IPv6 tables {', '.join(str(s) for s in sizes6[:LARGE_VRFS])}\n")
     if total4 != IPV4_ROUTES or total6 != IPV6_ROUTES:
         sys.exit("capacity: route counts differ from the target")
+    return usage, header
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rtl", default="rtl/kl_lpm.sv")
+    parser.add_argument("--sizes", choices=("rtl", "proposed"), default="rtl")
+    parser.add_argument("--placement", choices=("clustered", "random"), action="append")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    sizes = parameter_defaults(args.rtl) if args.sizes == "rtl" else PROPOSED
+    missed = False
+    with open(args.out, "w", encoding="ascii") as stream:
+        for placement in args.placement or ["clustered", "random"]:
+            usage, header = build(args.seed, placement)
+            text = io.StringIO()
+            text.write(f"sizes: {args.sizes}, " + header)
+            missed |= bool(report(usage, sizes, text))
+            text.write("\n")
+            stream.write(text.getvalue())
+            sys.stdout.write(text.getvalue())
+    if missed:
+        sys.exit("capacity: the route set does not fit")
     return 0
 
 
