@@ -625,7 +625,7 @@ cycle reaches the read in flight. The instances are the following.
    * - Root fence lines
      - ``u_root_stage.u_root_fence_ram``
      - ``ROOT_FENCE_LINES``
-     - 4 x 128
+     - 4 x 320
    * - Root run lines
      - ``u_root_stage.u_root_run_ram``
      - ``ROOT_RUN_LINES``
@@ -670,6 +670,39 @@ cycle reaches the read in flight. The instances are the following.
      - ``g_host.u_host_table.u_rewrite.u_generation_ram``
      - 1,024
      - 1 x 18
+   * - Pool m free masks (m = 0 to 7 stages, 16 root)
+     - ``u_node_alloc.g_pool[m].u_mask_ram``
+     - pool lines / 16, rounded up
+     - 1 x 64
+   * - Pool m summary
+     - ``u_node_alloc.g_pool[m].u_summary_ram``
+     - pool lines / 1,024, rounded up
+     - 6 x 64
+
+The full-size defaults of ``kl_lpm`` hold the capacity shape of the verification plan (``make
+capacity CAPACITY_SIZES=proposed``) with the pool margins. They differ from the sizes of the fixed
+classes in four places. Stage 1 grows to 114,688 run lines because 512K IPv4 routes placed at random
+put 86,000 lines of mostly quarter and half nodes there. Stages 5 and 6 grow to 12,288 run lines
+because their IPv6 nodes with margin and room need 9,759 and 8,789. Stage 3 keeps 8,192 leaf lines
+instead of an eighth of its run lines because IPv6 /33 to /39 routes over /48 children need 5,431
+leaf-backed lines with the reserve. ``RECORD_COUNT`` grows to 655,360 because random placement
+needs 546,431 records, and the root fence RAM widens to 1,280-bit lines.
+
+.. list-table:: Full-size defaults
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - ``STAGE_RUN_LINES``
+     - 114,688, 32,768, 32,768, 32,768, 12,288, 12,288, 8,192, 8,192
+   * - ``STAGE_LEAF_LINES``
+     - 14,336, 4,096, 8,192, 4,096, 1,536, 1,536, 1,024, 1,024
+   * - ``STAGE_FENCE_LINES``
+     - 24,576, 8,192, 4,096, 4,096, 1,024, 1,024, 1,024, 1,024 (unchanged)
+   * - ``ROOT_RUN_LINES``, ``ROOT_FENCE_LINES``
+     - 16,384, 2,048 (unchanged)
+   * - ``RECORD_COUNT``
+     - 655,360
 
 Write-slot ports
 ----------------

@@ -336,7 +336,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
-| Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
+| Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | At the RTL sizes stage 3's leaf-backed lines and the run-line pools of stages 5 and 6 do not hold the clustered shape with the pool's margins (see known issues). With the proposed sizes it fits: stage 1 pool 51.8%, stage 4 79.9%, stage 5 78.7%, largest compact root 415 of 512 runs. Random IPv4 placement overflows 70 compact roots | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,642 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
@@ -468,16 +468,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   repeat after its lines were emitted. When an uncorrectable error hits the fence line of a node
   being replaced, its run lines are not known and stay allocated. A failed add can leave an empty
   /8 sub-record linked in its top record.
-- The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
-  that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
-  eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
-  needs 22,192 quarter-class lines against 3,584 (68.1% of all its run lines would do), stage 5
-  6,926 against 896, stage 6 4,764 against 896, stage 7 1,837 and stage 8 2,198 against 896. Stage
-  3's leaf-backed class needs 4,919 lines against 4,096, from IPv6 /33 to /39 routes over /48
-  children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
-  reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
-  the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
-  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
+- The full-size defaults of `kl_lpm` do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs
+  in the shape that `make capacity` builds (seed 1), so the target fails. The specification now
+  shares each stage's run lines among every node size and allows compact roots of 512 runs, and the
+  model counts that, but the RTL still has the fixed classes, 256-run roots and the old sizes. At
+  the RTL sizes stage 3 needs 5,431 leaf-backed lines (with its reserve and room) against 4,096,
+  stage 5 9,672 pool lines against 8,192 and stage 6 8,680 against 8,192. With the proposed sizes
+  (`make capacity CAPACITY_SIZES=proposed`) the clustered shape fits. With IPv4 placed at random
+  it still fails with any size: 70 compact-root VRFs of 259 to 1,173 routes need 518 to 2,308 runs,
+  because nearly every route lands in its own /16 and only four VRFs can take a direct root. The
+  proposed sizes are applied to the RTL only with the pool allocator.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
