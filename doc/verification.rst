@@ -803,22 +803,71 @@ as cover points (``host.relocation``, ``host.to_trie``, ``host.own_step``, ``hos
 Capacity
 --------
 
-``make capacity`` builds one provider-edge route set and counts the lines it takes at the full-size
-defaults of ``kl_lpm``. It holds 524,288 IPv4 and 131,072 IPv6 routes over 1,024 VRFs. Four VRFs
-are large (78% of the IPv4 and half of the IPv6 routes), and the other 1,020 have heavy-tailed sizes
-of about 110 IPv4 and 60 IPv6 routes on average. Each IPv4 table has the length mix and /16
-clustering of the ``make bits`` tables. IPv6 tables are built from provider /32 allocations under a
-few /16s, with 46% /48, 14% /64, 14% /32, 10% /56, 8% /33 to /47, and the rest spread from /17 to
-/128 (5% longer than /80).
+``make capacity`` builds one provider-edge route set twice and counts the units it takes. It holds
+524,288 IPv4 and 131,072 IPv6 routes over 1,024 VRFs. Four VRFs are large (78% of the IPv4 and half
+of the IPv6 routes), and the other 1,020 have heavy-tailed sizes of about 110 IPv4 and 60 IPv6
+routes on average. IPv6 tables are built from provider /32 allocations under a few /16s, with 46%
+/48, 14% /64, 14% /32, 10% /56, 8% /33 to /47, and the rest spread from /17 to /128 (5% longer than
+/80). In the first build each IPv4 table has the length mix and /16 clustering of the ``make bits``
+tables, which is the specification's capacity shape. In the second the same IPv4 lengths are placed
+at random.
 
 Every cluster is expanded and merged into runs by the rules of the cluster formats in the
-microarchitecture specification, and its node is counted in its stage's class: quarter and half
-nodes packed four and two to a run line, line nodes, fence lines, and fence run lines in the line
-class or, when they hold a child with leaf, the leaf-backed class. Pass-2 levels count in stages 1
-to 6. The four largest IPv4 tables take the direct roots with their overlays drained, and every
-other table counts a compact root in the root node memory. Shadow records are one per cluster, one
-per /8 sub-record and one top record per table. The script prints every class against its size and
-lists each miss, which does not fail the target.
+microarchitecture specification. Pass-2 levels count in stages 1 to 6. The four largest IPv4 tables
+take the direct roots with their overlays drained, and every other table counts a compact root in
+the root pool. Shadow records are one per cluster and one per /8 sub-record, beside the 6,144 fixed
+top and run-list records.
+
+.. list-table:: What each memory must hold
+   :header-rows: 1
+
+   * - Memory
+     - Demand counted
+   * - Stage run-line pool
+     - Line nodes and fence run lines, quarter and half nodes packed four and two to a line, a
+       fragmentation margin of an eighth of those packed lines, the leaf-backed lines below, and room
+       of twice eight contexts' worst reservations in the stage (reserved, and deferred for one grace
+       period): 560 lines for stages 1 to 6 and 288 for stages 7 and 8 beside the leaf-backed room
+   * - Stage leaf-backed lines
+     - Fence run lines that hold a child with leaf, plus 512 (256 for stages 7 and 8), which covers
+       ``LEAF_RESERVE``
+   * - Stage fence lines
+     - Fence nodes, plus 32 (16 for stages 7 and 8)
+   * - Root pool
+     - Compact-root nodes packed as in the stages, with the same margin, plus 224 lines: one
+       512-run root reserved and six flips' replaced roots deferred
+   * - Root fence lines
+     - Roots of more than 16 runs, plus 7
+   * - Records
+     - Allocated records, the 6,144 fixed ones, and 120 for eight adds of a /128
+   * - Compact roots
+     - Every VRF's runs against 512
+
+Either build that does not fit fails the target with a list of its misses. ``CAPACITY_SIZES=rtl``
+(the default) reads the sizes from the parameter defaults of ``kl_lpm``, and ``CAPACITY_SIZES=proposed``
+checks the full-size defaults given in the microarchitecture specification, which the RTL takes with
+the pool allocator. The run takes about 15 seconds.
+
+.. list-table:: Results (``make capacity``, seed 1)
+   :header-rows: 1
+
+   * - Sizes
+     - Clustered (the capacity shape)
+     - Random IPv4 placement
+   * - RTL defaults
+     - Does not fit: stage 3 leaf-backed lines 5,431 of 4,096, stage 5 pool 9,672 of 8,192, stage 6
+       pool 8,680 of 8,192
+     - Does not fit: the same three, records 546,431 of 524,288, and 70 compact roots of 518 to
+       2,308 runs
+   * - Proposed
+     - Fits. Stage 1 pool 51.8%, stage 4 79.9%, stage 5 78.7%, stage 3 leaf-backed 66.3%, largest
+       compact root 415 runs
+     - Does not fit: 70 compact roots of 518 to 2,308 runs. Every memory fits (stage 1 pool 84.2%,
+       records 83.4%)
+
+A randomly placed VRF puts nearly every route in its own /16, so its compact root needs about two
+runs per route, and only four VRFs can take a direct root. No root size within the same two reads
+holds it, and the README lists the miss.
 
 Planned tests
 -------------
@@ -854,6 +903,32 @@ These cases have no test yet.
      - Build B at the top level: host routes installed through the request port once the dispatcher
        routes them, longest match over the trie and the table, an IPv6 /128 hit without
        recirculation, and a route that stays visible over more than 2^18 flips of its VRF.
+   * - ``alloc_pool_churn`` (unit)
+     - Random reservations, allocations and immediate and deferred frees of quarters, halves, lines,
+       leaf-backed lines and fence lines in a small pool, with epochs draining at random: allocated
+       plus free plus deferred equals capacity in quarters at every edge, no piece is granted twice,
+       no deferred piece is granted before its epoch drains, and a line is granted whole only with
+       all four mask bits set.
+   * - ``alloc_fragmented`` (unit)
+     - An 8-line pool holding a half in line 0 and one quarter in each of lines 1 to 7 (23 free
+       quarters, no whole line): a reservation of one line fails with ``CAPACITY`` when nothing is
+       deferred and waits when a whole line is deferred, and reservations of quarters and halves are
+       granted.
+   * - ``alloc_owner`` (unit)
+     - A reservation short in one pool waits, a later one with demand only in another pool is
+       granted, and a later one with demand in the short pool waits until the first is granted.
+   * - ``pool_fill_lines``
+     - Fill a stage with single-route clusters (quarter nodes), delete every second one, then add
+       routes that need line nodes: each add is granted while whole lines remain and fails with
+       ``CAPACITY`` exactly when the reservation check of the specification says, and lookups of
+       the remaining routes never change.
+   * - ``root_512_runs``
+     - A compact root built up to 512 runs and looked up over all its runs, then one more edit that
+       would need 513: ``CAPACITY``, with the root and lookups unchanged.
+   * - ``direct_txn_overlay_limit``
+     - A transaction on a direct-root VRF staging edits until one is refused with ``CAPACITY`` at
+       the chain's limit, and with a chain deep enough, at 512 runs: the refused change has no
+       effect and the commit publishes every earlier one.
    * - ``dense_cluster``
      - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
        256 alternating /32 routes under a /24, built by the update side: both fit, the first with a
