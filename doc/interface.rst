@@ -490,7 +490,8 @@ value and are cleared by a write of any value.
      - ``FREE_SELECT``
      - RW
      - 0
-     - Free-list class shown by ``FREE_COUNT`` and ``DEFERRED_COUNT``.
+     - Allocator count shown by ``FREE_COUNT`` and ``DEFERRED_COUNT``, numbered as in the
+       microarchitecture specification's node memory allocation.
    * - 0x094
      - ``FREE_COUNT``
      - RO
@@ -718,8 +719,9 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - Modify or delete of a missing prefix.
    * - 0x4
      - ``CAPACITY``
-     - No room: a compact root or overlay would need more than 256 runs, a memory class (the
-       leaf-backed run lines included) has too few free and deferred lines, or in build B a host
+     - No room: a compact root or overlay would need more than 512 runs, a node memory (the
+       leaf-backed run lines included) cannot cover the change's reservation with its free and
+       deferred units, or in build B a host
        route's modify finds no place for its new copy.
    * - 0x5
      - ``TXN_ORDER``
@@ -890,7 +892,7 @@ Limits
    * - Run lines of fence nodes that hold a child with a leaf of its own
      - ``STAGE_LEAF_LINES`` per walk stage
    * - Runs of one compact root or overlay
-     - 256
+     - 512
    * - Direct roots
      - 4
    * - Next hops
