@@ -6,6 +6,11 @@ the failing case, its severity, the fix taken into the design, and the test or r
 "Planned" means that the covering test is not written yet. "Written" names a top-level test of the
 update path in ``dv/tests/top.list``; where it is listed as a known issue, the README says why.
 
+Rows 31 to 45 come from the review of the run-line pool and 512-run root change. It worked cases
+through the changed text of the microarchitecture and interface specifications and the printed
+results of ``make capacity CAPACITY_SIZES=proposed``, without reading the RTL, so every fix in them
+is proposed and none is built yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 34 8 30 24
@@ -273,3 +278,179 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
      - Low
      - Not fixed. It is listed with the drain's other cost as a known issue.
      - Not covered by a test.
+   * - 31
+     - Run-line pool (review of the pool and 512-run root change): the allocator's grant and free
+       ports carry a record number in the line field of ``node_ptr_t``, which has 17 bits
+       (``LINE_W``), but ``RECORD_COUNT`` is 655,360 and record numbers need 20 bits. The capacity
+       shape takes 245,338 records with the fixed ones, so record number 131,072 is granted as 0 (a top
+       record), and the change that takes it overwrites that VRF's top record and later rebuilds
+       from it.
+     - High
+     - Give the unit request, grant and free ports a unit field wide enough for a record number
+       (``RECORD_W`` = 20), with ``node_ptr_t`` used only for node memories. The created list, the
+       record list and its deferred part hold 20-bit entries.
+     - Planned: an allocator unit test with ``RECORD_COUNT`` above 2^17 that takes record numbers
+       past 131,071 and frees them, and a top-level load past 131,072 records.
+   * - 32
+     - Two waiting reservations own memories that each other need and never clear. A (IPv6, demand
+       in pools 0 and 2) is short in pool 2 only, waits and owns pool 2. C (IPv4, demand in pool 0
+       only) is granted and takes pool 0's headroom. B (IPv6, demand in pools 0 and 2) is answered
+       wait because pool 2 is owned, is short in pool 0, and so owns pool 0. A's retry meets pool
+       0 owned by B, and B's retry meets pool 2 owned by A. Both are answered wait whatever the
+       counts, an owner clears only on a grant or a failure, and every later change with demand in
+       pool 0 or 2 waits behind them, so the update path stops.
+     - High
+     - Proposed: a reservation answered wait because another requester owns one of its memories
+       takes no ownership. Only a reservation that meets no owner becomes one, so an owner never
+       waits on a later owner.
+     - Planned: ``alloc_owner`` extended with the three reservations above, both A and B granted
+       once their units are free.
+   * - 33
+     - The overlay drain still reads one run-list record: its open step names the first record
+       only, and it reads beats r and r + 1 for every run r. With 301 runs (reached by row 34 or a
+       deeper chain) the end of run 255 is read from beat 256 and runs 256 to 300 from beats past
+       the 4 KB record. If the beat number wraps, run 255 is applied from its boundary
+       to 0xffff and runs 0 to 44 are applied again over wrong ranges, then the overlay is
+       published empty and the /16s above run 255's boundary forward on the wrong entries. If it
+       fails, the drain ends with ``FATAL``.
+     - High
+     - Proposed: the drain opens the second record for runs 256 to 511, and the end of run 255 is
+       read from beat 0 of the second record.
+     - Planned: a drain of an overlay of more than 256 runs, every /16 looked up before and after
+       the drain flip.
+   * - 34
+     - A commit queues no drain, because only an edit published by its own flip does. A direct-root
+       VRF with 100 runs begins a transaction and stages /16 edits, each adding two runs and putting
+       8 to 10 replaced root lines on the chain, until one is refused for chain room (about 17
+       edits), then commits with about 134 runs. A begin at once starts the next transaction with
+       more than 128, and repeated transactions raise the overlay by at least eight runs each (five
+       edits of 33 lines fit before the 97-unit check fails), so it reaches 512 at
+       ``CHAIN_DEPTH`` 256, against the text that says it begins with at most 128 and meets the run
+       limit only with a deeper chain. Every later edit that adds a run then fails with
+       ``CAPACITY``, staged or not, and because a refused edit is not published no drain is queued.
+     - Medium
+     - Proposed: a commit of a direct-root VRF whose overlay ends above ``DRAIN_THRESHOLD`` queues a
+       drain as an edit does, and the next begin waits behind it.
+     - Planned: two transactions back to back on a direct-root VRF, the second beginning with at
+       most 128 runs, in ``direct_txn_overlay_limit``.
+   * - 35
+     - The chain check keeps room for 97 units, 64 of them for the units that the engine hands over,
+       but an IPv6 change unlinks up to 238 (``UNLINKED_DEPTH``). A staged IPv6 /64 add that copies
+       fence nodes of 16 run lines at levels 1 to 6 hands over 102 units when the chain has 100
+       free: the chain fills, the context stalls on ``i_chain`` with its busy bit high, and the
+       commit, which runs only when every context is idle, never runs. The update path hangs.
+     - High
+     - Proposed: the context passes its unlinked count with the root edit, and the publisher checks
+       room for that count plus the root lines the edit replaces (at most 33 + 238). Only a change
+       whose own count passes an empty chain is then refused, which a ``CHAIN_DEPTH`` of 271 or
+       more avoids.
+     - Planned: a staged IPv6 change with fence nodes at six levels into a chain with less room
+       than its unlinked units, refused with ``CAPACITY`` and the commit completing.
+   * - 36
+     - The wait-or-``CAPACITY`` check counts a deferred piece as a single. In a pool with no whole
+       free line of either category, line 0 holds half node N in quarters 0 and 1 with quarters 2
+       and 3 free. N is
+       unlinked and freed deferred, and before its grace period ends a reservation of one line is
+       checked: no whole line is free or deferred and N counts as one single, so it fails with
+       ``CAPACITY``. After the grace period line 0 is whole and the same reservation is granted.
+       The interface gives ``CAPACITY`` only when the free and deferred units cannot cover the
+       reservation, and the text's claim that the count can only overstate the supply is wrong.
+     - Medium
+     - Proposed: for the ``CAPACITY`` decision only, compare the demand in quarters (4 per line or
+       leaf-backed line, 2 per half, 1 per quarter) with all free and deferred quarters of the
+       pool. That can only overstate, and a wait is checked again until nothing is deferred.
+     - Planned: ``alloc_fragmented`` with a deferred half that completes a line, answered wait and
+       then granted.
+   * - 37
+     - The edge at which each counter changes is not fixed for the five-cycle pool pipeline. If a
+       unit request lowers the held demand at E0 while the free counts change at E5, a pool with
+       16 whole lines and a grant of 16 held by A grants B one more line between A's E0 and E5,
+       and one of them then waits for a line that never comes. If a released deferred entry leaves
+       the deferred count at E0, a retry in that window sees nothing deferred and too little free
+       and fails with ``CAPACITY``. In the same window the operation's quarters are counted neither
+       free, deferred nor allocated, so conservation fails at those edges as the text defines it.
+     - Medium
+     - Proposed: held demand, the free counts and the deferred count change together at E5 of the
+       operation that changes them, and the operation's quarters keep their old state until then.
+     - Planned: ``alloc_pool_churn`` offering a reservation in every cycle of a pool operation,
+       with conservation asserted at every edge.
+   * - 38
+     - The deferred FIFO cannot empty as stated. Releases run through the pool pipeline at one per
+       five cycles and behind every allocation, so the 256 entries above the early-close threshold
+       take at least 1,280 cycles after their epoch drains, not two grace periods. Four commits in
+       a row free four chains of up to 256 units each into one pool's FIFO in about a thousand
+       cycles. ``DEFERRED_DEPTH`` is not given, and when the FIFO is full the shared free port is
+       held, so the publisher's commit step, the waiters and every context that frees wait for a
+       grace period and the releases, which the requirements forbid.
+     - Medium
+     - Open. Proposed: state ``DEFERRED_DEPTH`` and size it for ``CHAINS`` x ``CHAIN_DEPTH`` plus
+       eight contexts' unlinked units in one pool plus the threshold, give releases every second
+       pipeline slot while entries past their drain wait, and state the release time.
+     - Planned: four commits of full chains into one pool with the free port never held.
+   * - 39
+     - One grant port serves pool grants five cycles after the request and list grants two cycles
+       after it, with one request at a time per memory and requests from the context that holds
+       the walk memories, the context that holds the record mutex and the publisher. A stage-1 line
+       request at edge t and a stage-1 fence line or record number request at t + 3 are both
+       granted at t + 5, so one grant is lost and its unit stays allocated.
+     - Medium
+     - Proposed: every grant leaves a fixed five cycles after its request, list grants through a
+       delay line, so grants keep request order and at most one leaves per cycle.
+     - Planned: an allocator unit test with a list request three cycles after a pool request.
+   * - 40
+     - An ancestor copy still tells a leaf-backed run line by its address (below
+       ``STAGE_LEAF_LINES``), but the pool now lends those lines to any node. A line node in a
+       lent line is copied into a new leaf-backed line past ``LEAF_RESERVE``, with a leaf line
+       written for nothing. A quarter or half node in a lent line gets a whole leaf-backed line,
+       and when it is later freed as a quarter or half the rest of that line stays allocated for
+       good.
+     - Medium
+     - Proposed: the copy takes a leaf-backed line only for a run line that holds a child-with-leaf
+       entry, as the builder flags it on emission, and ordinary kinds for every other node,
+       whatever the old line's address. The leaf line is copied only then.
+     - Planned: copies of a line node and of a quarter node placed in lent leaf-backed lines, with
+       the pool counts unchanged afterwards.
+   * - 41
+     - The claim that no node size runs out while its stage has free space does not hold, and the
+       one-eighth fragmentation margin is not a bound. Stage 4 (32,768 lines) is filled with 130,048
+       /40 clusters of one /48 each (quarter nodes, four to a line in load order) until only the
+       256 reserved leaf-backed lines are whole, and three of every four are then deleted. It holds
+       32,512 quarters (9,144 lines with margin in the capacity model) and no whole line that can
+       be lent, so any add that needs a line node fails with ``CAPACITY``. In the
+       same way, ordinary nodes placed in lent leaf-backed lines while F was empty stay there after
+       F lines are freed, and leaf-backed demand then fails with ``CAPACITY`` while F lines are free.
+     - Medium
+     - Open. Proposed: state in the interface limits that node memory capacity depends on the
+       order of changes, or add a background copy that moves the last live piece out of a sparse
+       line and ordinary nodes out of lent lines.
+     - Planned: ``pool_fill_lines``, and a variant with lent leaf-backed lines.
+   * - 42
+     - The second run-list record is opened as a new record only when the run count is 0. After a
+       reset a compact root that grows from 256 to 257 runs opens record ``RUN_LIST_RECORD_BASE``
+       + 2,048 + {vrf, family} from host memory, which the block has not written since the reset,
+       against the interface. A host error on that read fails the edit with ``HOST_MEMORY``.
+     - Low
+     - Proposed: the second record is opened as new whenever the old run count is 256 or less.
+     - Planned: after a reset, a compact root grown past 256 runs with no host read of the second
+       record.
+   * - 43
+     - A staged edit refused for chain room fails with ``CAPACITY``, and at ``CHAIN_DEPTH`` 256 it is
+       the refusal that a transaction meets, but the interface's ``CAPACITY`` status does not list
+       it and the free-list text says ``CAPACITY`` is returned only by the reservation check and the
+       512-run limit.
+     - Low
+     - Proposed: list the chain-room refusal under ``CAPACITY`` in the interface and drop "only".
+     - Planned: ``direct_txn_overlay_limit`` checks the status.
+   * - 44
+     - The pool bitmap table gives stage 1 at 98,304 lines (6,144 mask words, 96 summary words),
+       but the full-size default is 114,688 lines (7,168 and 112).
+     - Low
+     - Proposed: correct the figures.
+     - Not covered by a test (a document figure).
+   * - 45
+     - The interface defines ``FREE_SELECT`` by reference to the microarchitecture specification,
+       so the register values cannot be verified from the interface, and neither document gives
+       the counts read for values 36 to 255.
+     - Low
+     - Proposed: give the value table in the interface, with zero read for values 36 to 255.
+     - Planned: a CSR test of every ``FREE_SELECT`` value.
