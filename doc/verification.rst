@@ -946,6 +946,32 @@ These cases have no test yet.
      - Build B at the top level: host routes installed through the request port once the dispatcher
        routes them, longest match over the trie and the table, an IPv6 /128 hit without
        recirculation, and a route that stays visible over more than 2^18 flips of its VRF.
+   * - ``alloc_pool_churn`` (unit)
+     - Random reservations, allocations and immediate and deferred frees of quarters, halves, lines,
+       leaf-backed lines and fence lines in a small pool, with epochs draining at random: allocated
+       plus free plus deferred equals capacity in quarters at every edge, no piece is granted twice,
+       no deferred piece is granted before its epoch drains, and a line is granted whole only with
+       all four mask bits set.
+   * - ``alloc_fragmented`` (unit)
+     - An 8-line pool holding a half in line 0 and one quarter in each of lines 1 to 7 (23 free
+       quarters, no whole line): a reservation of one line fails with ``CAPACITY`` when nothing is
+       deferred and waits when a whole line is deferred, and reservations of quarters and halves are
+       granted.
+   * - ``alloc_owner`` (unit)
+     - A reservation short in one pool waits, a later one with demand only in another pool is
+       granted, and a later one with demand in the short pool waits until the first is granted.
+   * - ``pool_fill_lines``
+     - Fill a stage with single-route clusters (quarter nodes), delete every second one, then add
+       routes that need line nodes: each add is granted while whole lines remain and fails with
+       ``CAPACITY`` exactly when the reservation check of the specification says, and lookups of
+       the remaining routes never change.
+   * - ``root_512_runs``
+     - A compact root built up to 512 runs and looked up over all its runs, then one more edit that
+       would need 513: ``CAPACITY``, with the root and lookups unchanged.
+   * - ``direct_txn_overlay_limit``
+     - A transaction on a direct-root VRF staging edits until one is refused with ``CAPACITY`` at
+       the chain's limit, and with a chain deep enough, at 512 runs: the refused change has no
+       effect and the commit publishes every earlier one.
    * - ``dense_cluster``
      - 255 distinct /24 routes under one /16 beside one address with a /17 match and a child, and
        256 alternating /32 routes under a /24, built by the update side: both fit, the first with a

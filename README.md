@@ -521,7 +521,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
   reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
   the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
-  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
+  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged. The specification
+  now shares each stage's run lines among every node size and allows compact roots of 512 runs, but
+  the RTL still has the fixed classes, 256-run roots and the sizes above, and `make capacity` still
+  counts the fixed classes. The pool allocator and the 512-run roots are not built yet.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
