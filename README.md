@@ -476,6 +476,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   commit is the one publisher job that keeps the sequencer until its flip and the rewrite of both
   pending descriptors, instead of handing its flip to a waiter, so commits of different VRFs
   cannot flip in consecutive write slots as the review of the plan asks.
+- The testbench's command model orders route changes by the cluster that the prefix length ends
+  in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
+  which the specification orders with the changes of the child below it. It therefore accepts such
+  a change and a change inside that child completing in either order (`node_header_pair` checks
+  only the final lookups). The key table grows by one entry per cluster named and is never pruned.
 - `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
   1 twelve /32 adds in different /24s of 10.1/16 pushed with four /24 modifies took 35,866 cycles,
   1.35 changes in flight at once against a single change's 3,021 cycles, with at most one change
