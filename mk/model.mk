@@ -7,7 +7,7 @@ MODEL_RUMUR_FLAGS := --pack-state off --deadlock-detection stuck --colour off
 
 # runs of the design, each a source model and the constants it overrides
 MODEL_RUNS := messages_reclaim messages_families messages_transactions messages_direct pipeline \
-  nodes_paths nodes_fence nodes_waiting_full
+  nodes_paths nodes_fence nodes_waiting_full nodes_failures
 
 MODEL_SOURCE_messages_reclaim := messages
 MODEL_SET_messages_reclaim :=
@@ -28,13 +28,17 @@ MODEL_SOURCE_nodes_fence := nodes
 MODEL_SET_nodes_fence := HOST_SHORT=false HOST_HEADER=false HOST_TRANSACTIONS=true
 MODEL_SOURCE_nodes_waiting_full := nodes
 MODEL_SET_nodes_waiting_full := WAIT_ENTRIES=1
+MODEL_SOURCE_nodes_failures := nodes
+MODEL_SET_nodes_failures := HOST_HEADER=false RESERVATIONS=true HOST_REPEATS=true \
+  PUBLISHER_REFUSES=true
 
 # variants, each without one rule of the design and with the result it must give
 MODEL_VARIANTS := messages_tag_compare messages_tag_compare_stopping messages_barrier_early \
   messages_release_early messages_lock_unordered messages_one_family messages_begin_early \
   messages_chain_none messages_direct_early pipeline_wrap pipeline_recirculation pipeline_release \
   nodes_header_target_first nodes_header_unlocked nodes_no_reread nodes_release_early \
-  nodes_head_passes nodes_no_wake nodes_grant_held nodes_done_unordered nodes_no_fence
+  nodes_head_passes nodes_no_wake nodes_grant_held nodes_done_unordered nodes_no_fence \
+  nodes_reserve_unheld nodes_failed_early nodes_sub_record_freed
 
 MODEL_SOURCE_messages_tag_compare := messages
 MODEL_SET_messages_tag_compare := SAFE_POINTER=false STOPPING_TRAFFIC=false
@@ -119,6 +123,18 @@ MODEL_EXPECT_nodes_done_unordered := changes of one node completed out of comman
 MODEL_SOURCE_nodes_no_fence := nodes
 MODEL_SET_nodes_no_fence := $(MODEL_SET_nodes_fence) FENCES=false
 MODEL_EXPECT_nodes_no_fence := a change inside a transaction was published before its commit
+
+MODEL_SOURCE_nodes_reserve_unheld := nodes
+MODEL_SET_nodes_reserve_unheld := $(MODEL_SET_nodes_failures) RESERVE_COUNTS_HELD=false
+MODEL_EXPECT_nodes_reserve_unheld := deadlock
+
+MODEL_SOURCE_nodes_failed_early := nodes
+MODEL_SET_nodes_failed_early := $(MODEL_SET_nodes_failures) FAILED_IN_DONE_ORDER=false
+MODEL_EXPECT_nodes_failed_early := changes of one node completed out of command order
+
+MODEL_SOURCE_nodes_sub_record_freed := nodes
+MODEL_SET_nodes_sub_record_freed := $(MODEL_SET_nodes_failures) SUB_RECORD_OFF_CREATED=false
+MODEL_EXPECT_nodes_sub_record_freed := a linked /8 sub-record is allocated
 
 .PHONY: model model-variants
 

@@ -3,6 +3,7 @@ const
   WAIT_ENTRIES : 2;
   COMMAND_LIMIT : 4;
   OUTSTANDING_LIMIT : 3;
+  POOL_UNITS : 2;
 
   -- rules under test, each true in the design
   HEADER_LOCKS_CHILD : true;
@@ -14,6 +15,9 @@ const
   GRANT_CHECKS_HOLDER : true;
   FENCES : true;
   DONE_IN_ACCEPT_ORDER : true;
+  RESERVE_COUNTS_HELD : true;
+  FAILED_IN_DONE_ORDER : true;
+  SUB_RECORD_OFF_CREATED : true;
 
   -- prefixes and commands the host may issue
   HOST_SHORT : true;
@@ -21,6 +25,11 @@ const
   HOST_CHILD_0 : true;
   HOST_CHILD_1 : true;
   HOST_TRANSACTIONS : false;
+
+  -- the allocator, repeated adds and deletes, and edits refused by the publisher
+  RESERVATIONS : false;
+  HOST_REPEATS : false;
+  PUBLISHER_REFUSES : false;
 
   -- prefixes: a short prefix of s, s's full-length prefix over c0 (c0's header), one in c0 and
   -- one in c1
@@ -44,6 +53,8 @@ type
   entry_level_t : 0 .. WAIT_ENTRIES;
   sequence_t : 0 .. COMMAND_LIMIT;
   outstanding_t : 0 .. OUTSTANDING_LIMIT;
+  units_t : 0 .. POOL_UNITS;
+  demand_t : 0 .. 2;
 
   -- presence of every prefix in one version of the /16
   table_t : array [prefix_t] of boolean;
@@ -65,6 +76,7 @@ type
 
   context_state_t : enum {
     CONTEXT_IDLE,
+    CONTEXT_RESERVE,
     CONTEXT_WALK,
     CONTEXT_BUILD,
     CONTEXT_ASK,
@@ -81,6 +93,11 @@ type
     staged : boolean;
     rank : sequence_t;
     released : boolean;
+    -- units taken from the pool, and whether the change ended without a published edit
+    taken : demand_t;
+    failed : boolean;
+    -- the /8 sub-record that this change linked is on its created list
+    created_sub : boolean;
     -- s as read on the walk, without its lock
     walk : table_t;
     -- the deepest node as built from its records
@@ -118,6 +135,17 @@ var
   -- the value of every prefix in the last change accepted for it
   accepted : table_t;
 
+  -- one pool, counted in units: free (reserved ones included), held by granted reservations,
+  -- deferred, and on the transaction's chain
+  free_units : units_t;
+  held_units : units_t;
+  deferred_units : units_t;
+  chain_units : units_t;
+
+  -- the /8 sub-record above the /16: linked into the top record, and its record number allocated
+  sub_linked : boolean;
+  sub_allocated : boolean;
+
 function node_of(p : prefix_t) : node_t;
 begin
   if p = PREFIX_SHORT then return NODE_S; endif;
@@ -143,6 +171,37 @@ function second_lock(p : prefix_t) : node_t;
 begin
   if p = PREFIX_HEADER & !CHILD_LOCK_FIRST then return NODE_C0; endif;
   return NODE_S;
+end;
+
+-- units reserved: one per walk level from stage 1 to the deepest node
+function demand(p : prefix_t) : demand_t;
+begin
+  if has_second_lock(p) then return 2; endif;
+  return 1;
+end;
+
+function reservation_fits(d : demand_t) : boolean;
+begin
+  return held_units + d <= free_units;
+end;
+
+-- with the held demand counted, a wait ends only with a grace period
+function reservation_fails(d : demand_t) : boolean;
+begin
+  if RESERVE_COUNTS_HELD then
+    return held_units + d > free_units + deferred_units;
+  endif;
+  return d > free_units + deferred_units;
+end;
+
+function units_taken() : 0 .. 2 * CONTEXT_COUNT;
+var count : 0 .. 2 * CONTEXT_COUNT;
+begin
+  count := 0;
+  for c : context_t do
+    if context[c].state != CONTEXT_IDLE then count := count + context[c].taken; endif;
+  end;
+  return count;
 end;
 
 function held(n : node_t) : boolean;
@@ -224,10 +283,17 @@ end;
 
 procedure issue(c : context_t; command : command_t);
 begin
-  context[c].state := CONTEXT_WALK;
+  if RESERVATIONS then
+    context[c].state := CONTEXT_RESERVE;
+  else
+    context[c].state := CONTEXT_WALK;
+  endif;
   context[c].command := command;
   context[c].staged := open;
   context[c].released := false;
+  context[c].taken := 0;
+  context[c].failed := false;
+  context[c].created_sub := false;
   holds[c][first_lock(command.prefix)] := true;
 end;
 
@@ -239,6 +305,30 @@ begin
     for j : entry_t do
       if j < waiting_count then waiting[j].blocked := false; endif;
     end;
+  endif;
+end;
+
+-- a change that ends without a published edit takes its place in the done order now
+procedure fail(c : context_t);
+begin
+  release(c);
+  undefine context[c].released;
+  undefine context[c].walk;
+  undefine context[c].built;
+  undefine context[c].edit;
+  undefine context[c].staged;
+  context[c].failed := true;
+  context[c].rank := accept_count;
+  accept_count := accept_count + 1;
+  context[c].state := CONTEXT_DONE;
+end;
+
+procedure take_unit(c : context_t);
+begin
+  if RESERVATIONS then
+    free_units := free_units - 1;
+    held_units := held_units - 1;
+    context[c].taken := context[c].taken + 1;
   endif;
 end;
 
@@ -271,18 +361,25 @@ startstate "empty /16"
     live[p] := false;
     accepted[p] := false;
   end;
+  free_units := POOL_UNITS;
+  held_units := 0;
+  deferred_units := 0;
+  chain_units := 0;
+  sub_linked := false;
+  sub_allocated := false;
 end;
 
 -- host
 
-ruleset p : prefix_t do
+ruleset p : prefix_t; present : boolean do
   rule "host pushes a route change"
     !head_valid & issued < COMMAND_LIMIT & outstanding < OUTSTANDING_LIMIT
     & ((p = PREFIX_SHORT & HOST_SHORT) | (p = PREFIX_HEADER & HOST_HEADER)
        | (p = PREFIX_CHILD_0 & HOST_CHILD_0) | (p = PREFIX_CHILD_1 & HOST_CHILD_1))
+    & (HOST_REPEATS | present != host_table[p])
   ==>
   begin
-    host_table[p] := !host_table[p];
+    host_table[p] := present;
     head_valid := true;
     head.kind := COMMAND_CHANGE;
     head.prefix := p;
@@ -375,6 +472,8 @@ ruleset i : entry_t do
     if waiting[i].command.kind = COMMAND_COMMIT then
       live := pending;
       staged_changes := false;
+      deferred_units := deferred_units + chain_units;
+      chain_units := 0;
     endif;
     open := waiting[i].command.kind = COMMAND_BEGIN;
     complete();
@@ -382,22 +481,68 @@ ruleset i : entry_t do
   end;
 end;
 
+-- allocator
+
+rule "grace period ends"
+  deferred_units > 0
+==>
+begin
+  free_units := free_units + deferred_units;
+  deferred_units := 0;
+end;
+
 -- contexts
 
 ruleset c : context_t do
+  -- a reservation that neither fits nor fails waits, holding the first lock
+  rule "allocator grants the reservation"
+    context[c].state = CONTEXT_RESERVE & reservation_fits(demand(context[c].command.prefix))
+  ==>
+  begin
+    held_units := held_units + demand(context[c].command.prefix);
+    context[c].state := CONTEXT_WALK;
+  end;
+
+  rule "allocator refuses the reservation"
+    context[c].state = CONTEXT_RESERVE & reservation_fails(demand(context[c].command.prefix))
+  ==>
+  begin
+    fail(c);
+  end;
+
+  -- an add links a missing /8 sub-record into the top record at once
   rule "context walks down without locks"
     context[c].state = CONTEXT_WALK
   ==>
   begin
     if !REREAD_AFTER_LOCK then context[c].walk := pending; endif;
+    if context[c].command.present & !sub_linked then
+      sub_linked := true;
+      sub_allocated := true;
+      context[c].created_sub := !SUB_RECORD_OFF_CREATED;
+    endif;
     context[c].state := CONTEXT_BUILD;
+  end;
+
+  -- the target's position word is final under the first lock
+  rule "context finds the prefix already as asked"
+    context[c].state = CONTEXT_BUILD
+    & records[context[c].command.prefix] = context[c].command.present
+  ==>
+  begin
+    if RESERVATIONS then
+      held_units := held_units - demand(context[c].command.prefix);
+    endif;
+    fail(c);
   end;
 
   -- the deepest node is built from its records, the header of c0 included
   rule "context builds its deepest node"
     context[c].state = CONTEXT_BUILD
+    & records[context[c].command.prefix] != context[c].command.present
   ==>
   begin
+    take_unit(c);
     context[c].built := records;
     context[c].built[context[c].command.prefix] := context[c].command.present;
     if has_second_lock(context[c].command.prefix) then
@@ -427,6 +572,7 @@ ruleset c : context_t do
   begin
     p := context[c].command.prefix;
     if REREAD_AFTER_LOCK then base := pending; else base := context[c].walk; endif;
+    if has_second_lock(p) then take_unit(c); endif;
     context[c].edit := base;
     if p = PREFIX_CHILD_0 | p = PREFIX_HEADER then
       context[c].edit[PREFIX_CHILD_0] := context[c].built[PREFIX_CHILD_0];
@@ -436,6 +582,17 @@ ruleset c : context_t do
     undefine context[c].walk;
     undefine context[c].built;
     context[c].state := CONTEXT_ACCEPT;
+  end;
+
+  -- the units of a refused change were never reachable and are freed at once
+  rule "publisher refuses the edit"
+    PUBLISHER_REFUSES & context[c].state = CONTEXT_ACCEPT
+  ==>
+  begin
+    free_units := free_units + context[c].taken;
+    context[c].taken := 0;
+    if context[c].created_sub then sub_allocated := false; endif;
+    fail(c);
   end;
 
   rule "publisher accepts the edit"
@@ -468,6 +625,8 @@ ruleset c : context_t do
     if !context[c].released then release(c); endif;
     undefine context[c].released;
     if context[c].staged then
+      chain_units := chain_units + context[c].taken;
+      context[c].taken := 0;
       context[c].state := CONTEXT_DONE;
     else
       context[c].state := CONTEXT_FLIP;
@@ -482,14 +641,18 @@ ruleset c : context_t do
     assert !staged_changes "a change inside a transaction was published before its commit";
     live := pending;
     for d : context_t do
-      if context[d].state = CONTEXT_FLIP then context[d].state := CONTEXT_DONE; endif;
+      if context[d].state = CONTEXT_FLIP then
+        deferred_units := deferred_units + context[d].taken;
+        context[d].taken := 0;
+        context[d].state := CONTEXT_DONE;
+      endif;
     end;
   end;
 
   -- the engine reports contexts done in the order the publisher accepted their edits
   rule "context completes"
     context[c].state = CONTEXT_DONE
-    & (!DONE_IN_ACCEPT_ORDER
+    & (!DONE_IN_ACCEPT_ORDER | (context[c].failed & !FAILED_IN_DONE_ORDER)
        | forall d : context_t do
            (context[d].state = CONTEXT_RECORDS | context[d].state = CONTEXT_FLIP
             | context[d].state = CONTEXT_DONE) -> context[d].rank >= context[c].rank
@@ -539,15 +702,26 @@ invariant "the live version holds every published change"
                     end)
   | forall p : prefix_t do live[p] = accepted[p] end;
 
+invariant "reserved units are free"
+  held_units <= free_units;
+
+invariant "free plus deferred plus taken units equals the pool"
+  !RESERVATIONS
+  | free_units + deferred_units + chain_units + units_taken() = POOL_UNITS;
+
+invariant "a linked /8 sub-record is allocated"
+  sub_linked -> sub_allocated;
+
 liveness "every command completes"
   outstanding = 0;
 
 cover "two changes under one /16 hold sibling clusters"
-  exists c : context_t do
-    exists d : context_t do
-      holds[c][NODE_C0] & holds[d][NODE_C1]
-    end
-  end;
+  !HOST_CHILD_0 | !HOST_CHILD_1
+  | exists c : context_t do
+      exists d : context_t do
+        holds[c][NODE_C0] & holds[d][NODE_C1]
+      end
+    end;
 
 cover "a header change and a change inside its child meet"
   !HOST_HEADER | !HOST_CHILD_0
@@ -559,8 +733,9 @@ cover "a header change and a change inside its child meet"
         end
     end;
 
+-- a pool of fewer than four units never holds both creators' reservations
 cover "two changes create s"
-  !HOST_CHILD_0 | !HOST_CHILD_1
+  !HOST_CHILD_0 | !HOST_CHILD_1 | (RESERVATIONS & POOL_UNITS < 4)
   | (forall p : prefix_t do !pending[p] end)
     & forall c : context_t do
         context[c].state = CONTEXT_ASK & context[c].command.present
@@ -583,3 +758,29 @@ cover "a change issued before a begin is still running when the begin is pushed"
 
 cover "the waiting set is full and the head waits"
   head_valid & head_aside() & waiting_count = WAIT_ENTRIES;
+
+cover "a reservation waits for a grace period while its change holds its first lock"
+  !RESERVATIONS
+  | exists c : context_t do
+      context[c].state = CONTEXT_RESERVE
+      & !reservation_fits(demand(context[c].command.prefix))
+      & !reservation_fails(demand(context[c].command.prefix))
+    end;
+
+cover "a change without an edit waits for an earlier change of its node"
+  !HOST_REPEATS
+  | exists c : context_t do
+      exists d : context_t do
+        context[c].state = CONTEXT_DONE & context[c].failed
+        & context[d].state = CONTEXT_FLIP
+        & node_of(context[d].command.prefix) = node_of(context[c].command.prefix)
+      end
+    end;
+
+cover "an add that the publisher may refuse linked the /8 sub-record"
+  !PUBLISHER_REFUSES
+  | exists c : context_t do
+      context[c].state = CONTEXT_ACCEPT & context[c].command.present
+      & sub_linked & !accepted[PREFIX_SHORT] & !accepted[PREFIX_HEADER]
+      & !accepted[PREFIX_CHILD_0] & !accepted[PREFIX_CHILD_1]
+    end;
