@@ -721,7 +721,7 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - ``CAPACITY``
      - No room: a compact root or overlay would need more than 512 runs, a node memory (the
        leaf-backed run lines included) cannot cover the change's reservation with its free and
-       deferred units, or in build B a host
+       deferred units that other changes do not hold reserved, or in build B a host
        route's modify finds no place for its new copy.
    * - 0x5
      - ``TXN_ORDER``
@@ -800,9 +800,10 @@ Every rule below holds while lookups run at full rate.
    * - A lookup during a next-hop or ECMP write
      - Reads the whole entry either before or after the write.
    * - Two changes of different nodes that need the last units of one node-memory class
-     - A change completes with ``CAPACITY`` when free and deferred units cannot cover its
-       reservation at the moment it is answered, even if a change in flight will free units at its
-       publication. Which of the two changes succeeds, or whether both do, depends on timing.
+     - A change completes with ``CAPACITY`` when the free and deferred units that no other change
+       holds reserved cannot cover its reservation at the moment it is answered, even if a change in
+       flight will return or free units later. Which of the two changes succeeds, or whether both
+       do, depends on timing.
    * - A command pushed during initialization
      - Held in the FIFO and processed after the pass ends.
    * - A lookup request during initialization

@@ -1074,12 +1074,14 @@ candidate. A request whose node is free is granted with a pulse on ``o_lock_gran
 is set. A request whose node is held stays asked and blocked until a lock is released. A context
 releases all its locks at once, with ``i_lock_release``, and keeps running until its publication.
 
-No wait cycle can form. A waiting entry and a context that is reserving lines wait for nothing that
-a lock holder waits for. A context that waits for a lock waits for a level above every lock it holds,
-so along a chain of waits the level strictly falls, and level 0 and level 1 locks wait for no lock.
-Shared units are asked for only with no lock request pending and are released without a lock wait,
-and the publisher, the scheduler and the epoch tracker never wait for a lock. Reservations that wait
-for deferred lines wait for a grace period, which ends without any change.
+No wait cycle can form. A waiting entry waits for nothing that a lock holder waits for. A context
+that is reserving holds its first lock, but its reservation waits only for a grace period, which
+ends without any change, or for the owner of a memory, which waits in the same way, and never for
+units that a change in flight holds (see Reservation checks). A context that waits for a lock waits
+for a level above every lock it holds, so along a chain of waits the level strictly falls, and level
+0 and level 1 locks wait for no lock. Shared units are asked for only with no lock request pending
+and are released without a lock wait, and the publisher, the scheduler and the epoch tracker never
+wait for a lock.
 
 .. list-table:: Lock port between the dispatcher and the change engine
    :header-rows: 1
@@ -1137,7 +1139,7 @@ Commands that fail at the dispatcher post their completion without reaching a un
      - At once
    * - Route change while ``i_fatal`` is high
      - ``FATAL``
-     - When it would be issued, so after the earlier changes of its first lock
+     - After every earlier command has completed
    * - Begin with the transaction open, commit without one
      - ``TXN_ORDER``
      - When the fence would be sent to the publisher
@@ -1157,7 +1159,10 @@ A failed command waits for the earlier commands so that its completion keeps com
 change of a disabled VRF can complete at once because no context or waiting entry can hold a
 change of that VRF and family: the configuration that disabled it ran alone. ``i_fatal`` is checked
 when a route change is decided at the head and again when its waiting entry is issued, so a change
-issued before the fatal status rose completes with the engine's status. Commands other than route changes are not affected by ``i_fatal``.
+issued before the fatal status rose completes with the engine's status. A change refused for
+``i_fatal`` stays at the head, or in its waiting entry, until no context and no waiting entry holds
+an older command. A free first lock is not enough, because an earlier change of the node releases
+its locks before it is published. Commands other than route changes are not affected by ``i_fatal``.
 
 Completions from the engine, the head and the publisher can arrive in the same cycle, so they enter
 a queue of eight entries in front of ``o_cpl``. The publisher's and the writer's done pulses have no
@@ -1276,7 +1281,8 @@ position word at the cluster's address (none at stage 1). It emits the new node 
 through the node port of the write-slot scheduler. When the changed prefix has the cluster's full
 length and its address has a child, the child is rebuilt instead, because the leaf is its header.
 The new stage-1 pointer is sent to the publisher as an edit with scope 0 and child mode replace, or
-clear when the cluster became empty.
+clear when the cluster became empty. Every edit carries the number of units in the context's
+unlinked list (at most 238), which a staged edit will hand over to the transaction's chain.
 
 For a length of 16 or less the context holds its VRF's level-0 lock and no other. It edits the
 position word in the top record or the /8 sub-record and sends the publisher an edit over the
@@ -1302,7 +1308,11 @@ can write different words of one record.
 The publisher publishes edits in the order it accepted them and answers them in that order, and the
 engine reports contexts done in the order of those answers. Every published version therefore holds
 whole changes, and changes of one node complete in command order even when one flip publishes
-several of them.
+several of them. A change that ends without an edit (``EXISTS``, ``NOT_FOUND``, ``CAPACITY`` from
+its reservation, or ``HOST_MEMORY`` in the walk) takes its place in the same order when it ends, and
+is reported only after every edit accepted before then has been answered. An earlier change of its
+node may have released its locks and still wait for its flip, and a completion posted before that
+flip would let a lookup admitted after it miss the earlier change.
 
 The design gives no bound in cycles on the duration of one change, because a record read waits on
 host memory, whose latency the block does not bound, and a reservation can wait for a grace period.
@@ -1323,7 +1333,9 @@ the child record word and the full-length position word over the child, and at t
 changed prefix's position word. After each ancestor lock it reads the two child words of that
 level again, one beat each. A new record number is taken, and the new record opened empty with
 its parent word written, under the mutex. A new /8 sub-record is also linked into the top record at
-once, after the top record's child word has been read again inside the mutex.
+once, after the top record's child word has been read again inside the mutex. Its record number is
+not entered in the created list, so a change that fails afterwards leaves it linked and allocated.
+Its words stay empty, which gives the same root entry as an absent sub-record.
 
 A node is rebuilt when it is the deepest node of the change, when its child appears or disappears,
 or when it is the target of an add or delete whose full-length prefix sits over a child (the
@@ -1364,7 +1376,8 @@ cluster and the walk may continue (IPv4 stops at level 2). The units that a chan
 returned before its completion.
 
 A context lists the units it creates and the units it unlinks in two lists, each in its own
-``kl_ram``. The lists are sized for the worst case of an IPv6 change, which builds and unlinks a
+``kl_ram`` with a memory number and an ``alloc_unit_t`` per entry (see the allocator's ports). The
+lists are sized for the worst case of an IPv6 change, which builds and unlinks a
 fence node with 16 run lines at each of 14 levels. The unlinked list therefore holds 238 entries
 (``UNLINKED_DEPTH``), and the created list 253 (``CREATED_DEPTH``), with room for the 15 record
 numbers of an add of a /128. A list is written while the change builds and read back one entry per
@@ -1464,13 +1477,18 @@ family is empty when its run count is 0 and it has no default route.
        the VRF flips, both are rewritten into the new pending bank, every chain unit is freed
        deferred and the chain is closed.
 
-A chain is a FIFO of ``CHAIN_DEPTH`` units (memory and node pointer) in one ``kl_ram`` of ``CHAINS *
-CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain`` at any time
-outside a commit, and the chain port stalls while the chain is full. A staged run-list edit is
-refused with ``CAPACITY`` unless its chain has room for 97 units: 33 for the root lines it replaces
-(32 run lines and a fence line) and 64 for the units that the engine hands over for the same change, which is the most a change may
-hand over. A unit handed over for a VRF without an open transaction is taken and dropped, and an
-assertion reports it. A chain unit read uncorrectable at commit is not freed, and the ECC event
+A chain is a FIFO of ``CHAIN_DEPTH`` units (memory and ``alloc_unit_t``) in one ``kl_ram`` of
+``CHAINS * CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain``
+at any time outside a commit, and the chain port stalls while the chain is full. Per chain the
+publisher counts the units promised by accepted staged edits and not yet handed over, raised by an
+edit's unlinked count when it is accepted and lowered by each unit taken on ``i_chain``. A staged
+run-list edit is refused with ``CAPACITY`` unless the chain's free entries, less the promised units,
+hold its own unlinked count and the root lines it replaces (at most 33, 32 run lines and a fence
+line). Every unit handed over then finds room, so no context stalls on a full chain. ``CHAIN_DEPTH``
+is 271, the 238 units that a change can unlink (``UNLINKED_DEPTH``) and 33 root lines, so an empty
+chain takes any change. A unit handed over for a VRF without an open transaction is taken and
+dropped, and an assertion reports it. A chain unit read uncorrectable at commit is not freed, and
+the ECC event
 reports it.
 
 The builder's list RAM failing uncorrectable during an edit makes the publisher load the list from
@@ -1558,14 +1576,17 @@ drain job runs before any other job is accepted.
        flip or an earlier one, so no lookup still in flight can combine an older overlay with a
        drained entry.
    * - Open
-     - ``RECORD_OPEN`` of the run-list record.
+     - ``RECORD_OPEN`` of the first run-list record. The second is opened after the first is closed,
+       only when the overlay has more than 256 runs.
    * - Drain
-     - For each run r, ``RECORD_READ`` of beats r and r + 1 gives the run and the end of its range
-       (the next run's boundary minus 1, or 0xffff for the last run). Every override run goes to
-       ``kl_root_drain``, which reads each direct entry of its range on the drain port, applies the
-       run and writes the entry back. Pass runs are skipped.
+     - The runs are read in order, one ``RECORD_READ`` of one beat each: runs 0 to 255 from beats 0
+       to 255 of the first record and runs 256 to 511 from beats 0 to 255 of the second. A run's
+       range ends at the next run's boundary minus 1, or at 0xffff for the last run, so each run is
+       applied once the next one has been read (run 255 after beat 0 of the second record). Every
+       override run goes to ``kl_root_drain``, which reads each direct entry of its range on the
+       drain port, applies the run and writes the entry back. Pass runs are skipped.
    * - Close
-     - ``RECORD_CLOSE``.
+     - ``RECORD_CLOSE`` of each record opened.
    * - Rebuild
      - Every entry that the drain read uncorrectable is rebuilt from the shadow records and written
        again (see Direct entry rebuild below). Skipped when no entry was read uncorrectable.
@@ -1860,19 +1881,24 @@ against whole lines only, and quarter and half demand against both pieces and wh
 of the first build, one free count). The divisions are shifts. A list checks its units against its
 free units.
 
-The check is made twice. With the counts of free units alone it decides a grant. With each deferred
-piece counted as if released, and deferred whole lines counted as whole, it separates a wait from
-``CAPACITY``: when the demand does not fit even then, the reservation fails with ``CAPACITY``, and
-otherwise it is answered wait and holds nothing. A deferred piece is counted as a single, and a
+The check is made twice, both times on the held plus new demand. With the counts of free units
+alone it decides a grant. With each deferred piece counted as if released, and deferred whole lines
+counted as whole, it separates a wait from ``CAPACITY``: when the demand does not fit even then, the
+reservation fails with ``CAPACITY``, and otherwise it is answered wait and holds nothing. A wait is
+therefore given only when deferred units would cover the reservation beside what granted
+reservations hold, and it ends with a grace period. Units that a change in flight holds come back
+only when that change ends, and a change that holds a lock must not wait for them (review of the
+per-node ordering, reservation deadlock). A deferred piece is counted as a single, and a
 deferred line as whole, which can only overstate the supply, so a reservation answered wait is
 checked again on every retry and fails with ``CAPACITY`` once nothing of its memory is deferred
 and it still does not fit.
 
-Each memory has an owner register. The first reservation answered wait becomes the owner of each
-memory in which the free units fall short. A later reservation from another requester that has
-demand in an owned memory is answered wait, whatever the counts, and one without such demand is
-checked as usual, so a wait holds back later reservations only in the memories where it is short.
-An owner is cleared when its requester is granted or fails. Allocations, returns and frees of
+Each memory has an owner register. A reservation from another requester that has demand in an
+owned memory is answered wait, whatever the counts, and takes no ownership. A reservation that meets
+no owner and is answered wait becomes the owner of each memory in which the free units fall short.
+An owner therefore never waits on a later owner, and a wait holds back later reservations only in
+the memories where it is short. One without demand in an owned memory is checked as usual. An owner
+is cleared when its requester is granted or fails. Allocations, returns and frees of
 granted reservations go on in every memory. The publisher's root reservation is checked in the same
 way and owns only memories 16 and 17.
 
@@ -1923,17 +1949,17 @@ Ports
      - Out
      - 1, 5
      - A unit granted, five cycles after a pool request or two after a list request.
-   * - ``o_grant_pointer``
+   * - ``o_grant_unit``
      - Out
-     - ``node_ptr_t``
-     - Format, line and quarter of the node, or the record number in the line field.
+     - ``alloc_unit_t``
+     - The unit granted.
    * - ``i_free_valid``, ``o_free_ready``
      - In, out
      - 1
      - Free handshake.
-   * - ``i_free_memory``, ``i_free_pointer``
+   * - ``i_free_memory``, ``i_free_unit``
      - In
-     - 5, ``node_ptr_t``
+     - 5, ``alloc_unit_t``
      - The unit freed. A fence format frees one fence line, and every run line is freed on its own.
    * - ``i_free_deferred``
      - In
@@ -1956,6 +1982,11 @@ Ports
      - 1
      - A corrected word, or an uncorrectable word in a mask, summary or list RAM, which stops changes
        with the fatal status.
+
+A unit (``alloc_unit_t``, 21 bits) is a ``node_ptr_t`` in memories 0 to 17 and a record number in
+memory 18, in bits 19:0 with bit 20 zero. Record numbers need ``RECORD_W`` (20) bits, because
+``RECORD_COUNT`` is 655,360 at the full size, and the 17-bit line field of a node pointer would cut
+them. ``node_ptr_t`` is used only for node memories.
 
 .. list-table:: ``FREE_SELECT`` values
    :header-rows: 1
@@ -2041,7 +2072,9 @@ Free lists
 ~~~~~~~~~~
 
 Walk fence lines, root fence lines and record numbers each have a FIFO free list filled behind a
-watermark of units never used, so a list never overflows and needs no initialization. A unit
+watermark of units never used, so a list never overflows and needs no initialization. The record
+list's entries, those waiting for their grace period included, are ``RECORD_W`` (20) bits wide. A
+unit
 unlinked by a flip is appended to its list's tail. Entries are not compared with epoch tags when
 they are allocated, because a tag is reused every four epochs and a unit freed long ago could carry
 the number of the current epoch and look busy while traffic keeps that epoch's count above zero.
@@ -2052,9 +2085,10 @@ are released into their pool.
 
 A change reserves its worst-case units before it takes any lock beyond its first, and the reservation is checked as
 Node memory allocation describes. ``CAPACITY`` is returned only there, and by the root builder for a
-run list of more than 512 runs. A change answered wait holds nothing and offers its reservation
-again. Every answer checks ``CAPACITY`` again, so whether two changes that meet on a nearly full
-memory both succeed, or the later one fails, depends on their timing. A deferred free is presented
+run list of more than 512 runs. A change answered wait holds only its first lock and offers its
+reservation again. It can fail while a change in flight holds units that it will return. Every
+answer checks ``CAPACITY`` again, so whether two changes that meet on a nearly full memory both
+succeed, or the later one fails, depends on their timing. A deferred free is presented
 no earlier than the edge that writes the flip which unlinked the unit. A unit that was never
 reachable (from a failed change) is freed at once. ``FREE_COUNT`` includes reserved and never-used
 units.
@@ -2073,7 +2107,11 @@ line still queued puts back an old version. The allocator never
 hands out a line whose previous write is still queued. The drained state used by the next-hop
 barrier and by a released direct root is a flag set when that epoch retires, never a later comparison
 of epoch numbers. Nodes built and then replaced inside one transaction also go on the transaction's
-chain.
+chain. Both reservation checks count the units that granted reservations hold, because a change
+that waits holding its first lock otherwise waits for the units of a change that needs that lock.
+A change that ends without an edit is reported in the order of the publisher's answers, because it
+otherwise completes before an earlier change of its node is published. A /8 sub-record that a change
+links stays allocated when the change fails, because the top record still names it.
 
 Transactions
 ~~~~~~~~~~~~
@@ -2110,10 +2148,11 @@ No drain runs while the VRF has an open transaction, so every staged edit of a d
 in its overlay until the commit. An edit adds at most two runs, and a transaction begins with at most
 ``DRAIN_THRESHOLD`` (128) runs, because a published edit that leaves more queues a drain that runs
 before the begin is taken. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
-overlay would pass 512 runs or when the chain lacks room for the 97 units above, whichever comes
+overlay would pass 512 runs or when the chain lacks room for its units as above, whichever comes
 first. Once the overlay is a fence node, each staged edit puts up to 33 replaced root lines on the
-chain, so at ``CHAIN_DEPTH`` 256 the chain is the limit that a transaction meets, and the run limit is
-reached only with a deeper chain. The change whose edit is refused fails as any failed change does,
+chain beside its unlinked units, so at ``CHAIN_DEPTH`` 271 the chain is the limit that a transaction
+meets, and the run limit is reached only with a deeper chain. The change whose edit is refused
+fails as any failed change does,
 and the edits staged before it are published by the commit.
 
 Host routes (build B)
