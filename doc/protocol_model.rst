@@ -3,18 +3,21 @@ Protocol models
 
 The publication and reclamation protocol is checked in two Murphi models, written before the RTL of
 the root publisher, the write-slot scheduler, the epoch tracker and the node allocator, and the
-ordering of route changes per node in a third. The message
-model treats the command front end, the change contexts, the root publisher, the write-slot
-scheduler, the epoch tracker, the allocator and the lookups as units that exchange messages, with no
-notion of time. The pipeline model runs the lookup pipeline and the write-slot scheduler edge by edge
-with the slot counter, the write slots, back-to-back flips and a recirculating lookup. The
-node-lock model runs the dispatcher's locks, waiting set and fences against two change contexts. All
-three are checked with rumur, the explicit-state Murphi checker of the Debian package of that name.
+ordering of route changes per node in a third. The message model treats the command front end, the
+change contexts, the root publisher, the write-slot scheduler, the epoch tracker, the allocator and
+the lookups as units that exchange messages, with no notion of time. The pipeline model runs the
+lookup pipeline and the write-slot scheduler edge by edge with the slot counter, the write slots,
+back-to-back flips and a recirculating lookup. The node-lock model runs the dispatcher's locks,
+waiting set and fences against two change contexts, with their reservations and the changes that
+fail. All three are checked with rumur, the explicit-state Murphi checker of the Debian package of
+that name.
 
 Every run of the design passes. Each rule that the models check was then removed in turn, and every
-removal gives a counterexample, except that the last ``make model-variants`` (1,321 seconds in all)
-found no error in ``messages_tag_compare`` after 1,031,034 states and stopped
-``messages_tag_compare_stopping`` at the 300-second limit. Those two have not been examined again.
+removal gives a counterexample, except that the last ``make model-variants`` found no error in
+``messages_tag_compare`` after 1,031,034 states, where a liveness violation is expected. That
+variant has not been examined again. ``messages_tag_compare_stopping``, which must find no error,
+did so after 1,728,883 states in 221 seconds, where the run before stopped it at the 300-second
+limit.
 These counterexamples, and the rules they led to, are listed under
 `Findings`_, and each one is written as a directed test under `Cases for the testbench`_.
 
@@ -27,7 +30,7 @@ each on two threads. The target fails when a run reports an error, a deadlock or
 violation, or does not finish within 300 seconds. ``make model-variants`` builds each variant, which
 is a run with one rule of the design removed, and fails unless every variant reports the check given
 for it below. Both targets work in ``build/model`` and run outside CI. The times in the table are
-those of the last ``make model``, on a machine shared with other builds, and the runs took 383
+those of the last ``make model``, on a machine shared with other builds, and the runs took 416
 seconds together, compilation not counted. ``messages_transactions`` has taken up to 300 seconds,
 the limit, on a busier machine.
 
@@ -45,49 +48,56 @@ the limit, on a busier machine.
      - 1 VRF, 4 lines
      - may stop, or never stops
      - 725,242
-     - 77 s
+     - 67 s
    * - ``messages_families``
      - IPv4 and IPv6 route changes, without limit
      - 1 VRF, 3 lines, 1 command outstanding
      - never stops
      - 352,901
-     - 28 s
+     - 34 s
    * - ``messages_transactions``
      - IPv6 route changes, next-hop writes, begin and commit, up to 8 commands
      - 1 VRF, 3 lines
      - never stops
      - 1,880,251
-     - 118 s
+     - 128 s
    * - ``messages_direct``
      - IPv4 route changes and root configuration, without limit
      - 2 VRFs, 1 direct root
      - never stops
      - 435,338
-     - 62 s
+     - 51 s
    * - ``pipeline``
      - route changes at every level, descriptor-only changes
      - 2 lines per memory, 1 recirculating lookup
      - full rate
      - 256,071
-     - 38 s
+     - 21 s
    * - ``nodes_paths``
      - route changes of four prefixes in S, C0's header, C0 and C1, without limit
      - 3 nodes, 2 contexts, 2 waiting entries
      - none
-     - 474,960
-     - 25 s
+     - 475,199
+     - 17 s
    * - ``nodes_fence``
      - route changes in C0 and C1, begin and commit, without limit
      - 3 nodes, 2 contexts, 2 waiting entries
      - none
-     - 92,694
-     - 8 s
+     - 93,001
+     - 2 s
    * - ``nodes_waiting_full``
      - as ``nodes_paths``
      - 3 nodes, 2 contexts, 1 waiting entry
      - none
-     - 436,392
-     - 27 s
+     - 436,611
+     - 14 s
+   * - ``nodes_failures``
+     - route changes in S, C0 and C1, repeated adds and deletes, edits refused by the publisher,
+       without limit
+     - 3 nodes, 2 contexts, 2 waiting entries, 2 pool units
+     - none
+     - 1,958,741
+     - 82 s
 
 Message model
 -------------
@@ -308,14 +318,25 @@ waiting entries as the microarchitecture describes (ordered entries, ``behind`` 
 bits, every release clearing every ``blocked`` bit). A begin or commit always waits aside and is sent
 to the publisher once every earlier command has completed.
 
-A context walks without locks, builds its deepest node from the records (C0's header from the
-record of S), asks for the lock of S when it holds a child's lock, and copies the newest version of
-S, read again after the lock, with its child's part replaced. The publisher accepts the edit into its
-pending copy. The context then writes its records, counts its node writes as done, and releases its
-locks. Outside a transaction the publisher flips, and the engine reports contexts done in the order
-of acceptance. Each step is one rule, so every interleaving of the contexts, the dispatcher and the
-publisher is explored. A version of the /16 is the presence of the four prefixes, and a copy of S
-carries the parts of C0 and C1 that it embeds.
+A context walks without locks, builds its deepest node from the records (C0's header from the record
+of S), asks for the lock of S when it holds a child's lock, and copies the newest version of S, read
+again after the lock, with its child's part replaced. An add that finds no /8 sub-record links one
+into the top record on its walk. The publisher accepts the edit into its pending copy. The context
+then writes its records, counts its node writes as done, and releases its locks. Outside a
+transaction the publisher flips, and the engine reports contexts done in the order of acceptance.
+Each step is one rule, so every interleaving of the contexts, the dispatcher and the publisher is
+explored. A version of the /16 is the presence of the four prefixes, and a copy of S carries the
+parts of C0 and C1 that it embeds.
+
+``nodes_failures`` adds the allocator and the changes that fail. The host may push an add of a
+present prefix or a delete of a missing one, and such a change ends with ``EXISTS`` or ``NOT_FOUND``
+once it reads its target's position word under its first lock. With its first lock held, a context
+reserves one unit per level from S to its deepest node in a pool of two units, and the allocator
+grants it, fails it with ``CAPACITY`` or leaves it waiting, by the checks of the microarchitecture
+counted in units. A unit is taken for each node built, and as many units are freed at the flip,
+deferred until a grace period ends, which may happen at any time. The publisher may refuse any edit
+with ``CAPACITY``, and the refused change frees its new units at once. A change that fails takes its
+place in the done order when it ends. The header prefix is left out of this run to keep it small.
 
 .. list-table:: Sizes of the node-lock model
    :header-rows: 1
@@ -328,6 +349,8 @@ carries the parts of C0 and C1 that it embeds.
      - 2
    * - Waiting entries
      - 2, or 1 in ``nodes_waiting_full``
+   * - Pool
+     - 2 units, in ``nodes_failures`` only
    * - Commands
      - at most 3 outstanding, sequence numbers restarting after every 4 commands once none is
        outstanding
@@ -352,14 +375,21 @@ Checks
        first lock a variant forms) is outstanding in a context or the waiting set.
    * - Transactions
      - A flip other than a commit's never publishes a staged change.
+   * - Units
+     - Reserved units are free, free plus deferred plus taken units (those on the chain included)
+       equal the pool, and a /8 sub-record linked into the top record is allocated.
    * - Deadlock and progress
      - No reachable state without an enabled rule (the host can always push or restart), and from
        every reachable state a state with no command outstanding is reachable.
 
-Cover properties confirm that the runs reach sibling clusters locked at once, a header change meeting
-a change inside its child, two adds both asking for S while it is missing, a change waiting on C0
-while another change removes C0, a begin pushed while an earlier change runs, and a full waiting set
-with the head waiting.
+Cover properties confirm that the runs reach sibling clusters locked at once, a header change
+meeting a change inside its child, two adds both asking for S while it is missing, a change waiting
+on C0 while another change removes C0, a begin pushed while an earlier change runs, and a full
+waiting set with the head waiting. In ``nodes_failures`` they also confirm a reservation waiting for
+a grace period while its change holds its first lock, a failed change waiting for an earlier change
+of its node to be published, and an add whose edit the publisher may refuse after it linked the /8
+sub-record. Its pool of two units cannot hold two creators' reservations at once, so the cover of
+two changes creating S is left to the other runs.
 
 Findings
 --------
@@ -469,6 +499,26 @@ stated.
      - On ``nodes_fence``, an add inside C1 runs, begin is carried out at once, and an add inside C0
        is issued staged and accepted first. The earlier add's flip then publishes the staged add.
      - Begin and commit are fences of their VRF.
+   * - ``nodes_reserve_unheld``
+     - ``deadlock``
+     - On ``nodes_failures``, with ``CAPACITY`` decided on the new demand alone, an add inside C0 is
+       granted both units. A delete in S is issued with S, is short of unreserved units but not of
+       free ones, and waits holding S. The add builds C0 and asks for S, and its reserved unit comes
+       back only when it ends.
+     - Both reservation checks count the units that granted reservations hold, so a change that
+       holds its first lock waits only for deferred units.
+   * - ``nodes_failed_early``
+     - ``changes of one node completed out of command order``
+     - On ``nodes_failures``, an add inside C0 writes its records, releases its locks and waits for
+       its flip. A second add of the same prefix takes C0, reads the position word, ends with
+       ``EXISTS`` and completes first.
+     - A change that ends without an edit takes its place in the done order when it ends.
+   * - ``nodes_sub_record_freed``
+     - ``a linked /8 sub-record is allocated``
+     - On ``nodes_failures``, the first add links the /8 sub-record and lists it among its created
+       units. The publisher refuses its edit, and the change frees the record number while the top
+       record still names it.
+     - A /8 sub-record is taken off the created list when it is linked.
    * - ``pipeline_wrap``
      - ``lookup read a line of another version``
      - A recirculating lookup selects a version just before a change that rewrites all three lines.
@@ -504,7 +554,12 @@ Writing the models required the following decisions, which the RTL must follow.
   reads the newest version. The engine reports contexts done in the order of acceptance, because one
   flip can publish two changes of one node.
 * A change reserves its line before it takes the lock. It fails with ``CAPACITY`` when no line is
-  free or deferred, and otherwise waits while holding nothing.
+  free or deferred, and otherwise waits while holding nothing. With locks per node a change reserves
+  while it holds its first lock, so both checks count the units that granted reservations hold, and
+  a wait is only for deferred units, which a grace period releases.
+* A change that ends without an edit (an add of a present prefix, a delete of a missing one, a
+  refused reservation) is reported after every edit accepted before it ended has been answered. A /8
+  sub-record that a change links is not on its created list, so a failed change leaves it allocated.
 * The allocator does not hand out a line whose previous write is still queued. This can happen only
   to a line that a transaction built and replaced before its commit.
 * Every publication writes both families of the pending bank from the publisher's copy, and a
@@ -555,13 +610,17 @@ lines per memory or two recirculating lookups make the run about twelve times la
 five-minute limit, and idle admission slots take it past the limit.
 
 The node-lock model has one /16 of one VRF with two levels, three nodes, two contexts and four
-prefixes, each present or absent. It leaves out record numbers and the allocator, so a cluster
-created twice shows only as a lost prefix, not as a leaked record, and a removed cluster's record is
-not reused. Rebuilding a node from its record and copying it give the same version in the model.
-Reservations, host-memory latency, shared units, root-level changes, barriers, VRF configuration,
-other VRFs, lookups and epochs are left out, and node writes are done with the record writes in one
-step. The lock table and waiting set are modelled by their rules, not by their compare logic or
-sequence numbers, and the grant of an ancestor lock against a waiting entry is left free.
+prefixes, each present or absent. It leaves out the record numbers of clusters, so a cluster created
+twice shows only as a lost prefix, not as a leaked record, and a removed cluster's record is not
+reused. The only record number it keeps is the /8 sub-record's, as linked and allocated. Rebuilding
+a node from its record and copying it give the same version in the model. The allocator is one pool
+counted in units, without kinds, memories, owners or the publisher's reservation, and it is modelled
+only in ``nodes_failures``, whose host leaves out the header prefix. A refused edit stands for every
+failure after the walk, and ``HOST_MEMORY`` in the walk and the dispatcher's ``FATAL`` refusal are
+left out. Host-memory latency, shared units, root-level changes, barriers, VRF configuration, other
+VRFs, lookups and epochs are left out, and node writes are done with the record writes in one step.
+The lock table and waiting set are modelled by their rules, not by their compare logic or sequence
+numbers, and the grant of an ancestor lock against a waiting entry is left free.
 
 Cases for the testbench
 -----------------------
@@ -644,3 +703,19 @@ The command watchdog is set as the microarchitecture's change contexts section s
     cluster in command order.
 18. **One flip for two changes of one node (``node_done_order``).** Push two adds inside C_2 back
     to back while the publisher groups edits. Their completions must come in command order.
+
+The three cases below come from ``nodes_failures`` and its variants. Their top-level tests are not
+written yet.
+
+19. **Reservation behind a held lock.** With 20 free stage-1 run lines and nothing deferred, push an
+    add of 10.1.2.1/32 and then an add of 10.1.0.0/20. Both must complete within the watchdog, the
+    second with ``OK`` or ``CAPACITY``, and the final table must match the reference model.
+20. **Change without an edit.** With the flip of the VRF held back by flips of another VRF, push an
+    add of 10.1.2.1/32 and the same add again, then an add and a delete of an absent prefix in C_2.
+    The completions must come in command order, and a lookup of 10.1.2.1 admitted after the second
+    add's ``EXISTS`` must match the /32.
+21. **Refused add under a new /8.** In a VRF with a compact root of 512 runs and no 10/8
+    sub-record, push an add of 10.1.2.1/32, which fails with ``CAPACITY``. Then push an add of
+    10.5.0.0/16 in the same VRF and an add that creates a new cluster record in another VRF. The
+    unit audit must find the /8 sub-record allocated and linked, and every lookup must match the
+    reference model.
