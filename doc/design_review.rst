@@ -8,8 +8,9 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
 
 Rows 31 to 45 come from the review of the run-line pool and 512-run root change. It worked cases
 through the changed text of the microarchitecture and interface specifications and the printed
-results of ``make capacity CAPACITY_SIZES=proposed``, without reading the RTL, so every fix in them
-is proposed and none is built yet.
+results of ``make capacity CAPACITY_SIZES=proposed``, without reading the RTL. The fixes of the High
+rows (31, 32, 33 and 35) are now in the specification, and the rest are proposed. None is built,
+because the pool allocator and the 512-run roots are not in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -286,9 +287,10 @@ is proposed and none is built yet.
        record), and the change that takes it overwrites that VRF's top record and later rebuilds
        from it.
      - High
-     - Give the unit request, grant and free ports a unit field wide enough for a record number
-       (``RECORD_W`` = 20), with ``node_ptr_t`` used only for node memories. The created list, the
-       record list and its deferred part hold 20-bit entries.
+     - In the specification: the allocator's grant and free ports carry an ``alloc_unit_t``, a
+       ``node_ptr_t`` for node memories and a 20-bit record number (``RECORD_W``) for memory 18.
+       The context's created and unlinked lists and the transaction chains hold that type, and the
+       record list's entries, deferred ones included, are 20 bits wide. Not built in the RTL.
      - Planned: an allocator unit test with ``RECORD_COUNT`` above 2^17 that takes record numbers
        past 131,071 and frees them, and a top-level load past 131,072 records.
    * - 32
@@ -300,9 +302,9 @@ is proposed and none is built yet.
        counts, an owner clears only on a grant or a failure, and every later change with demand in
        pool 0 or 2 waits behind them, so the update path stops.
      - High
-     - Proposed: a reservation answered wait because another requester owns one of its memories
-       takes no ownership. Only a reservation that meets no owner becomes one, so an owner never
-       waits on a later owner.
+     - In the specification: a reservation answered wait because another requester owns one of
+       its memories takes no ownership. Only a reservation that meets no owner becomes one, so an
+       owner never waits on a later owner. Not built in the RTL.
      - Planned: ``alloc_owner`` extended with the three reservations above, both A and B granted
        once their units are free.
    * - 33
@@ -314,8 +316,10 @@ is proposed and none is built yet.
        published empty and the /16s above run 255's boundary forward on the wrong entries. If it
        fails, the drain ends with ``FATAL``.
      - High
-     - Proposed: the drain opens the second record for runs 256 to 511, and the end of run 255 is
-       read from beat 0 of the second record.
+     - In the specification: the drain reads each run's beat once, runs 256 to 511 from the second
+       record, which it opens after closing the first when the overlay has more than 256 runs. A run
+       is applied once the next run has been read, so run 255 ends at the boundary in beat 0 of the
+       second record. Not built in the RTL.
      - Planned: a drain of an overlay of more than 256 runs, every /16 looked up before and after
        the drain flip.
    * - 34
@@ -340,10 +344,11 @@ is proposed and none is built yet.
        free: the chain fills, the context stalls on ``i_chain`` with its busy bit high, and the
        commit, which runs only when every context is idle, never runs. The update path hangs.
      - High
-     - Proposed: the context passes its unlinked count with the root edit, and the publisher checks
-       room for that count plus the root lines the edit replaces (at most 33 + 238). Only a change
-       whose own count passes an empty chain is then refused, which a ``CHAIN_DEPTH`` of 271 or
-       more avoids.
+     - In the specification: every root edit carries the context's unlinked count. The publisher
+       counts per chain the units promised by accepted staged edits and not yet handed over, and a
+       staged edit needs room for its own count and the root lines it replaces beside them, so every
+       hand-over finds room. ``CHAIN_DEPTH`` is 271 (238 + 33), so an empty chain takes any change.
+       Not built in the RTL.
      - Planned: a staged IPv6 change with fence nodes at six levels into a chain with less room
        than its unlinked units, refused with ``CAPACITY`` and the commit completing.
    * - 36
@@ -456,7 +461,10 @@ is proposed and none is built yet.
      - Planned: a CSR test of every ``FREE_SELECT`` value.
 
 The rows from 46 come from a review of the per-node ordering of route changes, which read its
-specification and the node-lock model but not the RTL, which still locks per /16.
+specification and the node-lock model but not the RTL, which still locks per /16. The fixes of the
+High rows (46, 47 and 48) are now in the specification and in the node-lock model, whose
+``nodes_failures`` run passes and whose variants with each old rule fail (``make model`` and
+``make model-variants``). Rows 49 and 50 are open. The per-node design is not built.
 
 .. list-table::
    :header-rows: 1
@@ -478,11 +486,15 @@ specification and the node-lock model but not the RTL, which still locks per /16
        statement that a reserving context waits for nothing a lock holder waits for is wrong, and
        the free-list text still says that a waiting change holds nothing.
      - High
-     - Count only unreserved free units and deferred units for a change, and answer ``CAPACITY``
-       when they cannot cover it, so that a change that holds a lock waits only for a grace period.
-       The outcome stays timing-dependent, as row 24 states.
-     - Planned: a top-level case with a nearly full stage-1 class, a stage-2 change issued first and
-       a stage-1 change of its parent behind it.
+     - In the specification: both reservation checks count the units that granted reservations
+       hold, so ``CAPACITY`` is answered when unreserved free units and deferred units cannot cover
+       the demand, and a wait ends with a grace period. The lock text and the free-list text now say
+       that a reserving change holds its first lock and waits only for deferred units or for an
+       owner that waits for them. The outcome stays timing-dependent, as row 24 states. Not built
+       in the RTL.
+     - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_reserve_unheld``
+       deadlocks with the old check). Planned: a top-level case with a nearly full stage-1 class, a
+       stage-2 change issued first and a stage-1 change of its parent behind it.
    * - 47
      - A change that ends without an edit completes before an earlier change of its node. Add
        10.1.2.1/32 (A) and add it again (B). A's edit is accepted, A writes its records, releases C_2
@@ -494,12 +506,15 @@ specification and the node-lock model but not the RTL, which still locks per /16
        posted once C_2 is free and not, as its table says, after the earlier changes of its first
        lock. The node-lock model has no change that fails.
      - High
-     - A change that ends without an edit takes its place in the done order when it ends, and is
-       reported only after every edit accepted before then has been answered. A route change
-       refused for ``i_fatal`` is posted after every earlier command has completed. Add a failing
-       change to the node-lock model.
-     - Planned: both orders of add and repeated add, and add and delete of an absent prefix, in one
-       cluster, with the flip held back by a flip of another VRF.
+     - In the specification: a change that ends without an edit takes its place in the done order
+       when it ends, and is reported only after every edit accepted before then has been answered.
+       A route change refused for ``i_fatal`` stays at the head or in its waiting entry until no
+       context and no waiting entry holds an older command. The node-lock model has changes that
+       end with ``EXISTS``, ``NOT_FOUND`` or ``CAPACITY``. Not built in the RTL.
+     - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_failed_early``
+       completes an ``EXISTS`` before the earlier add of its node). Planned: both orders of add and
+       repeated add, and add and delete of an absent prefix, in one cluster, with the flip held back
+       by a flip of another VRF.
    * - 48
      - A failed change frees a /8 sub-record that is still linked. An add of 10.1.2.1/32 in a VRF
        without a 10/8 sub-record takes record number r, links it into the top record at once, and
@@ -509,10 +524,14 @@ specification and the node-lock model but not the RTL, which still locks per /16
        root-level add of 10.5.0.0/16 in the first VRF then writes its position word into that
        cluster's record, and a later rebuild of the cluster publishes a route that was never added.
      - High
-     - A /8 sub-record is taken off the created list when it is linked, so a failed change leaves
-       it linked and allocated. Its words stay empty, which row 28 shows gives the same root entry.
-     - Planned: a refused first add under a new /8, then a root-level add under the same /8 and an
-       add in another VRF that takes a new record.
+     - In the specification: the record number of a /8 sub-record is not entered in the created
+       list, so a failed change leaves it linked and allocated. Its words stay empty, which row 28
+       shows gives the same root entry. The per-node engine is not built. The current change walk
+       also leaves the sub-record off its created list, which is the README's known issue of an
+       empty sub-record left linked.
+     - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_sub_record_freed``
+       frees a linked sub-record). Planned: a refused first add under a new /8, then a root-level
+       add under the same /8 and an add in another VRF that takes a new record.
    * - 49
      - A record created below an ancestor that the change does not hold yet gets a stale parent
        word. S holds only 10.1.0.0/20 in record r. A delete of the /20 (first lock S) and an add of
