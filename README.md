@@ -357,11 +357,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   the microarchitecture), and the node-lock model (`make model`) checks that design, but
   `kl_cmd_dispatch` and the change contexts are not rebuilt for it. A change whose /16 is held
   still stops every later command at the head. The review of the per-node design (rows 46 to 50
-  of the design review) found three faults that must be fixed before it is built: a reservation
-  that waits while its change holds its first lock can deadlock against the holder of a lower lock,
-  a change that fails without an edit can complete before an earlier change of its node, and a
-  failed add frees a /8 sub-record that is still linked. The rows of the review of the pool and
-  512-run roots (31 to 45) are open as well.
+  of the design review) found three High faults: a reservation that waits while its change holds
+  its first lock can deadlock against the holder of a lower lock, a change that fails without an
+  edit can complete before an earlier change of its node, and a failed add frees a /8 sub-record
+  that is still linked. Their fixes are in the specification and in the node-lock model
+  (`nodes_failures` in `make model`, and one variant each in `make model-variants`), but not in
+  the RTL. The High rows of the review of the pool and 512-run roots (31, 32, 33 and 35: record
+  numbers cut to 17 bits, two waiting reservations owning each other's pools, the drain reading
+  past 256 runs, and the chain check ignoring an IPv6 change's unlinked units) are fixed in the
+  specification and not built either, because the pool allocator and 512-run roots are not in the
+  RTL. Rows 34, 36 to 45, 49 and 50 are open.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A change told to wait used to retry among all reserving contexts, later changes that fitted took
@@ -445,16 +450,18 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   read would not be caught inside that window. The random injection skips a word that already holds
   an error, because three flipped bits can decode as a single-bit error, which SECDED cannot detect.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
-  `messages_transactions` run explores 1,880,251 states and finished in 300 seconds (`make model`, on
-  a machine shared with simulator builds), at the five-minute limit set for each run. It has not been
-  timed on a free machine or cut down, so a slower machine fails it on time.
-- `make model-variants` fails on two variants of the message model. `messages_tag_compare` reports
-  no error after 1,031,034 states (232 s on one thread), where the liveness violation
-  `every command completes` is expected, and `messages_tag_compare_stopping` did not finish within
-  the 300-second limit. Neither has been examined further: the message model was last changed by the
-  rule that lets a waiting reservation close the epoch, which may hide the counterexample, and the
-  machine was shared with other runs. The other 19 variants, the nine node-lock variants included,
-  report their expected checks.
+  `messages_transactions` run explores 1,880,251 states and once took 300 seconds (`make model`, on
+  a machine shared with simulator builds), the five-minute limit set for each run. The last
+  `make model` ran it in 128 seconds. It has not been timed on a free machine or cut down, so a
+  slower or busier machine can fail it on time.
+- `make model-variants` fails on one variant of the message model. `messages_tag_compare` reports
+  no error after 1,031,034 states (148 s on one thread in the last run), where the liveness
+  violation `every command completes` is expected. It has not been examined further: the message
+  model was last changed by the rule that lets a waiting reservation close the epoch, which may hide
+  the counterexample. `messages_tag_compare_stopping`, which stopped at the 300-second limit in the
+  run before, finished in the last run with no error after 1,728,883 states (221 s), as expected,
+  on a machine shared with other runs. The other 22 variants, the twelve node-lock variants
+  included, report their expected checks.
 - `cmd_flip_every_slot` fails: no two flips come one write slot apart (796 flips for 800 changes,
   none 16 cycles after the previous). The publisher now folds queued edits of one table into one
   flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
