@@ -12,6 +12,7 @@ run_one() {
   local name=$1 known=$2
   shift 2
   local log="$LOGDIR/$name.log"
+  local start=$SECONDS
   timeout "$TEST_TIMEOUT" bash -c "$*" >"$log" 2>&1
   local rc=$?
   local verdict=pass
@@ -23,8 +24,9 @@ run_one() {
     verdict=fail
     echo "no pass line in output" >>"$log"
   fi
-  echo "$verdict $known rc=$rc" >"$LOGDIR/$name.status"
-  printf '%-40s %s%s\n' "$name" "$verdict" "$([ "$known" = known ] && echo ' (known issue)')"
+  local took=$((SECONDS - start))
+  echo "$verdict $known rc=$rc ${took}s" >"$LOGDIR/$name.status"
+  printf '%-40s %-5s %6ss%s\n' "$name" "$verdict" "$took" "$([ "$known" = known ] && echo ' (known issue)')"
 }
 export -f run_one
 export LOGDIR="$logdir" TEST_TIMEOUT="$limit"
