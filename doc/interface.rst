@@ -323,11 +323,13 @@ Host memory (AXI4 master)
 The master reads and writes shadow records in host memory. It uses 64-bit addresses, 128-bit data,
 INCR bursts of 16-byte beats (``AxSIZE`` = 4) that never cross a 4 KB boundary, and IDs 0 to 7. It
 has at most eight reads and eight writes outstanding. Read data of different IDs may be interleaved
-by the slave at burst granularity. ``AxCACHE``, ``AxPROT``, ``AxQOS`` and ``AxLOCK`` are driven as
+by the slave at burst granularity. A read covers beats of one 16-beat group of a record. A write
+covers one or more whole groups (16 to 256 beats), and its beats that carry no dirty data have all
+strobes low. ``AxCACHE``, ``AxPROT``, ``AxQOS`` and ``AxLOCK`` are driven as
 constants (0011, 000, 0000, 0). A response of SLVERR or DECERR on a read fails the route change that
 issued it, unless the read fetches a record beat that a record write only partly covers. Record
 writes follow a change that may already be published, so such a read is retried like a write. A
-write is retried too, and after eight failed attempts of one read or write the block stops
+write burst is retried whole, and after eight failed attempts of one read or write the block stops
 accepting route changes with the fatal host-memory status, while lookups go on.
 
 .. list-table::
@@ -566,6 +568,8 @@ following.
      - Host-route table's published generations (build B)
    * - 52
      - Change contexts' unit lists
+   * - 53
+     - Record cache beat states
 
 Commands
 --------

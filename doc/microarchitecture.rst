@@ -1009,6 +1009,86 @@ family}``, holding the current compact root or overlay as run r (``root_entry_t`
 beat r. Record numbers from 4,096 up are allocated from the record class. A new record is opened
 empty in the cache and is not read from host memory.
 
+Record agent
+~~~~~~~~~~~~
+
+The record agent (``kl_record_agent``) keeps 32 records in a write-back cache. A slot's 256 beats
+sit in the record cache RAM (memory 28), and every beat has a valid and a dirty bit, which give it
+one of four states.
+
+.. list-table:: Beat states
+   :header-rows: 1
+
+   * - Valid
+     - Dirty
+     - State
+     - A read of the beat
+   * - 0
+     - 0
+     - Not cached
+     - fetches it from host memory
+   * - 1
+     - 0
+     - Clean
+     - returns the cached data
+   * - 1
+     - 1
+     - Dirty
+     - returns the cached data
+   * - 0
+     - 1
+     - Empty
+     - returns zero without a RAM read
+
+A slot opened for a new record, or for a top record that has not been written since reset, starts
+with every beat empty, so it needs no RAM cycles to clear.
+
+The beat states are kept in the beat-state RAM (memory 53), one 32-bit word per slot and group of
+16 beats (512 lines), and are used through a line cache of 16 lines in flops
+(``kl_record_slots``). Client requests, fills, write-back reads and drops read and change the
+state of their beat in the line cache in the cycle they act, exactly as they would in registers.
+A request whose line is not held waits while the line is loaded. The line cache writes an unused
+line back to the RAM and reads the wanted one, which takes about four cycles, one load at a time. A
+line is never evicted while a request waits for it or within three cycles of a client read of one
+of its beats, so the drop of a beat read uncorrectable always finds its line. A flag in flops for
+every slot and group says whether the group holds a dirty beat, and follows the line cache. Opening
+a slot marks its 16 lines stale, so they are next loaded as not cached or as empty without a RAM
+read. After reset every line is stale.
+
+A line loaded with an uncorrectable word is reported with memory number 53 and line {slot, group}.
+When the group's dirty flag is clear, its beats are loaded as not cached and are read again from
+host memory, as a clean beat with an uncorrectable data word is dropped. When the flag is set the
+group may hold the only copy of a beat, so changes stop with the fatal record status, as they do
+for an uncorrectable word in a dirty beat.
+
+Client requests are served by one execute stage, which takes a client in round robin order and its
+request against the slot state, and by the record cache RAM, which fills, write-back reads and the
+execute stage share. A read span streams its cached beats at one beat per cycle. After a read beat
+that is cached and not the last of its span, the execute stage takes the same client's next beat
+in the next cycle, ahead of the round robin, and that beat has the record cache RAM ahead of fills
+and write-back reads. The stream ends at the span's last beat or at a beat that is not cached or
+whose line is not held, and the round robin goes on. A stream therefore keeps other clients, fills
+and write-back reads waiting for at most 256 cycles. The cluster builder's read of a record's 192
+position and child beats, which the context has read once just before, takes 192 cycles and the
+three-cycle response pipeline.
+
+A slot is written back when fewer than four slots are free or clean, when an open waits for a slot,
+or after 16 cycles without a client request. A slot that a client holds is not started. The
+write-back scans the slot's 16 group flags and sends one AXI4 INCR burst for every run of
+consecutive groups that hold a dirty beat, from the first beat of the run to its last (16 to 256
+beats). A record is one aligned 4 KB page, so no burst crosses a 4 KB boundary or exceeds the 256
+beats of an AXI4 INCR burst. Each beat's state is looked up when the write data channel needs the
+beat. A dirty beat is read from the cache and written with the strobes of its correctable words, an
+empty beat is written as zeros (in host memory and in the cache), and a clean or uncached beat is
+sent with all strobes low. A written beat becomes clean. A client may write a beat of the slot
+while its write-back runs, and the beat is then written again by a later write-back.
+
+A burst answered with SLVERR or DECERR is sent again. Its dirty beats became clean when they were
+first sent, so a repeated burst writes every cached beat of its span, which is correct because a
+cached beat is never older than host memory. The eighth failure of one burst stops changes with the
+fatal host-memory status, and the slot is never reused. A record is not read from host memory while
+its write-back is in flight.
+
 Change contexts
 ~~~~~~~~~~~~~~~
 
