@@ -90,8 +90,6 @@ module kl_record_agent
   localparam int unsigned PORTS = 3;
   localparam logic [PORTS-1:0] PORT_ONE = 1;
 
-  typedef logic [RECORD_BEATS-1:0] beat_row_t;
-
   function automatic logic [BEAT_DATA_W-1:0] word_mask(input logic [BEAT_WORDS-1:0] words);
     for (int unsigned w = 0; w < BEAT_WORDS; w++) begin
       word_mask[w*BEAT_WORD_W+:BEAT_WORD_W] = {BEAT_WORD_W{words[w]}};
@@ -114,8 +112,13 @@ module kl_record_agent
   logic [RECORD_SLOTS-1:0] slot_flushing;
   logic victim_valid;
   logic [RECORD_SLOT_W-1:0] victim;
+  logic fill_ready;
   logic fill_owned;
   logic drop_dirty;
+  logic state_corrected;
+  logic state_uncorrectable;
+  logic [STATE_LINE_W-1:0] state_line;
+  logic state_fatal;
 
   // read engine
   logic [HOST_ID_COUNT_W-1:0] free_reads;
@@ -140,12 +143,16 @@ module kl_record_agent
   logic flush_ready;
   logic [RECORD_SLOT_W-1:0] flush_slot;
   logic [RECORD_SLOT_W-1:0] scan_slot;
-  logic [GROUP_W-1:0] scan_group;
-  logic [GROUP_BEATS-1:0] scan_dirty;
+  logic [RECORD_GROUPS-1:0] scan_groups;
   logic flush_done;
   logic access_valid;
   logic [RECORD_SLOT_W-1:0] access_slot;
   logic [BEAT_W-1:0] access_beat;
+  logic access_retry;
+  logic access_ready;
+  logic access_cached;
+  logic access_dirty;
+  logic access_send;
   logic access_zero;
   logic flush_live;
   logic writer_error;
@@ -182,8 +189,15 @@ module kl_record_agent
   logic [BEAT_WORDS-1:0] exec_strobe;
   logic [GROUP_COUNT_W-1:0] exec_client_group;
   logic exec_failed;
-  beat_row_t exec_row_valid;
-  beat_row_t exec_row_dirty;
+  logic exec_stream;
+  logic exec_want;
+  logic exec_ready;
+  logic exec_beat_valid;
+  logic exec_beat_dirty;
+  logic target_want;
+  logic [GROUP_W-1:0] target_group;
+  logic target_ready;
+  group_state_t target_state;
   logic exec_busy;
   logic exec_absent;
 
@@ -217,6 +231,10 @@ module kl_record_agent
   logic [BEAT_DATA_W-1:0] data_p3_r;
   logic uncorrectable_p3_r;
   logic p3_bad;
+  logic cache_event;
+  logic cache_uncorrectable;
+  logic flush_read;
+  logic [BEAT_WORDS-1:0] flush_beat_good;
   logic drop;
   logic ecc_fail;
   logic emit;
@@ -260,6 +278,7 @@ module kl_record_agent
       .o_exec_strobe     (exec_strobe),
       .o_exec_fetch_group(exec_client_group),
       .o_exec_failed     (exec_failed),
+      .o_exec_stream     (exec_stream),
       .i_exec_live       (exec_live),
       .i_exec_advance    (exec_advance),
       .i_exec_done       (exec_done),
@@ -308,61 +327,78 @@ module kl_record_agent
       .IDLE_CYCLES  (IDLE_CYCLES),
       .CLEAN_RESERVE(CLEAN_RESERVE)
   ) u_slots (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .o_tag_valid   (tag_valid),
-      .o_tag         (tag),
-      .i_take_victim (exec_take_victim),
-      .i_take_record (exec_record),
-      .i_hold_up     (exec_hold_up),
-      .i_hold_down   (exec_hold_down),
-      .i_hold_slot   (exec_hold_slot),
-      .o_held        (slot_held),
-      .i_row_init    (exec_row_init),
-      .i_row_zero    (exec_row_zero),
-      .i_beat_write  (exec_beat_write),
-      .i_write_slot  (exec_slot),
-      .i_write_beat  (exec_beat),
-      .i_fill_write  (fill_write),
-      .i_fill_slot   (fill_slot),
-      .i_fill_beat   (fill_beat),
-      .i_access_grant(flush_live),
-      .i_access_slot (access_slot),
-      .i_access_beat (access_beat),
-      .i_drop        (drop),
-      .i_drop_slot   (reply_p3_r.slot),
-      .i_drop_beat   (reply_p3_r.beat),
-      .i_exec_slot   (exec_slot),
-      .i_exec_record (exec_record),
-      .o_exec_valid  (exec_row_valid),
-      .o_exec_dirty  (exec_row_dirty),
-      .o_exec_absent (exec_absent),
-      .o_fill_owned  (fill_owned),
-      .o_access_zero (access_zero),
-      .i_scan_slot   (scan_slot),
-      .i_scan_group  (scan_group),
-      .o_scan_dirty  (scan_dirty),
-      .o_drop_dirty  (drop_dirty),
-      .i_filling     (slot_filling),
-      .i_flushing    (slot_flushing),
-      .i_open_waiting(open_waiting),
-      .i_clients_idle(clients_idle),
-      .o_victim_valid(victim_valid),
-      .o_victim      (victim),
-      .i_flush_ready (flush_ready),
-      .o_flush_start (flush_start),
-      .o_flush_slot  (flush_slot)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_tag_valid        (tag_valid),
+      .o_tag              (tag),
+      .i_take_victim      (exec_take_victim),
+      .i_take_record      (exec_record),
+      .i_hold_up          (exec_hold_up),
+      .i_hold_down        (exec_hold_down),
+      .i_hold_slot        (exec_hold_slot),
+      .o_held             (slot_held),
+      .i_row_init         (exec_row_init),
+      .i_row_zero         (exec_row_zero),
+      .i_beat_write       (exec_beat_write),
+      .i_fill_write       (fill_write),
+      .i_access_grant     (flush_live && access_send),
+      .i_drop             (drop),
+      .i_drop_slot        (reply_p3_r.slot),
+      .i_drop_beat        (reply_p3_r.beat),
+      .i_exec_want        (exec_request && exec_want),
+      .i_exec_read        (exec_live && exec_want),
+      .i_exec_slot        (exec_slot),
+      .i_exec_beat        (exec_beat),
+      .i_exec_record      (exec_record),
+      .o_exec_ready       (exec_ready),
+      .o_exec_valid       (exec_beat_valid),
+      .o_exec_dirty       (exec_beat_dirty),
+      .o_exec_absent      (exec_absent),
+      .i_target_want      (exec_request && target_want),
+      .i_target_group     (target_group),
+      .o_target_ready     (target_ready),
+      .o_target_state     (target_state),
+      .i_fill_want        (fill_valid),
+      .i_fill_slot        (fill_slot),
+      .i_fill_beat        (fill_beat),
+      .o_fill_ready       (fill_ready),
+      .o_fill_owned       (fill_owned),
+      .i_access_want      (access_valid),
+      .i_access_slot      (access_slot),
+      .i_access_beat      (access_beat),
+      .o_access_ready     (access_ready),
+      .o_access_valid     (access_cached),
+      .o_access_dirty     (access_dirty),
+      .o_drop_dirty       (drop_dirty),
+      .i_scan_slot        (scan_slot),
+      .o_scan_groups      (scan_groups),
+      .i_filling          (slot_filling),
+      .i_flushing         (slot_flushing),
+      .i_open_waiting     (open_waiting),
+      .i_clients_idle     (clients_idle),
+      .o_victim_valid     (victim_valid),
+      .o_victim           (victim),
+      .i_flush_ready      (flush_ready),
+      .o_flush_start      (flush_start),
+      .o_flush_slot       (flush_slot),
+      .o_ecc_corrected    (state_corrected),
+      .o_ecc_uncorrectable(state_uncorrectable),
+      .o_ecc_line         (state_line),
+      .o_fatal            (state_fatal)
   );
 
-  // cache ram port, round robin between fills, write-back reads and clients
-  assign port_request[PORT_FILL] = fill_valid;
-  assign port_request[PORT_FLUSH] = access_valid;
-  assign port_request[PORT_CLIENT] = exec_request;
+  // Cache ram port, round robin between fills, write-back reads and clients. A client streaming
+  // cached beats keeps the port, so the read of a whole span is not stretched by the others.
+  assign port_request[PORT_FILL] = fill_valid && fill_ready;
+  assign port_request[PORT_FLUSH] = access_valid && access_ready;
+  assign port_request[PORT_CLIENT] = exec_request && exec_ready;
 
   assign port_ahead = port_request & ~((port_last_r << 1) - PORT_ONE);
 
   always_comb begin
-    if (port_ahead != '0) begin
+    if (exec_stream && port_request[PORT_CLIENT]) begin
+      port_grant = PORT_ONE << PORT_CLIENT;
+    end else if (port_ahead != '0) begin
       port_grant = port_ahead & (~port_ahead + PORT_ONE);
     end else begin
       port_grant = port_request & (~port_request + PORT_ONE);
@@ -400,8 +436,10 @@ module kl_record_agent
       .i_stopped     (stopped),
       .i_tag_valid   (tag_valid),
       .i_tag         (tag),
-      .i_row_valid   (exec_row_valid),
-      .i_row_dirty   (exec_row_dirty),
+      .i_beat_valid  (exec_beat_valid),
+      .i_beat_dirty  (exec_beat_dirty),
+      .i_target_ready(target_ready),
+      .i_target_state(target_state),
       .i_busy        (exec_busy),
       .i_absent      (exec_absent),
       .i_victim_valid(victim_valid),
@@ -411,6 +449,9 @@ module kl_record_agent
       .i_read_slot   (read_slot),
       .i_read_first  (read_first),
       .i_read_last   (read_last),
+      .o_want        (exec_want),
+      .o_target_want (target_want),
+      .o_target_group(target_group),
       .o_reply       (exec_reply),
       .o_ram_read    (exec_ram_read),
       .o_ram_write   (exec_ram_write),
@@ -433,11 +474,15 @@ module kl_record_agent
   );
 
   // fill from host memory, never over a cached or empty beat
-  assign fill_live  = fill_valid && port_grant[PORT_FILL];
-  assign fill_write = fill_live && !fill_error && !fill_owned;
+  assign fill_live   = fill_valid && port_grant[PORT_FILL];
+  assign fill_write  = fill_live && !fill_error && !fill_owned;
 
-  // write-back reads, and empty beats made real on their way out
-  assign flush_live = access_valid && port_grant[PORT_FLUSH];
+  // Write-back beats. The first attempt of a burst sends its dirty beats, and a repeated one
+  // every cached beat, because the first attempt cleaned its dirty beats. Empty beats are made
+  // real on their way out.
+  assign flush_live  = access_valid && port_grant[PORT_FLUSH];
+  assign access_send = access_dirty || (access_retry && access_cached);
+  assign access_zero = !access_cached;
 
   // cache ram
   always_comb begin
@@ -455,7 +500,7 @@ module kl_record_agent
       ram_address = {fill_slot, fill_beat};
       ram_wdata   = fill_data;
       ram_wmask   = ALL_WORDS;
-    end else if (flush_live) begin
+    end else if (flush_live && access_send) begin
       ram_enable  = 1'b1;
       ram_write   = access_zero;
       ram_address = {access_slot, access_beat};
@@ -541,17 +586,17 @@ module kl_record_agent
       .i_start_record (tag[flush_slot]),
       .o_start_ready  (flush_ready),
       .o_scan_slot    (scan_slot),
-      .o_scan_group   (scan_group),
-      .i_scan_dirty   (scan_dirty),
+      .i_scan_groups  (scan_groups),
       .o_busy         (slot_flushing),
       .o_done         (flush_done),
       .o_access_valid (access_valid),
       .o_access_slot  (access_slot),
       .o_access_beat  (access_beat),
+      .o_access_retry (access_retry),
       .i_access_grant (flush_live),
       .i_beat_valid   (flush_p2_r.valid),
-      .i_beat_data    (flush_p2_r.zero ? '0 : ram_rdata),
-      .i_beat_good    (flush_p2_r.zero ? ALL_WORDS : ~ram_uncorrectable),
+      .i_beat_data    (flush_p2_r.send && !flush_p2_r.zero ? ram_rdata : '0),
+      .i_beat_good    (flush_beat_good),
       .o_host_error   (writer_error),
       .o_fatal        (writer_fatal),
       .o_m_axi_awvalid(o_m_axi_awvalid),
@@ -576,7 +621,18 @@ module kl_record_agent
       .i_m_axi_bresp  (i_m_axi_bresp)
   );
 
-  assign flush_bad = flush_p2_r.valid && !flush_p2_r.zero && (ram_uncorrectable != '0);
+  assign flush_read = flush_p2_r.valid && flush_p2_r.send && !flush_p2_r.zero;
+  assign flush_bad  = flush_read && (ram_uncorrectable != '0);
+
+  always_comb begin
+    if (!flush_p2_r.send) begin
+      flush_beat_good = '0;
+    end else if (flush_p2_r.zero) begin
+      flush_beat_good = ALL_WORDS;
+    end else begin
+      flush_beat_good = ~ram_uncorrectable;
+    end
+  end
 
   // response pipeline; read data is decoded two cycles after the execute cycle
   assign p3_bad = reply_p3_r.valid && (reply_p3_r.kind == REPLY_DATA) && uncorrectable_p3_r;
@@ -584,8 +640,9 @@ module kl_record_agent
   assign ecc_fail = p3_bad && !drop;
   assign kill = p3_bad;
   assign emit = reply_p3_r.valid && !drop;
-  assign ram_read_p2 = (reply_p2_r.valid && (reply_p2_r.kind == REPLY_DATA))
-      || (flush_p2_r.valid && !flush_p2_r.zero);
+  assign cache_uncorrectable = ram_read_p2 && (ram_uncorrectable != '0);
+  assign cache_event = ram_read_p2 && ((ram_corrected != '0) || (ram_uncorrectable != '0));
+  assign ram_read_p2 = (reply_p2_r.valid && (reply_p2_r.kind == REPLY_DATA)) || flush_read;
 
   // a beat that fails or is dropped takes the younger beats of its client with it
   always_comb begin
@@ -611,16 +668,26 @@ module kl_record_agent
       reply_p3_r <= reply_p3_nxt;
       uncorrectable_p3_r <= ram_uncorrectable != '0;
       flush_p1_r.valid <= flush_live;
+      flush_p1_r.send <= access_send;
       flush_p1_r.zero <= access_zero;
       flush_p1_r.slot <= access_slot;
       flush_p1_r.beat <= access_beat;
       flush_p2_r <= flush_p1_r;
-      if (ecc_fail || flush_bad) fatal_record_r <= 1'b1;
-      ecc_r.corrected <= ram_read_p2 && (ram_corrected != '0);
-      ecc_r.uncorrectable <= ram_read_p2 && (ram_uncorrectable != '0);
-      ecc_r.memory <= MEM_RECORD_CACHE;
-      ecc_r.line <= 24'(flush_p2_r.valid ? {flush_p2_r.slot, flush_p2_r.beat} :
-                        {reply_p2_r.slot, reply_p2_r.beat});
+      if (ecc_fail || flush_bad || state_fatal) fatal_record_r <= 1'b1;
+
+      // one event a cycle, uncorrectable ones first
+      if (cache_event && !(state_uncorrectable && !cache_uncorrectable)) begin
+        ecc_r.corrected <= ram_corrected != '0;
+        ecc_r.uncorrectable <= cache_uncorrectable;
+        ecc_r.memory <= MEM_RECORD_CACHE;
+        ecc_r.line <= 24'(flush_read ? {flush_p2_r.slot, flush_p2_r.beat} :
+                          {reply_p2_r.slot, reply_p2_r.beat});
+      end else begin
+        ecc_r.corrected <= state_corrected;
+        ecc_r.uncorrectable <= state_uncorrectable;
+        ecc_r.memory <= MEM_RECORD_STATE;
+        ecc_r.line <= 24'(state_line);
+      end
     end
   end
 
@@ -670,6 +737,10 @@ module kl_record_agent
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {exec_ram_read || exec_ram_write, fill_write, flush_live}
   ));
+
+  a_flush_read_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(flush_read && reply_p2_r.valid && (reply_p2_r.kind == REPLY_DATA)));
 
   a_client_access_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -33,6 +33,7 @@ module kl_record_clients
     output logic       [   BEAT_WORDS-1:0] o_exec_strobe,
     output logic       [GROUP_COUNT_W-1:0] o_exec_fetch_group,
     output logic                           o_exec_failed,
+    output logic                           o_exec_stream,
 
     // execute stage outcome
     input logic                     i_exec_live,
@@ -110,6 +111,8 @@ module kl_record_clients
   logic select_valid_r;
   logic [CLIENT_W-1:0] select_client_r;
   logic [CLIENT_W-1:0] select_pointer_r;
+  logic stream_keep;
+  logic stream_r;
 
   // requests
   assign o_request_ready = running_r ? ~busy_r : '0;
@@ -119,8 +122,15 @@ module kl_record_clients
   assign eligible = busy_r & ~waiting_r & ~issued_r;
   assign eligible_ahead = eligible & ~((CLIENT_TWO << select_pointer_r) - CLIENT_ONE);
 
+  // A read that has just returned a beat and has more to go keeps the execute stage, so a span
+  // of cached beats streams at one beat per cycle.
+  assign stream_keep = i_exec_live && i_exec_advance && !i_exec_done
+      && (op_r[select_client_r] == RECORD_READ);
+
   always_comb begin
-    if (eligible_ahead != '0) begin
+    if (stream_keep) begin
+      select_pick = select_client_r;
+    end else if (eligible_ahead != '0) begin
       select_pick = lowest_client(eligible_ahead);
     end else begin
       select_pick = lowest_client(eligible);
@@ -132,10 +142,12 @@ module kl_record_clients
       select_valid_r   <= 1'b0;
       select_client_r  <= '0;
       select_pointer_r <= '0;
+      stream_r         <= 1'b0;
     end else begin
       select_valid_r  <= eligible != '0;
       select_client_r <= select_pick;
       if (eligible != '0) select_pointer_r <= select_pick;
+      stream_r <= stream_keep;
     end
   end
 
@@ -152,6 +164,7 @@ module kl_record_clients
   assign o_exec_strobe = strobe_r[select_client_r];
   assign o_exec_fetch_group = fetch_group_r[select_client_r];
   assign o_exec_failed = failed_r[select_client_r];
+  assign o_exec_stream = stream_r;
 
   // summaries
   always_comb begin
@@ -281,6 +294,9 @@ module kl_record_clients
 
   a_final_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_final |-> busy_r[i_reply_client]);
+
+  a_stream_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_keep |-> eligible[select_client_r]);
 
   a_exec_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,15 +21,17 @@ module kl_record_execute
     input logic                           i_failed,
 
     // slot state
-    input logic                                   i_stopped,
-    input logic [ RECORD_SLOTS-1:0]               i_tag_valid,
-    input logic [ RECORD_SLOTS-1:0][RECORD_W-1:0] i_tag,
-    input logic [ RECORD_BEATS-1:0]               i_row_valid,
-    input logic [ RECORD_BEATS-1:0]               i_row_dirty,
-    input logic                                   i_busy,
-    input logic                                   i_absent,
-    input logic                                   i_victim_valid,
-    input logic [RECORD_SLOT_W-1:0]               i_victim,
+    input logic                                           i_stopped,
+    input logic         [ RECORD_SLOTS-1:0]               i_tag_valid,
+    input logic         [ RECORD_SLOTS-1:0][RECORD_W-1:0] i_tag,
+    input logic                                           i_beat_valid,
+    input logic                                           i_beat_dirty,
+    input logic                                           i_target_ready,
+    input group_state_t                                   i_target_state,
+    input logic                                           i_busy,
+    input logic                                           i_absent,
+    input logic                                           i_victim_valid,
+    input logic         [RECORD_SLOT_W-1:0]               i_victim,
 
     // reads in flight
     input logic [HOST_ID_COUNT_W-1:0]                    i_free_reads,
@@ -37,6 +39,11 @@ module kl_record_execute
     input logic [       HOST_IDS-1:0][RECORD_SLOT_W-1:0] i_read_slot,
     input logic [       HOST_IDS-1:0][       BEAT_W-1:0] i_read_first,
     input logic [       HOST_IDS-1:0][       BEAT_W-1:0] i_read_last,
+
+    // lines of beat state the request needs
+    output logic               o_want,
+    output logic               o_target_want,
+    output logic [GROUP_W-1:0] o_target_group,
 
     // outcome
     output reply_t                     o_reply,
@@ -148,8 +155,8 @@ module kl_record_execute
   assign victim_valid = i_victim_valid;
   assign victim = i_victim;
   assign free_reads = i_free_reads;
-  assign exec_beat_valid = i_row_valid[exec_beat];
-  assign exec_beat_dirty = i_row_dirty[exec_beat];
+  assign exec_beat_valid = i_beat_valid;
+  assign exec_beat_dirty = i_beat_dirty;
   assign exec_busy = i_busy;
 
   // open: cached copy, else a victim
@@ -175,9 +182,7 @@ module kl_record_execute
       {exec_target_group, POSITION_W'(GROUP_BEATS - 1)};
   assign exec_target_span = (exec_target == exec_last_group) ?
       (GROUP_TWO << exec_last[POSITION_W-1:0]) - GROUP_ONE : '1;
-  assign exec_target_missing = exec_target_span
-      & ~i_row_valid[exec_target_first+:GROUP_BEATS]
-      & ~i_row_dirty[exec_target_first+:GROUP_BEATS];
+  assign exec_target_missing = exec_target_span & ~i_target_state.valid & ~i_target_state.dirty;
 
   always_comb begin
     for (int unsigned i = 0; i < HOST_IDS; i++) begin
@@ -191,6 +196,11 @@ module kl_record_execute
   assign exec_demand_pending = exec_covered != '0;
   assign exec_demand_ok = !exec_demand_pending && !exec_busy && (free_reads != '0);
   assign exec_prefetch_wanted = exec_target <= exec_last_group;
+
+  // the target group's state is used only once its line is held
+  assign o_want = (exec_op == RECORD_READ) || (exec_op == RECORD_WRITE);
+  assign o_target_want = (exec_op == RECORD_READ) && exec_prefetch_wanted && !stopped;
+  assign o_target_group = exec_target_group;
   assign exec_prefetch_skip = (exec_target_missing == '0) || (exec_overlap != '0);
   assign exec_prefetch_ok = !exec_busy && (free_reads != '0);
 
@@ -275,7 +285,7 @@ module kl_record_execute
             end
 
             // one group ahead per visit
-            if (exec_prefetch_wanted && !exec_alloc && !stopped) begin
+            if (exec_prefetch_wanted && i_target_ready && !exec_alloc && !stopped) begin
               if (exec_prefetch_skip) begin
                 exec_fetch_group = exec_target + 1'b1;
               end else if (exec_prefetch_ok) begin
@@ -286,8 +296,10 @@ module kl_record_execute
               end
             end
 
+            // a prefetch held back only by its line being loaded is tried again at once
             exec_wait = !exec_advance && !exec_alloc && !exec_done
-                && (exec_fetch_group == exec_client_group);
+                && (exec_fetch_group == exec_client_group)
+                && !(exec_prefetch_wanted && !i_target_ready && !stopped);
           end
         end
 

@@ -18,6 +18,21 @@ package kl_record_pkg;
   localparam int unsigned POSITION_COUNT_W = POSITION_W + 1;
   localparam int unsigned GROUP_W = BEAT_W - POSITION_W;
   localparam int unsigned GROUP_COUNT_W = GROUP_W + 1;
+  localparam int unsigned RECORD_GROUPS = RECORD_BEATS / GROUP_BEATS;
+
+  // beat states of one group, kept in a ram behind a cache of lines
+  localparam int unsigned STATE_LINE_W = RECORD_SLOT_W + GROUP_W;
+  localparam int unsigned STATE_LINES = RECORD_SLOTS * RECORD_GROUPS;
+  localparam int unsigned LINE_ENTRIES = 16;
+  localparam int unsigned LINE_ENTRY_W = 4;
+
+  typedef struct packed {
+    logic [GROUP_BEATS-1:0] dirty;
+    logic [GROUP_BEATS-1:0] valid;
+  } group_state_t;
+
+  // a write-back burst covers whole groups, up to the record
+  localparam int unsigned BURST_LENGTH_W = BEAT_W + 1;
 
   // top records are one per vrf and family
   localparam int unsigned TOP_RECORDS = 2048;
@@ -80,6 +95,7 @@ package kl_record_pkg;
   // write-back beats on their way to the write data channel
   typedef struct packed {
     logic valid;
+    logic send;
     logic zero;
     logic [RECORD_SLOT_W-1:0] slot;
     logic [BEAT_W-1:0] beat;

@@ -6,7 +6,7 @@ module kl_record_writer
     localparam int unsigned FIFO_DEPTH  = 4,
     localparam int unsigned FIFO_W      = 2,
     localparam int unsigned FIFO_FILL_W = 3,
-    localparam int unsigned LENGTH_W    = POSITION_COUNT_W
+    localparam int unsigned LENGTH_W    = BURST_LENGTH_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,10 +19,9 @@ module kl_record_writer
     input  logic [     RECORD_W-1:0] i_start_record,
     output logic                     o_start_ready,
 
-    // dirty bits of the group being scanned
+    // groups of the slot being scanned that hold a dirty beat
     output logic [RECORD_SLOT_W-1:0] o_scan_slot,
-    output logic [      GROUP_W-1:0] o_scan_group,
-    input  logic [  GROUP_BEATS-1:0] i_scan_dirty,
+    input  logic [RECORD_GROUPS-1:0] i_scan_groups,
 
     // slots with a write-back in flight
     output logic [RECORD_SLOTS-1:0] o_busy,
@@ -32,6 +31,7 @@ module kl_record_writer
     output logic                     o_access_valid,
     output logic [RECORD_SLOT_W-1:0] o_access_slot,
     output logic [       BEAT_W-1:0] o_access_beat,
+    output logic                     o_access_retry,
     input  logic                     i_access_grant,
     input  logic                     i_beat_valid,
     input  logic [  BEAT_DATA_W-1:0] i_beat_data,
@@ -64,8 +64,8 @@ module kl_record_writer
     input  logic [              1:0] i_m_axi_bresp
 );
 
-  localparam logic [GROUP_W-1:0] LAST_GROUP = '1;
-  localparam logic [GROUP_BEATS-1:0] GROUP_ONE = 1;
+  localparam int unsigned SCAN_W = GROUP_COUNT_W;
+  localparam logic [RECORD_GROUPS-1:0] GROUP_ONE = 1;
   localparam logic [ATTEMPT_W-1:0] LAST_ATTEMPT = ATTEMPT_W'(WRITE_ATTEMPTS - 1);
 
   function automatic logic [HOST_ID_W-1:0] lowest_id(input logic [HOST_IDS-1:0] ids);
@@ -75,19 +75,19 @@ module kl_record_writer
     end
   endfunction
 
-  function automatic logic [POSITION_W-1:0] lowest_beat(input logic [GROUP_BEATS-1:0] beats);
-    lowest_beat = '0;
-    for (int unsigned i = GROUP_BEATS; i > 0; i--) begin
-      if (beats[i-1]) lowest_beat = POSITION_W'(i - 1);
+  function automatic logic [GROUP_W-1:0] lowest_group(input logic [RECORD_GROUPS-1:0] groups);
+    lowest_group = '0;
+    for (int unsigned i = RECORD_GROUPS; i > 0; i--) begin
+      if (groups[i-1]) lowest_group = GROUP_W'(i - 1);
     end
   endfunction
 
-  function automatic logic [LENGTH_W-1:0] leading_run(input logic [GROUP_BEATS-1:0] beats);
+  function automatic logic [SCAN_W-1:0] leading_run(input logic [RECORD_GROUPS-1:0] groups);
     logic broken;
     leading_run = '0;
     broken = 1'b0;
-    for (int unsigned i = 0; i < GROUP_BEATS; i++) begin
-      broken = broken || !beats[i];
+    for (int unsigned i = 0; i < RECORD_GROUPS; i++) begin
+      broken = broken || !groups[i];
       if (!broken) leading_run = leading_run + 1'b1;
     end
   endfunction
@@ -98,14 +98,12 @@ module kl_record_writer
   logic scan_active_r;
   logic [RECORD_SLOT_W-1:0] scan_slot_r;
   logic [RECORD_W-1:0] scan_record_r;
-  logic [GROUP_W-1:0] scan_group_r;
-  logic [POSITION_COUNT_W-1:0] scan_position_r;
+  logic [SCAN_W-1:0] scan_position_r;
   logic start;
-  logic [GROUP_BEATS-1:0] scan_ahead;
-  logic [POSITION_W-1:0] run_start;
-  logic [LENGTH_W-1:0] run_length;
+  logic [RECORD_GROUPS-1:0] scan_ahead;
+  logic [GROUP_W-1:0] run_start;
+  logic [SCAN_W-1:0] run_groups;
   logic scan_issue;
-  logic scan_group_done;
   logic scan_finish;
 
   // write table, one entry per id
@@ -166,14 +164,14 @@ module kl_record_writer
   assign o_start_ready = !scan_active_r;
   assign start = i_start_valid && o_start_ready;
   assign o_scan_slot = scan_slot_r;
-  assign o_scan_group = scan_group_r;
 
-  assign scan_ahead = i_scan_dirty & ~((GROUP_ONE << scan_position_r) - GROUP_ONE);
-  assign run_start = lowest_beat(scan_ahead);
-  assign run_length = leading_run(scan_ahead >> run_start);
+  // one burst for every run of groups that hold a dirty beat
+  assign scan_ahead = (scan_position_r[GROUP_W] ? '0 : i_scan_groups)
+      & ~((GROUP_ONE << scan_position_r[GROUP_W-1:0]) - GROUP_ONE);
+  assign run_start = lowest_group(scan_ahead);
+  assign run_groups = leading_run(scan_ahead >> run_start);
   assign scan_issue = scan_active_r && (scan_ahead != '0) && (valid_r != '1);
-  assign scan_group_done = scan_active_r && (scan_ahead == '0);
-  assign scan_finish = scan_group_done && (scan_group_r == LAST_GROUP);
+  assign scan_finish = scan_active_r && (scan_ahead == '0);
   assign alloc_id = lowest_id(~valid_r);
 
   always_ff @(posedge i_clk) begin
@@ -191,13 +189,9 @@ module kl_record_writer
     if (start) begin
       scan_slot_r <= i_start_slot;
       scan_record_r <= i_start_record;
-      scan_group_r <= '0;
       scan_position_r <= '0;
     end else if (scan_issue) begin
-      scan_position_r <= POSITION_COUNT_W'(run_start) + run_length;
-    end else if (scan_group_done) begin
-      scan_group_r <= scan_group_r + 1'b1;
-      scan_position_r <= '0;
+      scan_position_r <= SCAN_W'(run_start) + run_groups;
     end
   end
 
@@ -253,6 +247,7 @@ module kl_record_writer
       && ((fifo_count_r + pipe_count) < FIFO_FILL_W'(FIFO_DEPTH));
   assign o_access_slot = slot_r[data_id];
   assign o_access_beat = first_r[data_id] + BEAT_W'(data_beat_r);
+  assign o_access_retry = failures_r[data_id] != '0;
   assign order_pop = i_access_grant && data_last;
 
   always_ff @(posedge i_clk) begin
@@ -374,8 +369,8 @@ module kl_record_writer
     if (scan_issue) begin
       slot_r[alloc_id]   <= scan_slot_r;
       record_r[alloc_id] <= scan_record_r;
-      first_r[alloc_id]  <= {scan_group_r, run_start};
-      length_r[alloc_id] <= run_length;
+      first_r[alloc_id]  <= {run_start, POSITION_W'(0)};
+      length_r[alloc_id] <= LENGTH_W'(run_groups) << POSITION_W;
     end
   end
 
@@ -420,9 +415,10 @@ module kl_record_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     order_count_r <= HOST_ID_COUNT_W'(HOST_IDS));
 
-  a_run_inside_group :
+  a_run_inside_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    scan_issue |-> (run_length != '0) && ((5'(run_start) + run_length) <= 5'(GROUP_BEATS)));
+    scan_issue |-> (run_groups != '0)
+        && ((SCAN_W'(run_start) + run_groups) <= SCAN_W'(RECORD_GROUPS)));
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_valid |-> !$isunknown(
