@@ -8,6 +8,11 @@ module kl_record_agent_tb;
   localparam int unsigned CODE_W = 39;
   localparam int unsigned CHURN_BASE = PRIVATE_BASE + 1000;
   localparam int unsigned CHURN_RECORDS = 64;
+  // a beat-state line is 32 data bits and 7 check bits, at {slot, group}
+  localparam int unsigned STATE_CODE_W = 39;
+  localparam int unsigned MEMORY_STATE = 53;
+  // a streamed read of cached beats: one beat a cycle after a start of at most this many cycles
+  localparam int unsigned STREAM_START = 16;
 
   logic clk;
 
@@ -191,6 +196,46 @@ module kl_record_agent_tb;
     dut.u_cache_ram.mem_r[line][word*CODE_W+1] = ~dut.u_cache_ram.mem_r[line][word*CODE_W+1];
   endtask
 
+  // two flipped bits in the beat-state word of a slot's group
+  task automatic corrupt_state(input int unsigned slot, input int unsigned group);
+    int unsigned line;
+    line = slot * (SPEC_BEATS / SPEC_BURST) + group;
+    dut.u_slots.u_state_ram.mem_r[line][0] = ~dut.u_slots.u_state_ram.mem_r[line][0];
+    dut.u_slots.u_state_ram.mem_r[line][1] = ~dut.u_slots.u_state_ram.mem_r[line][1];
+  endtask
+
+  // reads of whole records that push other beat-state lines out of use
+  task automatic touch_lines(input int unsigned k, input string what);
+    for (int unsigned i = 0; i < 3; i++) begin
+      push(k, open_op(PRIVATE_BASE + 2600 + i, 1'b1));
+      push(k, read_op(PRIVATE_BASE + 2600 + i, 0, SPEC_BEATS - 1));
+      push(k, close_op(PRIVATE_BASE + 2600 + i));
+    end
+    wait_clients(what);
+  endtask
+
+  // the write-back bursts expected for a record whose dirty beats are given: one burst for
+  // every run of groups that hold one
+  function automatic void expected_bursts(input bit dirty[int unsigned], ref int unsigned first[$],
+                                          ref int unsigned beats[$]);
+    bit group_dirty[SPEC_BEATS/SPEC_BURST];
+    int unsigned run;
+    foreach (group_dirty[g]) group_dirty[g] = 1'b0;
+    foreach (dirty[b]) group_dirty[b/SPEC_BURST] = 1'b1;
+    first.delete();
+    beats.delete();
+    run = 0;
+    for (int unsigned g = 0; g <= SPEC_BEATS / SPEC_BURST; g++) begin
+      if ((g < SPEC_BEATS / SPEC_BURST) && group_dirty[g]) begin
+        run++;
+      end else if (run != 0) begin
+        first.push_back((g - run) * SPEC_BURST);
+        beats.push_back(run * SPEC_BURST);
+        run = 0;
+      end
+    end
+  endfunction
+
   // tests
   task automatic test_basics();
     int unsigned reads_before;
@@ -281,6 +326,145 @@ module kl_record_agent_tb;
     push(3, close_op(CHURN_BASE + 1));
     push(4, close_op(CHURN_BASE + 2));
     wait_clients("close");
+  endtask
+
+  // A record's dirty beats go out in one burst per run of dirty groups, with strobes on the
+  // dirty beats alone. A new record goes out whole.
+  task automatic test_bursts();
+    int unsigned record;
+    int unsigned mark;
+    int unsigned first[$];
+    int unsigned beats[$];
+    int unsigned seen_first[$];
+    int unsigned seen_beats[$];
+    int unsigned strobed;
+    bit dirty[int unsigned];
+    $display("test bursts");
+    record = PRIVATE_BASE + 7000;
+    mark   = env.host.burst_record.size();
+    push(6, open_op(record, 1'b1));
+    push(6, close_op(record));
+    wait_clients("new record");
+    wait_quiet("new record write-back");
+    foreach (env.host.burst_record[i]) begin
+      if ((i >= mark) && (env.host.burst_record[i] == record)) begin
+        seen_first.push_back(env.host.burst_first[i]);
+        seen_beats.push_back(env.host.burst_beats[i]);
+      end
+    end
+    kl_check::check(
+        (seen_first.size() == 1) && (seen_first[0] == 0) && (seen_beats[0] == SPEC_BEATS),
+        $sformatf("new record written in one burst (%0d bursts)", seen_first.size()));
+
+    dirty = '{3: 1'b1, 20: 1'b1, 31: 1'b1, 90: 1'b1, 95: 1'b1, 255: 1'b1};
+    mark  = env.host.burst_record.size();
+    push(6, open_op(record));
+    foreach (dirty[b]) push(6, write_op(record, b));
+    push(6, close_op(record));
+    wait_clients("scattered writes");
+    wait_quiet("scattered write-back");
+    expected_bursts(dirty, first, beats);
+    seen_first.delete();
+    seen_beats.delete();
+    strobed = 0;
+    foreach (env.host.burst_record[i]) begin
+      if ((i >= mark) && (env.host.burst_record[i] == record)) begin
+        seen_first.push_back(env.host.burst_first[i]);
+        seen_beats.push_back(env.host.burst_beats[i]);
+        strobed += env.host.burst_strobed[i];
+      end
+    end
+    seen_first.sort();
+    seen_beats.delete();
+    foreach (seen_first[i]) begin
+      foreach (env.host.burst_record[j]) begin
+        if ((j >= mark) && (env.host.burst_record[j] == record)
+            && (env.host.burst_first[j] == seen_first[i])) begin
+          seen_beats.push_back(env.host.burst_beats[j]);
+        end
+      end
+    end
+    kl_check::check((seen_first == first) && (seen_beats == beats), $sformatf(
+                    "%0d bursts for %0d runs of dirty groups", seen_first.size(), first.size()));
+    kl_check::check(strobed == dirty.size(), $sformatf(
+                    "%0d beats written for %0d dirty beats", strobed, dirty.size()));
+    env.check_host_copy();
+  endtask
+
+  // Cached beats stream at one beat a cycle while other clients read the same way.
+  task automatic test_cached_stream();
+    int unsigned record;
+    longint unsigned took;
+    $display("test cached stream");
+    record = CHURN_BASE + 1;
+    push(3, open_op(record));
+    push(3, read_op(record, 0, 191));
+    for (int unsigned k = 0; k < 3; k++) push(k, open_op(CHURN_BASE + 2));
+    push(0, read_op(CHURN_BASE + 2, 0, 63));
+    wait_clients("warm read");
+    for (int unsigned k = 0; k < 3; k++) begin
+      for (int unsigned i = 0; i < 60; i++)
+      push(k, read_op(CHURN_BASE + 2, (i * 7 + k) % 64, (i * 7 + k) % 64));
+    end
+    push(3, read_op(record, 0, 191));
+    wait_clients("cached stream");
+    took = env.client[3].finish_cycle - env.client[3].accept_cycle;
+    $display("192 cached beats streamed in %0d cycles", took);
+    kl_check::check(env.client[3].read_data.size() == 192, "cached span read whole");
+    kl_check::check(took <= 192 + STREAM_START, $sformatf(
+                    "192 cached beats in %0d cycles, at most %0d", took, 192 + STREAM_START));
+    push(3, close_op(record));
+    for (int unsigned k = 0; k < 3; k++) push(k, close_op(CHURN_BASE + 2));
+    wait_clients("close");
+  endtask
+
+  // An uncorrectable beat-state word of a clean group is taken as not cached and read again from
+  // host memory. In a dirty group it stops changes.
+  task automatic test_state_ecc();
+    int unsigned record;
+    int unsigned slot;
+    int unsigned reads_before;
+    int unsigned events_before;
+    $display("test state ecc");
+    record = PRIVATE_BASE + 2500;
+    push(0, open_op(record, 1'b1));
+    push(0, write_op(record, 5));
+    push(0, close_op(record));
+    wait_clients("state ecc record");
+    wait_quiet("state ecc record write-back");
+
+    push(0, open_op(record));
+    push(0, read_op(record, 0, 31));
+    wait_clients("state ecc open");
+    slot = env.client[0].slot_for(record);
+    touch_lines(1, "clean group out of use");
+    corrupt_state(slot, 0);
+    reads_before  = reads_of(record);
+    events_before = env.ecc_uncorrectable;
+    push(0, read_op(record, 4, 6));
+    wait_clients("clean state ecc read");
+    kl_check::check(env.client[0].last_status == RECORD_OK, "clean group read");
+    kl_check::check(reads_of(record) == reads_before + 1, "clean group read from host memory");
+    kl_check::check(env.ecc_uncorrectable == events_before + 1,
+                    "uncorrectable state word reported");
+    kl_check::check(
+        (env.ecc_last_memory == MEMORY_STATE)
+                    && (env.ecc_last_line == slot * (SPEC_BEATS / SPEC_BURST)),
+        $sformatf(
+        "state error reported as memory %0d line %0d", env.ecc_last_memory, env.ecc_last_line));
+    kl_check::check(!vif.fatal_record, "clean group state error is not fatal");
+
+    push(0, write_op(record, 20));
+    wait_clients("state ecc dirty write");
+    touch_lines(1, "dirty group out of use");
+    corrupt_state(slot, 1);
+    env.fatal_allowed = 1'b1;
+    push(0, read_op(record, 20, 20));
+    wait_clients("dirty state ecc read");
+    kl_check::check(vif.fatal_record, "dirty group state error is fatal");
+    push(0, close_op(record));
+    wait_clients("close");
+    wait_quiet("write-back after state error");
   endtask
 
   task automatic test_read_error();
@@ -690,6 +874,8 @@ module kl_record_agent_tb;
 
     test_basics();
     test_stream();
+    test_bursts();
+    test_cached_stream();
     test_read_error();
     test_write_fetch_error();
     test_fill_merge();
@@ -700,6 +886,8 @@ module kl_record_agent_tb;
     test_reset();
     reset_block(2);
     test_ecc();
+    reset_block(2);
+    test_state_ecc();
     reset_block(2);
     kl_check::check(!vif.fatal_record && !vif.fatal_host_memory, "reset clears fatal status");
     test_write_fatal();

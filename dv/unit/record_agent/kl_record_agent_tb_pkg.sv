@@ -227,6 +227,7 @@ package kl_record_agent_tb_pkg;
     longint unsigned ready_cycle;
     bit [1:0] resp;
     longint unsigned offered;
+    bit repeated;
   endclass
 
   // host memory: an axi4 slave over a sparse beat store
@@ -268,6 +269,13 @@ package kl_record_agent_tb_pkg;
     int unsigned write_attempts[longint unsigned];
     int unsigned consecutive_failures[longint unsigned];
 
+    // write bursts in the order their data completed: record, first beat, length, beats with
+    // strobes
+    int unsigned burst_record[$];
+    int unsigned burst_first[$];
+    int unsigned burst_beats[$];
+    int unsigned burst_strobed[$];
+
     function new(input agent_vif_t bus, input kl_scoreboard model);
       vif = bus;
       board = model;
@@ -298,6 +306,10 @@ package kl_record_agent_tb_pkg;
       written.delete();
       write_attempts.delete();
       consecutive_failures.delete();
+      burst_record.delete();
+      burst_first.delete();
+      burst_beats.delete();
+      burst_strobed.delete();
       vif.arready = 1'b0;
       vif.awready = 1'b0;
       vif.wready = 1'b0;
@@ -432,6 +444,9 @@ package kl_record_agent_tb_pkg;
                       && (vif.awqos == SPEC_QOS) && !vif.awlock,
           "write address constants");
       kl_check::check(beat + 32'(vif.awlen) + 1 <= SPEC_BEATS, "write burst crosses 4 KB");
+      kl_check::check(
+          (beat % SPEC_BURST == 0) && ((32'(vif.awlen) + 1) % SPEC_BURST == 0), $sformatf(
+          "write burst of beats %0d to %0d not whole groups", beat, beat + 32'(vif.awlen)));
       foreach (writes[i]) begin
         if (writes[i].have_address) begin
           kl_check::check(writes[i].id != vif.awid, $sformatf("write id %0d reused", vif.awid));
@@ -451,6 +466,7 @@ package kl_record_agent_tb_pkg;
       key = beat_key(record, beat);
       if (!write_attempts.exists(key)) write_attempts[key] = 0;
       if (!consecutive_failures.exists(key)) consecutive_failures[key] = 0;
+      burst.repeated = consecutive_failures[key] != 0;
       write_attempts[key]++;
       total_writes++;
       if ((int'(record) == fail_write_record) || (chance(
@@ -474,20 +490,30 @@ package kl_record_agent_tb_pkg;
       check_burst(burst);
     endfunction
 
-    // once both halves of a write are in, check it and start its response latency
+    // Once both halves of a write are in, check it and start its response latency. The first
+    // attempt of a burst writes only dirty beats, and a repeated one every cached beat, whose
+    // value host memory either holds already or is still to get.
     function void check_burst(input kl_write_burst burst);
+      int unsigned strobed;
       if (!burst.have_address || !burst.complete || burst.scheduled) return;
-      burst.scheduled   = 1'b1;
+      burst.scheduled = 1'b1;
       burst.ready_cycle = cycle + 64'(latency());
+      strobed = 0;
       kl_check::check(burst.data.size() == int'(burst.beats), $sformatf(
                       "write burst of %0d beats carried %0d", burst.beats, burst.data.size()));
       for (int unsigned b = 0; (b < burst.beats) && (b < unsigned'(burst.data.size())); b++) begin
-        kl_check::check(board.may_write_back(burst.record, burst.first + b), $sformatf(
-                        "write-back of clean beat %0d of record %0d", burst.first + b, burst.record
-                        ));
+        if (burst.strobe[b] == '0) continue;
+        strobed++;
+        kl_check::check(
+            burst.repeated || board.may_write_back(burst.record, burst.first + b), $sformatf(
+            "write-back of clean beat %0d of record %0d", burst.first + b, burst.record));
         kl_check::check(partial_strobe_allowed || (burst.strobe[b] == '1), $sformatf(
                         "write strobe %h", burst.strobe[b]));
       end
+      burst_record.push_back(burst.record);
+      burst_first.push_back(burst.first);
+      burst_beats.push_back(burst.beats);
+      burst_strobed.push_back(strobed);
     endfunction
 
     function void finish_write(input kl_write_burst burst);
@@ -499,6 +525,7 @@ package kl_record_agent_tb_pkg;
         longint unsigned key;
         beat_t mask;
         beat_t old;
+        if (burst.strobe[b] == '0) continue;
         key = beat_key(burst.record, burst.first + b);
         mask = byte_mask(burst.strobe[b]);
         old = memory.exists(key) ? memory[key] : '0;
@@ -641,6 +668,7 @@ package kl_record_agent_tb_pkg;
     logic [RECORD_SLOT_W-1:0] current_slot;
     int unsigned next_beat;
     longint unsigned accept_cycle;
+    longint unsigned finish_cycle;
     int unsigned delay;
 
     record_status_e last_status;
@@ -878,6 +906,7 @@ package kl_record_agent_tb_pkg;
       endcase
       if (last) begin
         busy = 1'b0;
+        finish_cycle = board.cycle;
         last_status = status;
         completed++;
         delay = $urandom_range(3, 0);
@@ -894,6 +923,8 @@ package kl_record_agent_tb_pkg;
     longint unsigned cycle;
     int unsigned host_error_pulses;
     int unsigned ecc_uncorrectable;
+    int unsigned ecc_last_memory;
+    int unsigned ecc_last_line;
     int unsigned reset_edges;
     bit fatal_allowed;
 
@@ -947,7 +978,11 @@ package kl_record_agent_tb_pkg;
       reset_edges = 0;
       board.cycle = cycle;
       if (vif.host_error) host_error_pulses++;
-      if (vif.ecc.uncorrectable) ecc_uncorrectable++;
+      if (vif.ecc.uncorrectable) begin
+        ecc_uncorrectable++;
+        ecc_last_memory = vif.ecc.memory;
+        ecc_last_line   = vif.ecc.line;
+      end
       host.step(cycle);
       kl_check::check($onehot0(vif.response_valid), "one response per cycle");
       for (int unsigned k = 0; k < CLIENTS; k++) begin
