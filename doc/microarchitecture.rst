@@ -1043,17 +1043,18 @@ one of four states.
 A slot opened for a new record, or for a top record that has not been written since reset, starts
 with every beat empty, so it needs no RAM cycles to clear.
 
-The beat states are kept in the beat-state RAM (memory 53), one 32-bit word per slot and group of
-16 beats (512 lines), and are used through a line cache of 16 lines in flops
-(``kl_record_slots``). Client requests, fills, write-back reads and drops read and change the
-state of their beat in the line cache in the cycle they act, exactly as they would in registers.
-A request whose line is not held waits while the line is loaded. The line cache writes an unused
-line back to the RAM and reads the wanted one, which takes about four cycles, one load at a time. A
-line is never evicted while a request waits for it or within three cycles of a client read of one
-of its beats, so the drop of a beat read uncorrectable always finds its line. A flag in flops for
-every slot and group says whether the group holds a dirty beat, and follows the line cache. Opening
-a slot marks its 16 lines stale, so they are next loaded as not cached or as empty without a RAM
-read. After reset every line is stale.
+The beat states are kept in the beat-state RAM (memory 53), one 32-bit word per slot and group of 16
+beats (512 lines), and are used through a line cache of 16 lines in flops (``kl_record_slots``).
+Client requests, fills, write-back reads and drops read and change the state of their beat in the
+line cache in the cycle they act, exactly as they would in registers. A request whose line is not
+held waits while the line is loaded. The line cache writes an unused line back to the RAM and reads
+the wanted one, which takes about four cycles, one load at a time. Fills are served first, because
+read data waiting for its line holds up the read data channel, then write-back reads, the execute
+stage's beat and the group it prefetches. A line is never evicted while a request waits for it or
+within three cycles of a client read of one of its beats, so the drop of a beat read uncorrectable
+always finds its line. A flag in flops for every slot and group says whether the group holds a dirty
+beat, and follows the line cache. Opening a slot marks its 16 lines stale, so they are next loaded
+as not cached or as empty without a RAM read. After reset every line is stale.
 
 A line loaded with an uncorrectable word is reported with memory number 53 and line {slot, group}.
 When the group's dirty flag is clear, its beats are loaded as not cached and are read again from
@@ -1068,9 +1069,10 @@ that is cached and not the last of its span, the execute stage takes the same cl
 in the next cycle, ahead of the round robin, and that beat has the record cache RAM ahead of fills
 and write-back reads. The stream ends at the span's last beat or at a beat that is not cached or
 whose line is not held, and the round robin goes on. A stream therefore keeps other clients, fills
-and write-back reads waiting for at most 256 cycles. The cluster builder's read of a record's 192
-position and child beats, which the context has read once just before, takes 192 cycles and the
-three-cycle response pipeline.
+and write-back reads waiting for at most 256 cycles. A line that a read span will need is loaded
+while the span's earlier groups stream, because the execute stage asks for the line of the group it
+prefetches. The cluster builder's read of a record's 192 position and child beats, which the
+context has read once just before, therefore returns one beat per cycle after its first.
 
 A slot is written back when fewer than four slots are free or clean, when an open waits for a slot,
 or after 16 cycles without a client request. A slot that a client holds is not started. The
