@@ -204,6 +204,16 @@ module kl_record_agent_tb;
     dut.u_slots.u_state_ram.mem_r[line][1] = ~dut.u_slots.u_state_ram.mem_r[line][1];
   endtask
 
+  // a new record with one beat written, written back and closed
+  task automatic written_record(input int unsigned record, input int unsigned beat,
+                                input string what);
+    push(0, open_op(record, 1'b1));
+    push(0, write_op(record, beat));
+    push(0, close_op(record));
+    wait_clients(what);
+    wait_quiet({what, " write-back"});
+  endtask
+
   // reads of whole records that push other beat-state lines out of use
   task automatic touch_lines(input int unsigned k, input string what);
     for (int unsigned i = 0; i < 3; i++) begin
@@ -233,6 +243,25 @@ module kl_record_agent_tb;
         beats.push_back(run * SPEC_BURST);
         run = 0;
       end
+    end
+  endfunction
+
+  // the write bursts of a record logged since mark, in address order
+  function automatic void bursts_since(input int unsigned record, input int unsigned mark,
+                                       ref int unsigned first[$], ref int unsigned beats[$],
+                                       ref int unsigned strobed);
+    int unsigned index[$];
+    first.delete();
+    beats.delete();
+    strobed = 0;
+    foreach (env.host.burst_record[i]) begin
+      if ((i >= mark) && (env.host.burst_record[i] == record)) index.push_back(i);
+    end
+    index.sort() with (env.host.burst_first[item]);
+    foreach (index[i]) begin
+      first.push_back(env.host.burst_first[index[i]]);
+      beats.push_back(env.host.burst_beats[index[i]]);
+      strobed += env.host.burst_strobed[index[i]];
     end
   endfunction
 
@@ -346,12 +375,7 @@ module kl_record_agent_tb;
     push(6, close_op(record));
     wait_clients("new record");
     wait_quiet("new record write-back");
-    foreach (env.host.burst_record[i]) begin
-      if ((i >= mark) && (env.host.burst_record[i] == record)) begin
-        seen_first.push_back(env.host.burst_first[i]);
-        seen_beats.push_back(env.host.burst_beats[i]);
-      end
-    end
+    bursts_since(record, mark, seen_first, seen_beats, strobed);
     kl_check::check(
         (seen_first.size() == 1) && (seen_first[0] == 0) && (seen_beats[0] == SPEC_BEATS),
         $sformatf("new record written in one burst (%0d bursts)", seen_first.size()));
@@ -364,26 +388,7 @@ module kl_record_agent_tb;
     wait_clients("scattered writes");
     wait_quiet("scattered write-back");
     expected_bursts(dirty, first, beats);
-    seen_first.delete();
-    seen_beats.delete();
-    strobed = 0;
-    foreach (env.host.burst_record[i]) begin
-      if ((i >= mark) && (env.host.burst_record[i] == record)) begin
-        seen_first.push_back(env.host.burst_first[i]);
-        seen_beats.push_back(env.host.burst_beats[i]);
-        strobed += env.host.burst_strobed[i];
-      end
-    end
-    seen_first.sort();
-    seen_beats.delete();
-    foreach (seen_first[i]) begin
-      foreach (env.host.burst_record[j]) begin
-        if ((j >= mark) && (env.host.burst_record[j] == record)
-            && (env.host.burst_first[j] == seen_first[i])) begin
-          seen_beats.push_back(env.host.burst_beats[j]);
-        end
-      end
-    end
+    bursts_since(record, mark, seen_first, seen_beats, strobed);
     kl_check::check((seen_first == first) && (seen_beats == beats), $sformatf(
                     "%0d bursts for %0d runs of dirty groups", seen_first.size(), first.size()));
     kl_check::check(strobed == dirty.size(), $sformatf(
@@ -427,11 +432,7 @@ module kl_record_agent_tb;
     int unsigned events_before;
     $display("test state ecc");
     record = PRIVATE_BASE + 2500;
-    push(0, open_op(record, 1'b1));
-    push(0, write_op(record, 5));
-    push(0, close_op(record));
-    wait_clients("state ecc record");
-    wait_quiet("state ecc record write-back");
+    written_record(record, 5, "state ecc record");
 
     push(0, open_op(record));
     push(0, read_op(record, 0, 31));
@@ -761,11 +762,7 @@ module kl_record_agent_tb;
     int unsigned events_before;
     $display("test ecc");
     record = PRIVATE_BASE + 2000;
-    push(0, open_op(record, 1'b1));
-    push(0, write_op(record, 5));
-    push(0, close_op(record));
-    wait_clients("ecc record");
-    wait_quiet("ecc record write-back");
+    written_record(record, 5, "ecc record");
 
     // clean beat: dropped and read again
     push(0, open_op(record));
