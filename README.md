@@ -102,7 +102,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
 | Write-slot scheduler (`slot_scheduler`) | 189,192 | 152 | +679.4 ps | `i_req[5134]` to `g_fence_lane[1].u_lane.stage_data_r[431]`, 19 (35) |
-| Record agent (`record_agent`) | not finished in two runs (each stopped in gate mapping after 95 to 100 minutes) | | | |
+| Record agent (`record_agent`) | 63,278 | 21 | +478.5 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 29 (53) |
 | Root publisher with the root builder (`root_publisher`) | 118,184 | 156 | +1,046.7 ps | `i_record_rsp_valid` to a `u_builder` list RAM macro, 11 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
 | Change context, one of eight (`change_context`) | 35,641 | 2 | +679.1 ps | `i_unit_valid[5]` to `o_alloc[34]`, 11 (22) |
@@ -110,8 +110,8 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Change engine, eight contexts and the rest | 365,356 | 76 | +143.6 ps | as the row above |
 | Change engine as one run (`change_engine`) | did not finish (stopped in gate mapping after 110 minutes) | | | |
 
-The update-side units take the sizes that `kl_lpm` gives them. Eight of the nine were timed (the
-change engine by part), and all eight meet 2.78 ns. The record agent was not. Before the staged payload write the write-slot scheduler had the least margin (179,749 cells, +53.4 ps): its worst data paths started at the slot
+The update-side units take the sizes that `kl_lpm` gives them. All nine were timed (the change
+engine by part), and all meet 2.78 ns. Before the staged payload write the write-slot scheduler had the least margin (179,749 cells, +53.4 ps): its worst data paths started at the slot
 number input (`i_slot[0]`, a front-end register) and passed the slot arbitration and the SECDED
 write encoder to a lane's payload macro. Each lane now holds an accepted write in a stage register
 for a cycle and registers its slot hits one cycle ahead, so the arbitration ends at the stage
@@ -128,19 +128,18 @@ port multiplexer now takes its round robin from `kl_change_arbiter`. `make synth
 with that change gives 7,820 cells (4,019 before it), and its worst path runs from a port's valid
 input through the grant to the request output, with +1,105.6 ps.
 
-The record agent stopped in the flow's memory check before mapping, because flop arrays outside the
-RAM wrapper (its per-slot beat valid and dirty arrays, 32 rows of 256 bits) were inferred as
-memories over the 4,096-bit limit. It now keeps each slot's beat valid and dirty bits in a register
-of its own and passes that check. That run was stopped after 95 minutes in gate mapping, and
-`make synth-unit-record_agent` was started again on a shared machine and was stopped again in gate
-mapping (ABC) after about 100 minutes at about a third of a core, so the unit has no result after two
-runs. A count with the hierarchy
-kept (the script of `make synth-breakdown-slot_scheduler` with `kl_record_agent` as top and its
-sizes) gives 228,177 generic gates. 212,645 of them are the slot state (`kl_record_slots`): 16,384
-beat valid and dirty flops (32 slots of 256 beats), their next-state logic, and the multiplexers
-that select a slot's row or one beat for the execute stage, fills, accesses, drops and the
-write-back scan (129,476 multiplexers). The cache RAM with its codecs, the execute stage, reader,
-writer and client arbiter are 15,532 gates together.
+The record agent did not finish gate mapping in two earlier runs of 95 and about 100 minutes,
+because 212,645 of its 228,177 generic gates were the per-beat valid and dirty registers of its 32
+slots and their multiplexers. Those bits are now kept in the beat-state RAM (five
+`fakeram_512x8` macros beside the cache RAM's sixteen `fakeram7_2048x39`) behind a cache of 16
+lines. `make synth-unit-record_agent` with that change took 52 minutes of flow synthesis on a
+heavily loaded shared machine and gives 63,278 cells and 21 macros. Its worst data path runs from
+the head of the write-back order queue (`u_writer.order_head_r[0]`) through the write-back beat's
+line lookup and state update to the write data of a beat-state RAM macro, with +478.5 ps. The worst
+input and output paths have +917.1 ps and +864.9 ps. An earlier run of this change was stopped in
+gate mapping, and the timing step of the next was ended from outside after its flow synthesis had
+finished, so the figures come from a third run of the target, which reused that netlist and ran
+only the timing step.
 
 The root publisher also stopped in the memory check, on the root builder's three-line output queue (5,216 bits as the flow counts it). That queue is now a packed shift
 register. The unit passes the memory check and `make synth-unit-root_publisher` maps it to 118,184
@@ -265,9 +264,9 @@ limit as units. The change engine is laid out as `make synth` runs it: one chang
 its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The
 root publisher (118,184 cells) is laid out one level down: the root builder logic (21,841 generic
 gates), each of the builder's two list RAM wrappers (17,539, one layout) and the root copy unit
-with its RAM (16,847) apart from the rest (16,923). The record agent cannot be split this way as
-it is written, because 212,645 of its 228,177 generic gates are in its slot state
-(`kl_record_slots`). Its layout needs that state divided into modules by groups of slots first.
+with its RAM (16,847) apart from the rest (16,923). The record agent (63,278 cells) now keeps its
+beat states in a RAM behind a 16-line cache, and the sizes of its parts have not been counted
+since.
 
 The unit layouts are timed against the port budgets, and the paths between them are bounded as
 above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage) may need to be split.
@@ -342,7 +341,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +143.6 ps (the change engine without its contexts), worst of the 8 of 9 units timed, the change engine by part; record agent not finished in two runs; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +143.6 ps (the change engine without its contexts), worst of the 9 units, the change engine by part; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 62 rows: 56 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 1 does not build | `make mutants` |
 
@@ -442,11 +441,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   changes 170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it
   on average. A rebuild holds it for the streamed read of its record's 192 position and child beats
   (446 cycles on average and up to 977, although the warm read had cached every beat) and for the
-  264-cycle expansion. The publisher takes 245 cycles on average (82 at least) from an edit to its
-  flip request, and the flip leaves at most 17 cycles after that request. Two flips therefore come
-  one write slot apart only when queued writes of its group hold the first flip in the scheduler
-  for most of the next job, which needs another VRF's edit ready at the publisher by then. Commits
-  and configurations run alone and cannot do it.
+  264-cycle expansion. The record agent now streams a span of cached beats at one beat per cycle
+  (192 cached beats in 198 cycles from acceptance to the last beat while three other clients read,
+  `make test` (`record_agent_1`)), and `cmd_flip_every_slot` has not been run again since. The
+  publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the
+  flip leaves at most 17 cycles after that request. Two flips therefore come one write slot apart
+  only when queued writes of its group hold the first flip in the scheduler for most of the next
+  job, which needs another VRF's edit ready at the publisher by then. Commits and configurations
+  run alone and cannot do it.
 - `txn_flip_every_slot` fails on seeds 1 and 2: commits of four VRFs pushed back to back (within
   68 to 95 cycles) never flip one write slot apart. Every one of the 64 commits flips its VRF
   exactly once, no VRF flips while its changes are staged, and every lookup (303,863 on seed 1,
@@ -461,6 +463,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   only while the rebuild list has room (four entries per drain job), and any further one stays
   poisoned, so its /16 keeps punting. A direct root whose entries were drained is never given up
   by its VRF before reset, because the entries are not cleared.
+- The record agent serves its beat states from a 16-line cache in front of the beat-state RAM. That
+  every request gets its line in bounded time, when more than 16 lines are wanted in turn, rests on
+  the unit testbench's random runs and on reading the design, with no proof. A read span of cached
+  beats keeps fills and write-back reads off the record cache RAM for up to 256 cycles. A
+  repeated write-back burst writes every cached beat of its span, clean ones included, and every
+  beat of a burst, strobed or not, takes a cycle of the record cache RAM's port. An event of the
+  beat-state RAM and one of the record cache RAM in the same cycle are reported as one, so the ECC
+  counters can then miss one.
 - A change context ignores the status of its record writes. The record agent no longer fails a
   write on a host error (it retries the beat's read and goes fatal after eight failures), so a
   write can fail only once the agent has stopped, but the context does not act on that either.
@@ -490,13 +500,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   places free. The limit counts changes rather than rewrites, so it also refuses changes that would
   have queued none. That it rules out a stall of the dispatcher's head rests on reading the design
   and on one directed test (`host_staged_limit`), with no formal proof.
-- Synthesis misses: the record agent did not finish gate mapping in two runs of 95 and about 100
-  minutes (212,645 of its 228,177 generic gates are the slot state of `kl_record_slots`), so it has
-  neither cells nor slack. The change engine does not finish as one run and is synthesized by part (eight contexts and the
-  rest). The write-slot scheduler's row is from before the scrubber write-back change. The write-slot
-  scheduler (189,192 cells), node allocator, root publisher (118,184) and the change engine's rest
-  (80,228) are over the 40,000-cell layout limit, and `make pnr` does not exist yet (see the layout
-  plan above).
+- Synthesis misses: the change engine does not finish as one run and is synthesized by part (eight
+  contexts and the rest). The write-slot scheduler's row is from before the scrubber write-back
+  change. The write-slot scheduler (189,192 cells), node allocator, root publisher (118,184), the
+  change engine's rest (80,228) and the record agent (63,278) are over the 40,000-cell layout
+  limit, and `make pnr` does not exist yet (see the layout plan above).
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
