@@ -390,7 +390,7 @@ module kl_record_agent
   // Cache ram port, round robin between fills, write-back reads and clients. A client streaming
   // cached beats keeps the port, so the read of a whole span is not stretched by the others.
   assign port_request[PORT_FILL] = fill_valid && fill_ready;
-  assign port_request[PORT_FLUSH] = access_valid && access_ready;
+  assign port_request[PORT_FLUSH] = access_valid && access_ready && access_send;
   assign port_request[PORT_CLIENT] = exec_request && exec_ready;
 
   assign port_ahead = port_request & ~((port_last_r << 1) - PORT_ONE);
@@ -479,8 +479,9 @@ module kl_record_agent
 
   // Write-back beats. The first attempt of a burst sends its dirty beats, and a repeated one
   // every cached beat, because the first attempt cleaned its dirty beats. Empty beats are made
-  // real on their way out.
-  assign flush_live  = access_valid && port_grant[PORT_FLUSH];
+  // real on their way out. A beat sent without strobes needs no ram cycle, so it does not wait
+  // for the port.
+  assign flush_live  = access_valid && access_ready && (!access_send || port_grant[PORT_FLUSH]);
   assign access_send = access_dirty || (access_retry && access_cached);
   assign access_zero = !access_cached;
 
@@ -735,7 +736,7 @@ module kl_record_agent
 
   a_ram_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {exec_ram_read || exec_ram_write, fill_write, flush_live}
+      {exec_ram_read || exec_ram_write, fill_write, flush_live && access_send}
   ));
 
   a_flush_read_one_source :
