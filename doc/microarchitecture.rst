@@ -1319,7 +1319,8 @@ beats). A record is one aligned 4 KB page, so no burst crosses a 4 KB boundary o
 beats of an AXI4 INCR burst. Each beat's state is looked up when the write data channel needs the
 beat. A dirty beat is read from the cache and written with the strobes of its correctable words, an
 empty beat is written as zeros (in host memory and in the cache), and a clean or uncached beat is
-sent with all strobes low. A written beat becomes clean. A client may write a beat of the slot
+sent with all strobes low. A beat sent without strobes reads nothing, so it does not wait for the
+record cache RAM. A written beat becomes clean. A client may write a beat of the slot
 while its write-back runs, and the beat is then written again by a later write-back.
 
 A burst answered with SLVERR or DECERR is sent again. Its dirty beats became clean when they were

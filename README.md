@@ -527,10 +527,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   every request gets its line in bounded time, when more than 16 lines are wanted in turn, rests on
   the unit testbench's random runs and on reading the design, with no proof. A read span of cached
   beats keeps fills and write-back reads off the record cache RAM for up to 256 cycles. A
-  repeated write-back burst writes every cached beat of its span, clean ones included, and every
-  beat of a burst, strobed or not, takes a cycle of the record cache RAM's port. An event of the
-  beat-state RAM and one of the record cache RAM in the same cycle are reported as one, so the ECC
-  counters can then miss one.
+  repeated write-back burst reads every cached beat of its span from the record cache RAM, clean
+  ones included, and writes it to host memory again. An event of the beat-state RAM and one of the
+  record cache RAM in the same cycle are reported as one, so the ECC counters can then miss one.
 - A change context ignores the status of its record writes. The record agent no longer fails a
   write on a host error (it retries the beat's read and goes fatal after eight failures), so a
   write can fail only once the agent has stopped, but the context does not act on that either.
