@@ -139,7 +139,9 @@ line lookup and state update to the write data of a beat-state RAM macro, with +
 input and output paths have +917.1 ps and +864.9 ps. An earlier run of this change was stopped in
 gate mapping, and the timing step of the next was ended from outside after its flow synthesis had
 finished, so the figures come from a third run of the target, which reused that netlist and ran
-only the timing step.
+only the timing step. Since that run, a write-back beat sent without strobes no longer waits for
+the record cache RAM's port, which adds a term to the port's write-back request and grant, and the
+record agent has not been synthesized again.
 
 The root publisher also stopped in the memory check, on the root builder's three-line output queue (5,216 bits as the flow counts it). That queue is now a packed shift
 register. The unit passes the memory check and `make synth-unit-root_publisher` maps it to 118,184
