@@ -334,7 +334,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 977 (948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,042 (977 before the record agent's beat-state RAM, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
 | Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | not measured: the tests did not finish (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
@@ -532,6 +532,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   repeated write-back burst reads every cached beat of its span from the record cache RAM, clean
   ones included, and writes it to host memory again. An event of the beat-state RAM and one of the
   record cache RAM in the same cycle are reported as one, so the ECC counters can then miss one.
+- `cmd_burst` seed 1 takes 1,042 cycles per change with the record agent's beat-state RAM, against
+  977 before it. The burst draws its changes from the random stream that the lookup traffic and
+  the host-memory model also draw from, so the two runs did not apply the same changes (1,301 adds
+  against 1,284), and how much of the difference the record agent causes has not been measured.
 - A change context ignores the status of its record writes. The record agent no longer fails a
   write on a host error (it retries the beat's read and goes fatal after eight failures), so a
   write can fail only once the agent has stopped, but the context does not act on that either.
