@@ -440,6 +440,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   record and applied the edit, so while it waits for units to pass their grace period it holds the
   record's cache slot, the builder and its job slot, and stage-1 pointer updates of every context
   wait behind it. No test covers it.
+- `ecc_random` seed 1 fails at edge 475,138: a lookup of VRF 501 (199.175.50.214), admitted at
+  edge 475,094, punts with the ECC flag, but the scoreboard's walks of it read no uncorrectable
+  word. It was first seen with the record agent's beat-state RAM. The test's changes, injections
+  and lookups follow the design's timing, so a change in any unit's timing runs another sequence,
+  and a build with the earlier record agent and changed change contexts fails the same way at edge
+  552,302. The record agent is therefore not shown to be the cause. Whether the design or the
+  scoreboard's ECC window (below) is wrong has not been found.
 - The top-level scoreboard accepts either a correct answer or an ECC punt for a lookup whose walk at
   admission and at response disagree on whether it meets an uncorrectable word, because it does not
   use the read offsets of the pipeline. A design that ignored an error injected just before its
