@@ -27,6 +27,7 @@
 #define KL_LPM_CMD_OVERFLOW      0x078u
 #define KL_LPM_HOST_ERRORS       0x07Cu
 #define KL_LPM_FLIPS             0x080u
+#define KL_LPM_UNIT_LEAKS        0x084u
 #define KL_LPM_FREE_SELECT       0x090u
 #define KL_LPM_FREE_COUNT        0x094u
 #define KL_LPM_DEFERRED_COUNT    0x098u
@@ -82,6 +83,7 @@
 #define KL_LPM_MEM_ECMP_BOUNDARY      25u
 #define KL_LPM_MEM_NEXT_HOP           26u
 #define KL_LPM_MEM_COMMAND            27u
+#define KL_LPM_MEM_CHANGE_LIST        52u
 
 /* command word 0 */
 #define KL_LPM_CMD0_OPCODE_SHIFT 0u

@@ -56,6 +56,13 @@ module kl_change_context
     output logic o_builder_request,
     input  logic i_builder_grant,
 
+    // guard of a new /8 sub-record, against the other contexts
+    output logic                 o_sub_pending,
+    output logic                 o_top_window,
+    output logic [SUB_KEY_W-1:0] o_sub_key,
+    input  logic                 i_sub_busy,
+    input  logic                 i_window_busy,
+
     // cluster builder, driven while granted
     output logic                                            o_clear,
     output logic                                            o_position_valid,
@@ -146,7 +153,10 @@ module kl_change_context
     // errors in the unit lists, held until taken
     output logic       o_ecc_valid,
     input  logic       i_ecc_ready,
-    output ecc_event_t o_ecc
+    output ecc_event_t o_ecc,
+
+    // units left allocated because the word that names them was uncorrectable
+    output logic [RUN_COUNT_W-1:0] o_leak_count
 );
 
   // record jobs
@@ -164,6 +174,7 @@ module kl_change_context
   logic job_done;
   record_status_e job_status;
   logic job_failed;
+  logic job_stopped;
   logic beat_valid;
   logic [BEAT_W-1:0] beat_number;
   logic [BEAT_DATA_W-1:0] beat_data;
@@ -205,7 +216,8 @@ module kl_change_context
       .i_record_rsp_last  (i_record_rsp_last)
   );
 
-  assign job_failed = (job_status != RECORD_OK);
+  assign job_failed  = (job_status != RECORD_OK);
+  assign job_stopped = (job_status == RECORD_STOPPED);
 
   // level in progress
   logic level_start;
@@ -226,6 +238,7 @@ module kl_change_context
   status_e level_status;
   logic level_empty;
   node_ptr_t level_node;
+  logic [RUN_COUNT_W-1:0] level_leak_count;
   logic level_job_valid;
   logic [BEAT_W-1:0] level_job_beat;
   logic [BEAT_W-1:0] level_job_last;
@@ -253,6 +266,7 @@ module kl_change_context
   logic [UNIT_W-1:0] unlinked_unit;
   logic created_empty;
   logic unlinked_empty;
+  logic [1:0] list_dropped;
   logic free_level;
   logic free_unlinked;
   logic free_records;
@@ -295,11 +309,17 @@ module kl_change_context
       .o_job_keep_open         (job_keep_open),
       .i_job_done              (job_done),
       .i_job_failed            (job_failed),
+      .i_job_stopped           (job_stopped),
       .i_beat_valid            (beat_valid),
       .i_beat_data             (beat_data),
       .o_mutex_request         (o_mutex_request),
       .i_mutex_grant           (i_mutex_grant),
       .i_builder_grant         (i_builder_grant),
+      .o_sub_pending           (o_sub_pending),
+      .o_top_window            (o_top_window),
+      .o_sub_key               (o_sub_key),
+      .i_sub_busy              (i_sub_busy),
+      .i_window_busy           (i_window_busy),
       .o_level_start           (level_start),
       .o_level_stage           (level_stage),
       .o_level_bases           (level_bases),
@@ -377,6 +397,7 @@ module kl_change_context
       .i_unlinked_unit   (unlinked_unit),
       .o_created_empty   (created_empty),
       .o_unlinked_empty  (unlinked_empty),
+      .o_dropped         (list_dropped),
       .i_free_level      (free_level),
       .i_level_free_valid(level_free_valid),
       .i_level_free_class(level_free_class),
@@ -421,6 +442,7 @@ module kl_change_context
       .o_status             (level_status),
       .o_empty              (level_empty),
       .o_node               (level_node),
+      .o_leak_count         (level_leak_count),
       .o_job_valid          (level_job_valid),
       .o_job_beat           (level_job_beat),
       .o_job_last           (level_job_last),
@@ -510,6 +532,10 @@ module kl_change_context
       .i_ancestor_rsp_data  (i_ancestor_rsp_data),
       .i_ancestor_rsp_error (i_ancestor_rsp_error)
   );
+
+  // units that stay allocated
+  assign o_leak_count = level_leak_count + RUN_COUNT_W'(list_dropped[0]) +
+      RUN_COUNT_W'(list_dropped[1]);
 
   // assertions
 `ifndef SYNTHESIS

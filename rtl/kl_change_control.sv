@@ -43,6 +43,7 @@ module kl_change_control
     output logic                         o_job_keep_open,
     input  logic                         i_job_done,
     input  logic                         i_job_failed,
+    input  logic                         i_job_stopped,
     input  logic                         i_beat_valid,
     input  logic       [BEAT_DATA_W-1:0] i_beat_data,
 
@@ -50,6 +51,13 @@ module kl_change_control
     output logic o_mutex_request,
     input  logic i_mutex_grant,
     input  logic i_builder_grant,
+
+    // guard of a new /8 sub-record
+    output logic                 o_sub_pending,
+    output logic                 o_top_window,
+    output logic [SUB_KEY_W-1:0] o_sub_key,
+    input  logic                 i_sub_busy,
+    input  logic                 i_window_busy,
 
     // node builder of the current level
     output logic                             o_level_start,
@@ -136,6 +144,9 @@ module kl_change_control
     ST_FREE_UNLINKED,
     ST_FREE_RECORDS,
     ST_FAIL_FREE,
+    ST_UNLINK,
+    ST_UNLINK_WAIT,
+    ST_FAIL_RECORD,
     ST_RETURN,
     ST_DONE
   } state_e;
@@ -266,6 +277,11 @@ module kl_change_control
   logic walk_job_keep_open;
   logic walk_alloc;
   logic walk_created_push;
+  logic walk_settle;
+  logic walk_unlink_done;
+  logic walk_unlink_ok;
+
+  assign walk_settle = (state_r == ST_EDIT_WAIT) && i_edit_done && (i_edit_status == STATUS_OK);
 
   kl_change_walk u_walk (
       .i_clk            (i_clk),
@@ -300,7 +316,16 @@ module kl_change_control
       .i_unit_valid     (i_unit_valid[CLASS_RECORD]),
       .i_unit           (i_unit[CLASS_RECORD]),
       .o_alloc          (walk_alloc),
-      .o_created_push   (walk_created_push)
+      .o_created_push   (walk_created_push),
+      .i_settle         (walk_settle),
+      .i_unlink         (state_r == ST_UNLINK),
+      .o_unlink_done    (walk_unlink_done),
+      .o_unlink_ok      (walk_unlink_ok),
+      .o_sub_pending    (o_sub_pending),
+      .o_top_window     (o_top_window),
+      .o_sub_key        (o_sub_key),
+      .i_sub_busy       (i_sub_busy),
+      .i_window_busy    (i_window_busy)
   );
 
   // one node at a time, from the deepest level up
@@ -331,6 +356,11 @@ module kl_change_control
       o_level_header_valid = walk_header[level_r].present;
     end
   end
+
+  // a record access that the stopped agent refused ends the change with the fatal status
+  function automatic status_e failure(status_e status, logic stopped);
+    return ((status == STATUS_HOST_MEMORY) && stopped) ? STATUS_FATAL : status;
+  endfunction
 
   // state machine
   logic alloc_now;
@@ -409,7 +439,7 @@ module kl_change_control
       ST_WALK_WAIT: begin
         if (walk_done) begin
           if (walk_status != STATUS_OK) begin
-            status_nxt = walk_status;
+            status_nxt = failure(walk_status, i_job_stopped);
             state_nxt  = ST_FAIL_FREE;
           end else if (root_level) begin
             state_nxt = ST_EDIT;
@@ -430,7 +460,7 @@ module kl_change_control
           empty_nxt[level_r] = i_level_empty;
           level_nxt = level_r - 1'b1;
           if (i_level_status != STATUS_OK) begin
-            status_nxt = i_level_status;
+            status_nxt = failure(i_level_status, i_job_stopped);
             state_nxt  = ST_FAIL_FREE;
           end else if (level_r == LEVEL_W'(1)) begin
             state_nxt = ST_EDIT;
@@ -478,7 +508,12 @@ module kl_change_control
         end
       end
       ST_WRITE_WAIT: begin
-        if (i_job_done) begin
+        if (i_job_done && i_job_failed) begin
+          // A write fails only once the record agent has stopped, so the change stays published
+          // with its records behind it. The writes end here and no record number is freed.
+          status_nxt = STATUS_FATAL;
+          state_nxt  = ST_FREE_UNLINKED;
+        end else if (i_job_done) begin
           write_step_nxt = write_step_r + 1'b1;
           if (write_step_r == 2'd3) level_nxt = level_r - 1'b1;
           if (write_last) begin
@@ -492,7 +527,9 @@ module kl_change_control
 
       // unlinked units wait for the grace period, or for the commit when staged
       ST_FREE_UNLINKED: begin
-        if (i_unlinked_empty) state_nxt = root_level ? ST_RETURN : ST_FREE_RECORDS;
+        if (i_unlinked_empty) begin
+          state_nxt = (root_level || (status_r != STATUS_OK)) ? ST_RETURN : ST_FREE_RECORDS;
+        end
       end
       ST_FREE_RECORDS: begin
         if (!record_free || i_free_ready) begin
@@ -501,9 +538,20 @@ module kl_change_control
         end
       end
 
-      // a failed change gives back what it built, which nothing can reach
+      // a failed change gives back what it built, which nothing can reach, and a new sub-record
+      // once it is unlinked
       ST_FAIL_FREE: begin
-        if (i_created_empty) state_nxt = ST_RETURN;
+        if (i_created_empty) state_nxt = walk_record_new[0] ? ST_UNLINK : ST_RETURN;
+      end
+      ST_UNLINK: state_nxt = ST_UNLINK_WAIT;
+      ST_UNLINK_WAIT: begin
+        if (walk_unlink_done) begin
+          level_nxt = '0;
+          state_nxt = walk_unlink_ok ? ST_FAIL_RECORD : ST_RETURN;
+        end
+      end
+      ST_FAIL_RECORD: begin
+        if (i_free_ready) state_nxt = ST_RETURN;
       end
 
       ST_RETURN: begin
@@ -524,8 +572,8 @@ module kl_change_control
       default: state_nxt = ST_IDLE;
     endcase
 
-    // the walk reads records and takes record numbers for missing ones
-    if (state_r == ST_WALK_WAIT) begin
+    // the walk reads records and takes record numbers for missing ones, or unlinks a sub-record
+    if ((state_r == ST_WALK_WAIT) || (state_r == ST_UNLINK_WAIT)) begin
       o_job_valid = walk_job_valid;
       o_job_op = walk_job_op;
       o_job_record = walk_job_record;
@@ -585,9 +633,9 @@ module kl_change_control
   assign o_lists_clear = (state_r == ST_IDLE);
   assign o_free_level = (state_r == ST_LV_WAIT);
   assign o_free_unlinked = (state_r == ST_FREE_UNLINKED);
-  assign o_free_records = (state_r == ST_FREE_RECORDS);
+  assign o_free_records = (state_r == ST_FREE_RECORDS) || (state_r == ST_FAIL_RECORD);
   assign o_free_created = (state_r == ST_FAIL_FREE);
-  assign o_record_free = record_free;
+  assign o_record_free = record_free || (state_r == ST_FAIL_RECORD);
   assign o_record_unit = UNIT_W'(walk_record[level_r] - RECORD_W'(FIRST_ALLOC_RECORD));
 
   always_ff @(posedge i_clk) begin

@@ -107,7 +107,10 @@ module kl_change_engine
     output logic                                  o_free_deferred,
 
     // memory errors in the builder's memories and the unit lists
-    output ecc_event_t o_ecc
+    output ecc_event_t o_ecc,
+
+    // units left allocated by the contexts, per cycle
+    output logic [kl_change_pkg::LEAK_COUNT_W-1:0] o_unit_leaks
 );
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1);
@@ -214,6 +217,12 @@ module kl_change_engine
   logic [CONTEXTS-1:0] list_ecc_valid;
   logic [CONTEXTS-1:0] list_ecc_grant;
   ecc_event_t [CONTEXTS-1:0] list_ecc;
+  logic [CONTEXTS-1:0][RUN_COUNT_W-1:0] leak_count;
+  logic [CONTEXTS-1:0] sub_pending;
+  logic [CONTEXTS-1:0] top_window;
+  logic [CONTEXTS-1:0][kl_change_pkg::SUB_KEY_W-1:0] sub_key;
+  logic [CONTEXTS-1:0] sub_busy;
+  logic [CONTEXTS-1:0] window_busy;
 
   // arbitration of the shared resources
   logic builder_owned;
@@ -438,6 +447,11 @@ module kl_change_engine
         .i_mutex_grant(mutex_grant[c]),
         .o_builder_request(builder_request[c]),
         .i_builder_grant(builder_grant[c]),
+        .o_sub_pending(sub_pending[c]),
+        .o_top_window(top_window[c]),
+        .o_sub_key(sub_key[c]),
+        .i_sub_busy(sub_busy[c]),
+        .i_window_busy(window_busy[c]),
         .o_clear(clear[c]),
         .o_position_valid(position_valid[c]),
         .o_position_beat(position_beat[c]),
@@ -522,7 +536,8 @@ module kl_change_engine
         .o_free_deferred(free_deferred[c]),
         .o_ecc_valid(list_ecc_valid[c]),
         .i_ecc_ready(list_ecc_grant[c]),
-        .o_ecc(list_ecc[c])
+        .o_ecc(list_ecc[c]),
+        .o_leak_count(leak_count[c])
     );
 
     assign start[c] = i_change_valid && o_change_ready && (i_change_context == CONTEXT_W'(c));
@@ -687,6 +702,38 @@ module kl_change_engine
       o_ecc = list_ecc[list_ecc_index];
     end
   end
+
+  // a new /8 sub-record holds back the other changes of its /8 until it settles
+  always_comb begin
+    sub_busy = '0;
+    window_busy = '0;
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      for (int unsigned d = 0; d < CONTEXTS; d++) begin
+        if ((c != d) && (sub_key[c] == sub_key[d])) begin
+          if (sub_pending[d]) sub_busy[c] = 1'b1;
+          if (top_window[d]) window_busy[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // leaks of every context, summed for the counter
+  localparam int unsigned LEAK_COUNT_W = kl_change_pkg::LEAK_COUNT_W;
+
+  logic [LEAK_COUNT_W-1:0] leak_sum;
+  logic [LEAK_COUNT_W-1:0] unit_leaks_r;
+
+  always_comb begin
+    leak_sum = '0;
+    for (int unsigned c = 0; c < CONTEXTS; c++) leak_sum = leak_sum + LEAK_COUNT_W'(leak_count[c]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) unit_leaks_r <= '0;
+    else unit_leaks_r <= leak_sum;
+  end
+
+  assign o_unit_leaks = unit_leaks_r;
 
   // assertions
 `ifndef SYNTHESIS

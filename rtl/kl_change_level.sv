@@ -30,6 +30,7 @@ module kl_change_level
     output status_e                          o_status,
     output logic                             o_empty,
     output node_ptr_t                        o_node,
+    output logic           [RUN_COUNT_W-1:0] o_leak_count,
 
     // reads of the node's record
     output logic                   o_job_valid,
@@ -181,6 +182,7 @@ module kl_change_level
       .o_empty              (o_empty),
       .o_node               (o_node),
       .o_new_run            (o_emit_run_line),
+      .o_leak_count         (o_leak_count),
       .o_rebuild_start      (rebuild_start),
       .o_format             (format),
       .i_rebuild_done       (rebuild_done),

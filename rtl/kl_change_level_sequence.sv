@@ -8,7 +8,8 @@ module kl_change_level_sequence
     localparam int unsigned QUARTERS = 4,
     localparam int unsigned ITEMS = ENTRIES_PER_LINE + 1,
     localparam int unsigned ITEM_W = $clog2(ITEMS),
-    localparam int unsigned KIND_W = $clog2(STAGE_CLASSES)
+    localparam int unsigned KIND_W = $clog2(STAGE_CLASSES),
+    localparam int unsigned RUN_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,6 +27,7 @@ module kl_change_level_sequence
     output logic                                            o_empty,
     output node_ptr_t                                       o_node,
     output logic         [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_new_run,
+    output logic         [     RUN_COUNT_W-1:0]             o_leak_count,
 
     // rebuild from the record
     output logic                      o_rebuild_start,
@@ -156,8 +158,6 @@ module kl_change_level_sequence
   logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] old_run_nxt;
   logic [ENTRIES_PER_LINE-1:0] old_run_valid_r;
   logic [ENTRIES_PER_LINE-1:0] old_run_valid_nxt;
-  logic old_fence_error_r;
-  logic old_fence_error_nxt;
   logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] new_run_r;
   logic [ENTRIES_PER_LINE-1:0][LINE_W-1:0] new_run_nxt;
   logic [ENTRIES_PER_LINE-1:0] new_run_valid_r;
@@ -192,6 +192,48 @@ module kl_change_level_sequence
   logic unused_fence;
 
   assign unused_fence = ^{response_fence.reserved, response_fence.header, i_old.reserved};
+
+  // fence entries that lie in words read uncorrectable
+  function automatic logic [QUARTERS-1:0] entry_words(int unsigned entry);
+    logic [QUARTERS-1:0] words;
+    words = '0;
+    words[(entry*WALK_FENCE_ENTRY_W)/FENCE_QUARTER_W] = 1'b1;
+    words[(entry*WALK_FENCE_ENTRY_W+WALK_FENCE_ENTRY_W-1)/FENCE_QUARTER_W] = 1'b1;
+    return words;
+  endfunction
+
+  logic [ENTRIES_PER_LINE-1:0] fence_clean;
+  logic [ENTRIES_PER_LINE-1:0] fence_lost;
+  logic [RUN_COUNT_W-1:0] lost_count;
+
+  // Run lines fill the entries from entry 0, so an entry after a clean unused one is unused too.
+  // Every other entry in a damaged word may name a run line that is not known any more.
+  always_comb begin
+    logic unused_before;
+    unused_before = 1'b0;
+    lost_count = '0;
+    for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+      fence_clean[j] = (i_ancestor_rsp_error & entry_words(j)) == '0;
+      fence_lost[j]  = !fence_clean[j] && !unused_before;
+      if (fence_clean[j] && !response_fence.entry[j].valid) unused_before = 1'b1;
+      lost_count = lost_count + RUN_COUNT_W'(fence_lost[j]);
+    end
+  end
+
+  logic [RUN_COUNT_W-1:0] leak_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leak_count_r <= '0;
+    end else begin
+      leak_count_r <= '0;
+      if ((state_r == ST_LV_OLD_WAIT) && i_ancestor_rsp_valid && old_fence) begin
+        leak_count_r <= lost_count;
+      end
+    end
+  end
+
+  assign o_leak_count = leak_count_r;
 
   // units of the node built here, node first
   logic [KIND_W-1:0] item_kind;
@@ -305,7 +347,6 @@ module kl_change_level_sequence
     buffer_error_nxt = buffer_error_r;
     old_run_nxt = old_run_r;
     old_run_valid_nxt = old_run_valid_r;
-    old_fence_error_nxt = old_fence_error_r;
     new_run_nxt = new_run_r;
     new_run_valid_nxt = new_run_valid_r;
     new_run_leaf_nxt = new_run_leaf_r;
@@ -336,7 +377,6 @@ module kl_change_level_sequence
           new_run_valid_nxt = '0;
           new_run_leaf_nxt = '0;
           old_run_valid_nxt = '0;
-          old_fence_error_nxt = 1'b0;
           empty_nxt = 1'b0;
           node_nxt = '0;
           item_nxt = '0;
@@ -351,12 +391,11 @@ module kl_change_level_sequence
           buffer_nxt = i_ancestor_rsp_data;
           buffer_error_nxt = i_ancestor_rsp_error;
           if (old_fence) begin
-            // run lines of a damaged fence line are unknown, so they stay allocated
-            old_fence_error_nxt = (i_ancestor_rsp_error != '0);
+            // a damaged fence line is not copied, and only its clean entries are unlinked
             if (i_ancestor_rsp_error != '0) rebuild_nxt = 1'b1;
             for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
               old_run_nxt[j] = response_fence.entry[j].line;
-              old_run_valid_nxt[j] = response_fence.entry[j].valid && (i_ancestor_rsp_error == '0);
+              old_run_valid_nxt[j] = response_fence.entry[j].valid && fence_clean[j];
             end
           end
           item_nxt  = '0;
@@ -554,7 +593,6 @@ module kl_change_level_sequence
     buffer_error_r <= buffer_error_nxt;
     old_run_r <= old_run_nxt;
     old_run_valid_r <= old_run_valid_nxt;
-    old_fence_error_r <= old_fence_error_nxt;
     new_run_r <= new_run_nxt;
     new_run_valid_r <= new_run_valid_nxt;
     new_run_leaf_r <= new_run_leaf_nxt;

@@ -20,6 +20,7 @@ module kl_change_lists
     input  logic [ UNIT_W-1:0] i_unlinked_unit,
     output logic               o_created_empty,
     output logic               o_unlinked_empty,
+    output logic [        1:0] o_dropped,
 
     // free sources, one at a time
     input logic               i_free_level,
@@ -54,6 +55,7 @@ module kl_change_lists
   logic created_head_valid;
   logic [CLASS_W-1:0] created_class;
   logic [UNIT_W-1:0] created_unit;
+  logic created_drop;
   logic created_ecc_valid;
   logic created_ecc_ready;
   logic created_ecc_corrected;
@@ -64,6 +66,7 @@ module kl_change_lists
   logic unlinked_head_valid;
   logic [CLASS_W-1:0] unlinked_class;
   logic [UNIT_W-1:0] unlinked_unit;
+  logic unlinked_drop;
   logic unlinked_ecc_valid;
   logic unlinked_ecc_ready;
   logic unlinked_ecc_corrected;
@@ -86,6 +89,7 @@ module kl_change_lists
       .o_head_valid       (created_head_valid),
       .o_head_class       (created_class),
       .o_head_unit        (created_unit),
+      .o_drop             (created_drop),
       .o_ecc_valid        (created_ecc_valid),
       .i_ecc_ready        (created_ecc_ready),
       .o_ecc_corrected    (created_ecc_corrected),
@@ -109,6 +113,7 @@ module kl_change_lists
       .o_head_valid       (unlinked_head_valid),
       .o_head_class       (unlinked_class),
       .o_head_unit        (unlinked_unit),
+      .o_drop             (unlinked_drop),
       .o_ecc_valid        (unlinked_ecc_valid),
       .i_ecc_ready        (unlinked_ecc_ready),
       .o_ecc_corrected    (unlinked_ecc_corrected),
@@ -120,6 +125,9 @@ module kl_change_lists
   assign created_pop = i_free_created && !o_created_empty && created_head_valid && i_free_ready;
   assign unlinked_pop = i_free_unlinked && !o_unlinked_empty && unlinked_head_valid &&
       (i_staged ? i_chain_ready : i_free_ready);
+
+  // entries skipped as uncorrectable, whose units stay allocated
+  assign o_dropped = {unlinked_drop, created_drop};
 
   // list error events, the unlinked list first
   assign o_ecc_valid = unlinked_ecc_valid || created_ecc_valid;

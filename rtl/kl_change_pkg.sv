@@ -24,6 +24,12 @@ package kl_change_pkg;
   localparam int unsigned UNLINKED_DEPTH = MAX_LEVELS * LEVEL_UNITS;
   localparam int unsigned CREATED_DEPTH = MAX_LEVELS * LEVEL_UNITS + MAX_LEVELS + 1;
 
+  // a /8 sub-record is named by {vrf, family, first key byte}
+  localparam int unsigned SUB_KEY_W = VRF_W + 1 + STRIDE_BITS;
+
+  // units left allocated in one cycle: a fence line's entries and one entry of each list, per context
+  localparam int unsigned LEAK_COUNT_W = $clog2(CONTEXTS * (ENTRIES_PER_LINE + 2) + 1);
+
   // the helpers take whole words and structs and use some of their fields
   // verilator lint_off UNUSEDSIGNAL
 

@@ -22,6 +22,7 @@ module kl_change_unit_list
     output logic               o_head_valid,
     output logic [CLASS_W-1:0] o_head_class,
     output logic [ UNIT_W-1:0] o_head_unit,
+    output logic               o_drop,
 
     // an error event is held until it is taken
     output logic               o_ecc_valid,
@@ -84,6 +85,7 @@ module kl_change_unit_list
   assign drop = loaded_r && ram_uncorrectable;
   assign advance = (o_head_valid && i_pop) || drop;
   assign {o_head_class, o_head_unit} = ram_rdata;
+  assign o_drop = drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -96,10 +98,10 @@ module kl_change_unit_list
     end else begin
       if (i_push) tail_r <= step(tail_r);
       if (advance) head_r <= step(head_r);
-      count_r <= count_r + COUNT_W'(i_push) - COUNT_W'(advance);
+      count_r   <= count_r + COUNT_W'(i_push) - COUNT_W'(advance);
       pending_r <= read_issue;
-      loaded_r <= (loaded_r && !advance) || pending_r;
-      fresh_r <= pending_r;
+      loaded_r  <= (loaded_r && !advance) || pending_r;
+      fresh_r   <= pending_r;
     end
   end
 

@@ -44,7 +44,18 @@ module kl_change_walk
     input  logic              i_unit_valid,
     input  logic [UNIT_W-1:0] i_unit,
     output logic              o_alloc,
-    output logic              o_created_push
+    output logic              o_created_push,
+
+    // a /8 sub-record made by this change, until it is published or unlinked again
+    input  logic                 i_settle,
+    input  logic                 i_unlink,
+    output logic                 o_unlink_done,
+    output logic                 o_unlink_ok,
+    output logic                 o_sub_pending,
+    output logic                 o_top_window,
+    output logic [SUB_KEY_W-1:0] o_sub_key,
+    input  logic                 i_sub_busy,
+    input  logic                 i_window_busy
 );
 
   localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
@@ -68,7 +79,13 @@ module kl_change_walk
     ST_SEARCH,
     ST_SEARCH_WAIT,
     ST_DECIDE,
-    ST_DONE
+    ST_DONE,
+    ST_TOP_PAUSE,
+    ST_UNLINK_LOCK,
+    ST_UNLINK,
+    ST_UNLINK_WAIT,
+    ST_UNLINK_HOLD,
+    ST_UNLINK_DONE
   } state_e;
 
   // change geometry
@@ -131,6 +148,10 @@ module kl_change_walk
   logic [ROOT_LENGTH_W-1:0] leaf_length_nxt;
   logic [LEVEL_W-1:0] create_level_r;
   logic [LEVEL_W-1:0] create_level_nxt;
+  logic sub_pending_r;
+  logic sub_pending_nxt;
+  logic unlink_ok_r;
+  logic unlink_ok_nxt;
 
   logic [STRIDE_BITS-1:0] byte_here;
   logic [LEVEL_W-1:0] level_up;
@@ -229,6 +250,8 @@ module kl_change_walk
     leaf_result_nxt = leaf_result_r;
     leaf_length_nxt = leaf_length_r;
     create_level_nxt = create_level_r;
+    sub_pending_nxt = sub_pending_r && !i_settle;
+    unlink_ok_nxt = unlink_ok_r;
     level_end = 1'b0;
 
     job_valid = 1'b0;
@@ -258,6 +281,8 @@ module kl_change_walk
           leaf_length_nxt = '0;
           deepest_nxt = '0;
           state_nxt = ST_TOP;
+        end else if (i_unlink) begin
+          state_nxt = ST_UNLINK_LOCK;
         end
       end
 
@@ -292,6 +317,8 @@ module kl_change_walk
           end else if (change_r.length <= LENGTH_W'(STRIDE_BITS)) begin
             target_word_nxt = position_word_t'(beat_word(beat_data_r, target_position_r[1:0]));
             state_nxt = ST_DECIDE;
+          end else if (i_sub_busy) begin
+            state_nxt = ST_TOP_PAUSE;
           end else begin
             record_nxt[0] = top_child.record;
             level_nxt = '0;
@@ -326,6 +353,8 @@ module kl_change_walk
           if (job_failed) begin
             status_nxt = STATUS_HOST_MEMORY;
             state_nxt  = ST_DONE;
+          end else if (top_child.present && i_sub_busy) begin
+            state_nxt = ST_TOP_PAUSE;
           end else if (top_child.present) begin
             record_nxt[0] = top_child.record;
             level_nxt = '0;
@@ -345,6 +374,7 @@ module kl_change_walk
           record_valid_nxt[create_level_r] = 1'b1;
           // a cluster record stays unlinked until the change is published
           created_push = (create_level_r != '0);
+          sub_pending_nxt = sub_pending_r || (create_level_r == '0);
           state_nxt = ST_CREATE_INIT;
         end
       end
@@ -374,15 +404,16 @@ module kl_change_walk
           end
         end
       end
-      ST_CREATE_LINK: begin
+      // the top record's child record word, written to link a new sub-record or to unlink it
+      ST_CREATE_LINK, ST_UNLINK: begin
         job_valid = 1'b1;
         job_op = RECORD_WRITE;
         job_record = top_record;
         job_beat = CHILD_RECORD_BEAT + BEAT_W'(top_byte >> 2);
         job_last = job_beat;
-        job_data = word_data(top_byte[1:0], sub_word);
+        job_data = (state_r == ST_UNLINK) ? '0 : word_data(top_byte[1:0], sub_word);
         job_strobe = word_strobe(top_byte[1:0]);
-        state_nxt = ST_CREATE_LINK_WAIT;
+        state_nxt = (state_r == ST_UNLINK) ? ST_UNLINK_WAIT : ST_CREATE_LINK_WAIT;
       end
       ST_CREATE_LINK_WAIT: begin
         if (job_done) begin
@@ -523,19 +554,47 @@ module kl_change_walk
 
       ST_DONE: state_nxt = ST_IDLE;
 
+      // another change's new sub-record of this /8 may be unlinked again, so the top record is
+      // read once more after that change has settled
+      ST_TOP_PAUSE: begin
+        if (!i_sub_busy) state_nxt = ST_TOP;
+      end
+
+      // A failed change unlinks the sub-record it made. The other changes of the /8 wait in
+      // ST_TOP_PAUSE meanwhile, and the sub-record stays pending until no change of the /8 is
+      // between its top-record read and its check, so that none enters the unlinked record.
+      ST_UNLINK_LOCK: begin
+        if (i_mutex_grant && !i_window_busy) state_nxt = ST_UNLINK;
+      end
+      ST_UNLINK_WAIT: begin
+        if (job_done) begin
+          unlink_ok_nxt = !job_failed;
+          state_nxt = ST_UNLINK_HOLD;
+        end
+      end
+      ST_UNLINK_HOLD: begin
+        if (!i_window_busy) begin
+          sub_pending_nxt = 1'b0;
+          state_nxt = ST_UNLINK_DONE;
+        end
+      end
+      ST_UNLINK_DONE: state_nxt = ST_IDLE;
+
       default: state_nxt = ST_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ST_IDLE;
+      state_r <= ST_IDLE;
       status_r <= STATUS_OK;
-      level_r  <= '0;
+      level_r <= '0;
+      sub_pending_r <= 1'b0;
     end else begin
-      state_r  <= state_nxt;
+      state_r <= state_nxt;
       status_r <= status_nxt;
-      level_r  <= level_nxt;
+      level_r <= level_nxt;
+      sub_pending_r <= sub_pending_nxt;
     end
   end
 
@@ -556,6 +615,7 @@ module kl_change_walk
     leaf_result_r <= leaf_result_nxt;
     leaf_length_r <= leaf_length_nxt;
     create_level_r <= create_level_nxt;
+    unlink_ok_r <= unlink_ok_nxt;
   end
 
   // outputs
@@ -584,7 +644,17 @@ module kl_change_walk
   assign o_mutex_request = (state_r == ST_CREATE_LOCK) || (state_r == ST_CREATE_CHECK) ||
       (state_r == ST_CREATE_CHECK_WAIT) || (state_r == ST_CREATE_ALLOC) ||
       (state_r == ST_CREATE_INIT) || (state_r == ST_CREATE_INIT_WAIT) ||
-      (state_r == ST_CREATE_LINK) || (state_r == ST_CREATE_LINK_WAIT);
+      (state_r == ST_CREATE_LINK) || (state_r == ST_CREATE_LINK_WAIT) ||
+      (state_r == ST_UNLINK_LOCK) || (state_r == ST_UNLINK) || (state_r == ST_UNLINK_WAIT) ||
+      (state_r == ST_UNLINK_HOLD);
+
+  // sub-record guard, by {vrf, family, first key byte}
+  assign o_unlink_done = (state_r == ST_UNLINK_DONE);
+  assign o_unlink_ok = unlink_ok_r;
+  assign o_sub_pending = sub_pending_r;
+  assign o_top_window = ((state_r == ST_TOP) || (state_r == ST_TOP_WAIT)) &&
+      (change_r.length > LENGTH_W'(STRIDE_BITS));
+  assign o_sub_key = {change_r.vrf, change_r.family, top_byte};
 
   // assertions
 `ifndef SYNTHESIS
@@ -602,6 +672,12 @@ module kl_change_walk
   a_levels_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != ST_IDLE) && !root_level |-> (target_level <= max_level));
+
+  a_unlink_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unlink |-> (state_r == ST_IDLE));
+
+  a_unlink_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unlink |-> sub_pending_r);
 
   a_walk_found_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@ module kl_csr
   import kl_pkg::*;
 #(
     parameter int unsigned NUM_ECC_SOURCES = 1,
+    parameter int unsigned LEAK_W = 8,
     parameter bit BUILD_B = 1'b0
 ) (
     input logic i_clk,
@@ -50,6 +51,7 @@ module kl_csr
     input ecc_event_t [NUM_ECC_SOURCES-1:0] i_ecc,
     input logic                             i_host_error,
     input logic                             i_flip,
+    input logic       [         LEAK_W-1:0] i_unit_leaks,
 
     // configuration
     output logic [ 7:0] o_free_select,
@@ -89,6 +91,7 @@ module kl_csr
   localparam logic [AXIL_ADDR_W-1:0] REG_CMD_OVERFLOW = 12'h078;
   localparam logic [AXIL_ADDR_W-1:0] REG_HOST_ERRORS = 12'h07C;
   localparam logic [AXIL_ADDR_W-1:0] REG_FLIPS = 12'h080;
+  localparam logic [AXIL_ADDR_W-1:0] REG_UNIT_LEAKS = 12'h084;
   localparam logic [AXIL_ADDR_W-1:0] REG_FREE_SELECT = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_FREE_COUNT = 12'h094;
   localparam logic [AXIL_ADDR_W-1:0] REG_DEFERRED_COUNT = 12'h098;
@@ -119,7 +122,7 @@ module kl_csr
   localparam int unsigned FREE_SELECT_W = 8;
 
   // event counters
-  localparam int unsigned NUM_COUNTERS = 7;
+  localparam int unsigned NUM_COUNTERS = 8;
   localparam int unsigned COUNT_ECC_CORRECTED = 0;
   localparam int unsigned COUNT_ECC_UNCORRECTABLE = 1;
   localparam int unsigned COUNT_CMD_ACCEPTED = 2;
@@ -127,6 +130,7 @@ module kl_csr
   localparam int unsigned COUNT_CMD_OVERFLOW = 4;
   localparam int unsigned COUNT_HOST_ERRORS = 5;
   localparam int unsigned COUNT_FLIPS = 6;
+  localparam int unsigned COUNT_UNIT_LEAKS = 7;
   localparam logic [AXIL_ADDR_W-1:0] COUNTER_ADDR[NUM_COUNTERS] = '{
       REG_ECC_CORRECTED,
       REG_ECC_UNCORRECTABLE,
@@ -134,13 +138,15 @@ module kl_csr
       REG_CMD_FAILED,
       REG_CMD_OVERFLOW,
       REG_HOST_ERRORS,
-      REG_FLIPS
+      REG_FLIPS,
+      REG_UNIT_LEAKS
   };
 
   // the command ram reports as the last ecc source
   localparam int unsigned ECC_SOURCES = NUM_ECC_SOURCES + 1;
   localparam int unsigned ECC_COMMAND = NUM_ECC_SOURCES;
   localparam int unsigned INCREMENT_W = $clog2(ECC_SOURCES + 1);
+  localparam int unsigned STEP_W = (INCREMENT_W > LEAK_W) ? INCREMENT_W : LEAK_W;
 
   function automatic logic command_word_hit(input logic [AXIL_ADDR_W-1:0] addr);
     return (addr & ~WORD_SELECT_MASK) == REG_CMD_WORD0;
@@ -152,7 +158,7 @@ module kl_csr
           REG_RECORD_BASE_LO, REG_RECORD_BASE_HI, REG_CMD_PUSH, REG_CMD_FREE, REG_CPL_WORD0,
           REG_CPL_WORD1, REG_CPL_POP, REG_CPL_COUNT, REG_ECC_CORRECTED, REG_ECC_UNCORRECTABLE,
           REG_ECC_LAST, REG_CMD_ACCEPTED, REG_CMD_FAILED, REG_CMD_OVERFLOW, REG_HOST_ERRORS,
-          REG_FLIPS, REG_FREE_SELECT, REG_FREE_COUNT, REG_DEFERRED_COUNT:
+          REG_FLIPS, REG_UNIT_LEAKS, REG_FREE_SELECT, REG_FREE_COUNT, REG_DEFERRED_COUNT:
       return 1'b1;
       default: return command_word_hit(addr);
     endcase
@@ -245,7 +251,7 @@ module kl_csr
   logic                                     failed_event_r;
   logic                                     host_error_event_r;
   logic                                     flip_event_r;
-  logic        [           INCREMENT_W-1:0] counter_increment     [NUM_COUNTERS];
+  logic        [                STEP_W-1:0] counter_increment     [NUM_COUNTERS];
   logic        [                 REG_W-1:0] counter_r             [NUM_COUNTERS];
   logic        [                 REG_W-1:0] counter_nxt           [NUM_COUNTERS];
 
@@ -439,13 +445,14 @@ module kl_csr
   // saturating counters, a write clears before the same cycle's events count
   always_comb begin
     for (int unsigned i = 0; i < NUM_COUNTERS; i++) counter_increment[i] = '0;
-    counter_increment[COUNT_ECC_CORRECTED] = corrected_count_r;
-    counter_increment[COUNT_ECC_UNCORRECTABLE] = uncorrectable_count_r;
-    counter_increment[COUNT_CMD_ACCEPTED] = INCREMENT_W'(accepted_event_r);
-    counter_increment[COUNT_CMD_FAILED] = INCREMENT_W'(failed_event_r);
-    counter_increment[COUNT_CMD_OVERFLOW] = INCREMENT_W'(overflow);
-    counter_increment[COUNT_HOST_ERRORS] = INCREMENT_W'(host_error_event_r);
-    counter_increment[COUNT_FLIPS] = INCREMENT_W'(flip_event_r);
+    counter_increment[COUNT_ECC_CORRECTED] = STEP_W'(corrected_count_r);
+    counter_increment[COUNT_ECC_UNCORRECTABLE] = STEP_W'(uncorrectable_count_r);
+    counter_increment[COUNT_CMD_ACCEPTED] = STEP_W'(accepted_event_r);
+    counter_increment[COUNT_CMD_FAILED] = STEP_W'(failed_event_r);
+    counter_increment[COUNT_CMD_OVERFLOW] = STEP_W'(overflow);
+    counter_increment[COUNT_HOST_ERRORS] = STEP_W'(host_error_event_r);
+    counter_increment[COUNT_FLIPS] = STEP_W'(flip_event_r);
+    counter_increment[COUNT_UNIT_LEAKS] = STEP_W'(i_unit_leaks);
   end
 
   always_comb begin
@@ -493,6 +500,7 @@ module kl_csr
       REG_CMD_OVERFLOW: read_data = counter_r[COUNT_CMD_OVERFLOW];
       REG_HOST_ERRORS: read_data = counter_r[COUNT_HOST_ERRORS];
       REG_FLIPS: read_data = counter_r[COUNT_FLIPS];
+      REG_UNIT_LEAKS: read_data = counter_r[COUNT_UNIT_LEAKS];
       REG_FREE_SELECT: read_data[FREE_SELECT_W-1:0] = free_select_r;
       REG_FREE_COUNT: read_data = i_free_count;
       REG_DEFERRED_COUNT: read_data = i_deferred_count;

@@ -185,6 +185,7 @@ module kl_lpm
   ecc_event_t [SLOT_LANES-1:0] slot_ecc;
   ecc_event_t record_ecc;
   ecc_event_t engine_ecc;
+  logic [kl_change_pkg::LEAK_COUNT_W-1:0] unit_leaks;
   ecc_event_t publisher_ecc;
   ecc_event_t alloc_ecc;
   ecc_event_t [NUM_ECC_SOURCES-1:0] ecc_events;
@@ -742,6 +743,7 @@ module kl_lpm
   // host control
   kl_csr #(
     .NUM_ECC_SOURCES(NUM_ECC_SOURCES),
+    .LEAK_W         (kl_change_pkg::LEAK_COUNT_W),
     .BUILD_B        (BUILD_B)
   ) u_csr (
     .i_clk              (i_clk),
@@ -782,6 +784,7 @@ module kl_lpm
     .i_ecc              (ecc_events),
     .i_host_error       (host_error),
     .i_flip             (flip_valid),
+    .i_unit_leaks       (unit_leaks),
     .o_free_select      (free_select),
     .i_free_count       (free_count),
     .i_deferred_count   (deferred_count),
@@ -905,7 +908,8 @@ module kl_lpm
     .o_free_class        (free_class[0]),
     .o_free_unit         (free_unit[0]),
     .o_free_deferred     (free_deferred[0]),
-    .o_ecc               (engine_ecc)
+    .o_ecc               (engine_ecc),
+    .o_unit_leaks        (unit_leaks)
   );
 
   // root publisher

@@ -72,6 +72,7 @@ interface kl_change_engine_if
   logic free_deferred;
 
   ecc_event_t ecc;
+  logic [kl_change_pkg::LEAK_COUNT_W-1:0] unit_leaks;
 
   // context of the reservation on the allocator port, from inside the engine
   logic [CONTEXT_W-1:0] reserve_context;

@@ -89,7 +89,8 @@ module kl_change_engine_tb;
       .o_free_class        (vif.free_class),
       .o_free_unit         (vif.free_unit),
       .o_free_deferred     (vif.free_deferred),
-      .o_ecc               (vif.ecc)
+      .o_ecc               (vif.ecc),
+      .o_unit_leaks        (vif.unit_leaks)
   );
 
   initial begin

@@ -1181,6 +1181,7 @@ package kl_change_engine_tb_pkg;
         ancestor_replies.push_back(reply);
       end
       if (vif.ancestor_rsp_valid) void'(ancestor_replies.pop_front());
+      if (vif.unit_leaks != 0) error("units reported leaked with no fence line or list error");
 
       // allocator
       if (vif.reserve_valid && vif.reserve_ready) begin

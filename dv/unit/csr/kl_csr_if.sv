@@ -50,6 +50,7 @@ interface kl_csr_if (
   ecc_event_t [ECC_SOURCES-1:0] ecc;
   logic host_error;
   logic flip;
+  logic [7:0] unit_leaks;
 
   // configuration
   logic [7:0] free_select;

@@ -32,11 +32,12 @@ package kl_csr_tb_pkg;
   localparam logic [11:0] A_CMD_OVERFLOW = 12'h078;
   localparam logic [11:0] A_HOST_ERRORS = 12'h07C;
   localparam logic [11:0] A_FLIPS = 12'h080;
+  localparam logic [11:0] A_UNIT_LEAKS = 12'h084;
   localparam logic [11:0] A_FREE_SELECT = 12'h090;
   localparam logic [11:0] A_FREE_COUNT = 12'h094;
   localparam logic [11:0] A_DEFERRED_COUNT = 12'h098;
 
-  localparam int unsigned NUM_MAPPED = 33;
+  localparam int unsigned NUM_MAPPED = 34;
   localparam logic [11:0] MAPPED[NUM_MAPPED] = '{
       A_ID,
       A_VERSION,
@@ -68,6 +69,7 @@ package kl_csr_tb_pkg;
       A_CMD_OVERFLOW,
       A_HOST_ERRORS,
       A_FLIPS,
+      A_UNIT_LEAKS,
       A_FREE_SELECT,
       A_FREE_COUNT,
       A_DEFERRED_COUNT
@@ -260,6 +262,7 @@ package kl_csr_tb_pkg;
     bit [31:0] cmd_overflow;
     bit [31:0] host_errors;
     bit [31:0] flips;
+    bit [31:0] unit_leaks;
     bit [31:0] free_count_base;
     bit [31:0] deferred_count_base;
     int cmd_level;
@@ -292,6 +295,7 @@ package kl_csr_tb_pkg;
       cmd_overflow = '0;
       host_errors = '0;
       flips = '0;
+      unit_leaks = '0;
       cmd_level = 0;
       expected_commands.delete();
       completions.delete();
@@ -353,6 +357,7 @@ package kl_csr_tb_pkg;
         A_CMD_OVERFLOW: data = cmd_overflow;
         A_HOST_ERRORS: data = host_errors;
         A_FLIPS: data = flips;
+        A_UNIT_LEAKS: data = unit_leaks;
         A_FREE_SELECT: data[7:0] = free_select;
         A_FREE_COUNT: data = free_count_base ^ {24'b0, free_select};
         A_DEFERRED_COUNT: data = deferred_count_base ^ {24'b0, free_select};
@@ -389,6 +394,7 @@ package kl_csr_tb_pkg;
         A_CMD_OVERFLOW: cmd_overflow = '0;
         A_HOST_ERRORS: host_errors = '0;
         A_FLIPS: flips = '0;
+        A_UNIT_LEAKS: unit_leaks = '0;
         A_FREE_SELECT: free_select = data[7:0];
         default: if (command_word_address(addr)) command_word[addr[4:2]] = data;
       endcase
@@ -427,6 +433,10 @@ package kl_csr_tb_pkg;
 
     function void flip();
       flips = saturating_add(flips, 1);
+    endfunction
+
+    function void leaks(input int unsigned count);
+      unit_leaks = saturating_add(unit_leaks, count);
     endfunction
 
     function void command_taken();

@@ -5,6 +5,8 @@
 _Static_assert(KL_LPM_CMD_WORD(7) == 0x03Cu, "last staging word");
 _Static_assert(KL_LPM_CMD_ADDRESS(3) == 7u, "address word holding bits 127:96");
 _Static_assert(KL_LPM_MEM_WALK_RUN(8) == 23u, "last walk memory");
+_Static_assert(KL_LPM_UNIT_LEAKS == KL_LPM_FLIPS + 4u, "leak counter after the flips");
+_Static_assert(KL_LPM_MEM_CHANGE_LIST == 52u, "change contexts' unit lists");
 
 int main(void)
 {

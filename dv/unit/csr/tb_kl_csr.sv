@@ -70,6 +70,7 @@ module tb_kl_csr;
       .i_ecc              (vif.ecc),
       .i_host_error       (vif.host_error),
       .i_flip             (vif.flip),
+      .i_unit_leaks       (vif.unit_leaks),
       .o_free_select      (vif.free_select),
       .i_free_count       (vif.free_count),
       .i_deferred_count   (vif.deferred_count),
@@ -127,6 +128,7 @@ module tb_kl_csr;
     vif.ecc = '0;
     vif.host_error = 1'b0;
     vif.flip = 1'b0;
+    vif.unit_leaks = '0;
   endfunction
 
   task automatic apply_reset(input int unsigned edges, input int unsigned length);
@@ -256,10 +258,12 @@ module tb_kl_csr;
       end
       vif.host_error = ($urandom_range(0, 99) < percent);
       vif.flip = ($urandom_range(0, 99) < percent);
+      vif.unit_leaks = ($urandom_range(0, 99) < percent) ? 8'($urandom_range(1, 144)) : '0;
       if (vif.rst_n) begin
         model.ecc_cycle(events);
         if (vif.host_error) model.host_error();
         if (vif.flip) model.flip();
+        model.leaks(vif.unit_leaks);
       end
     end
     @(negedge clk);
@@ -522,7 +526,7 @@ module tb_kl_csr;
     drive_events(300, 20);
     wait_cycles(6);
     foreach (MAPPED[i]) begin
-      if (MAPPED[i] >= A_ECC_CORRECTED && MAPPED[i] <= A_FLIPS) read_reg(MAPPED[i]);
+      if (MAPPED[i] >= A_ECC_CORRECTED && MAPPED[i] <= A_UNIT_LEAKS) read_reg(MAPPED[i]);
     end
     read_reg(A_IRQ_STATUS);
     check_outputs("ecc events");
@@ -549,7 +553,7 @@ module tb_kl_csr;
 
     // clear by a write of any value, except the log
     foreach (MAPPED[i]) begin
-      if ((MAPPED[i] >= A_ECC_CORRECTED) && (MAPPED[i] <= A_FLIPS)) begin
+      if ((MAPPED[i] >= A_ECC_CORRECTED) && (MAPPED[i] <= A_UNIT_LEAKS)) begin
         write_reg(MAPPED[i], $urandom);
         read_reg(MAPPED[i]);
       end
