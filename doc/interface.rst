@@ -328,7 +328,10 @@ constants (0011, 000, 0000, 0). A response of SLVERR or DECERR on a read fails t
 issued it, unless the read fetches a record beat that a record write only partly covers. Record
 writes follow a change that may already be published, so such a read is retried like a write. A
 write is retried too, and after eight failed attempts of one read or write the block stops
-accepting route changes with the fatal host-memory status, while lookups go on.
+accepting route changes with the fatal host-memory status, while lookups go on. Route changes in
+flight then complete with ``FATAL``. One that was already published when its record writes failed
+stays published, and the records no longer follow the tables, so the block must be reset and
+reloaded.
 
 .. list-table::
    :header-rows: 1
@@ -486,6 +489,14 @@ value and are cleared by a write of any value.
      - RC-W
      - 0
      - Descriptor bank flips published.
+   * - 0x084
+     - ``UNIT_LEAKS``
+     - RC-W
+     - 0
+     - Units that route changes left allocated because the word naming them read uncorrectable:
+       one for each unit-list entry skipped (memory 52), and for the fence line of a replaced node
+       each entry in an uncorrectable word, unless a clean entry before it is unused. The fence
+       count can exceed the run lines lost.
    * - 0x090
      - ``FREE_SELECT``
      - RW
@@ -733,7 +744,8 @@ Every command taken from the FIFO posts exactly one completion of two words.
        host-route changes in an open transaction.
    * - 0x8
      - ``FATAL``
-     - Route changes are stopped by a fatal status.
+     - Route changes are stopped by a fatal status. A route change published before its record
+       writes failed is in effect, any other had no effect.
    * - 0x9
      - ``ECC``
      - The command's FIFO entry had an uncorrectable error. The tag in the completion may be wrong.

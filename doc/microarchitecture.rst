@@ -1019,6 +1019,15 @@ Creating a sub-record reads and writes the top record's child record word under 
 all contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the
 change.
 
+A new /8 sub-record is pending until its change is published or staged. Every other change whose
+length is above 8 and whose {VRF, family, first key byte} names a pending sub-record waits after its
+top-record read until the sub-record settles, and then reads the top record again. A change that
+fails while its sub-record is pending unlinks it under the mutex by clearing the top record's child
+record word, and frees its record number. The sub-record stays pending until no change of the /8 is
+between its top-record read and that check, so no change enters an unlinked record. A failed add
+therefore leaves no empty sub-record linked. If the unlinking write fails, the record number stays
+allocated.
+
 For a length above 16 the context loads the target cluster into the cluster builder from its
 position words (with the changed word substituted) and child node words, and the header from the
 parent record's full-length position word at the cluster's address (none at stage 1). It emits the
@@ -1039,8 +1048,11 @@ Records are written only after the publisher reports the edit published or stage
 frees the lines it unlinked, deferred, or hands them to the transaction's chain when staged, and
 reports done. A failed change frees its new lines at once and writes no record. The record agent
 never fails a record write on a host-memory error, because it reads a partly written beat again until
-the read succeeds or the fatal host-memory status stops changes, so the records follow every
-published change.
+the read succeeds or the fatal host-memory status stops changes. A record write therefore fails only
+once the agent has stopped. The context then writes no further record of its change, frees the
+units it unlinked as above, keeps the record numbers that the change emptied (their parents may
+still name them) and completes with ``FATAL``, although the change is published. A record access
+that the stopped agent refuses before publication ends the change with ``FATAL`` and no effect.
 
 A context is built from a few parts. ``kl_change_control`` sequences the change and holds its
 reservation. ``kl_change_walk`` walks the records down to the target, and ``kl_change_level`` builds
@@ -1066,8 +1078,14 @@ copied unchanged. A copy that the builder answers with a rebuild, or a leaf line
 uncorrectable word, hands its new units to a rebuild of the node from its record. The rebuild takes
 one of these units whenever it needs a unit of the same class, allocates only when none is left,
 and frees the unused ones at once. A rebuild that must itself be repeated does the same, so a level
-never holds more than one node's units of a class. The run lines under a fence line that reads
-uncorrectable are not known, so they stay allocated.
+never holds more than one node's units of a class.
+
+The old fence line of a replaced node is read once, and a fence line with an uncorrectable word is
+rebuilt from the record rather than copied. Its entries that lie wholly in clean words are unlinked
+as usual. An entry that touches an uncorrectable word names a run line that is not known, so the
+run line stays allocated and the entry is counted in ``UNIT_LEAKS``. Run lines fill the entries
+from entry 0, so an entry after a clean unused entry is not counted. The count is therefore exact
+when a clean entry after the damaged word is in use, and an upper bound otherwise.
 
 .. list-table:: Reservation of one change
    :header-rows: 1
@@ -1094,8 +1112,8 @@ fence node with 16 run lines at each of 14 levels. The unlinked list therefore h
 (``UNLINKED_DEPTH``), and the created list 253 (``CREATED_DEPTH``), with room for the 15 record
 numbers of an add of a /128. A list is written while the change builds and read back one entry per
 three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated,
-and the error is reported with memory number 52 and line {context, list, entry} (list 1 for the
-unlinked units). The builder, the node port, the allocator's walk classes and the
+the error is reported with memory number 52 and line {context, list, entry} (list 1 for the
+unlinked units), and ``UNIT_LEAKS`` counts one. The builder, the node port, the allocator's walk classes and the
 mutex with the record class are each held by one context at a time, granted round robin.
 
 Root publisher

@@ -538,6 +538,18 @@ written since the last reset (or since the start) fails the test.
        drain's flip is awaited. Lookups of the entry are pushed throughout. After the drain the
        entry must decode clean and its lookups must forward by the model, as the requirements ask
        (the drain's rebuild from the records).
+   * - ``ecc_change_list``
+     - With the scrubber off, a modify of a /24 whose context is writing its records gets a
+       double-bit error in entry 0 of its unlinked list. ``ECC_UNCORRECTABLE`` is 1, ``ECC_LAST``
+       names memory 52 and line {context, 1, 0}, ``UNIT_LEAKS`` is 1, and the unit audit finds one
+       unit of the entry's class in use but held by no table. A single-bit error in the next
+       change's entry adds one to ``ECC_CORRECTED`` and leaks nothing.
+   * - ``ecc_fence_replace``
+     - With the scrubber off, a /16 with 60 /24s (a stage-1 fence node) gets a double-bit error in
+       word 0 of its fence line, and a modify rebuilds the node. ``ECC_UNCORRECTABLE`` is 1,
+       ``ECC_LAST`` names the fence line, ``UNIT_LEAKS`` equals the entries that touch word 0, and
+       the unit audit finds exactly their run lines in use but held by no table. No walk of the /16
+       meets an uncorrectable word afterwards.
    * - ``scrub_slots``
      - The same 150 route changes (one every 1,440 cycles), lookups and host-memory latencies, run
        from a reset with the scrubber off and again with it on. Both runs reseed the random
@@ -658,6 +670,20 @@ permanent and not removed.
        so that a retried write succeeds. A change may fail with ``HOST_MEMORY`` and must then have
        had no effect. At least one does, no more than the failed reads, and ``HOST_ERRORS`` counts
        at least the error bursts. 150 changes without errors follow.
+   * - ``cmd_record_write_fatal``
+     - Every host write fails from a random burst on, so the record agent stops. 240 adds of fresh
+       /24s under eight /16s that no other route uses complete ``OK`` or ``FATAL``, none
+       ``HOST_MEMORY``. ``STATUS`` bit 1 and ``IRQ_STATUS`` bit 2 are set. One walk of each
+       ``FATAL`` add decides whether it was published, the model takes that answer, and lookups are
+       checked against it. At least one ``FATAL`` add must be published (its record write failed)
+       and one not. Adds after the stop complete ``FATAL`` unpublished, and the unit audit at the
+       end finds no leak.
+   * - ``cmd_failed_add_subrecord``
+     - A compact root filled to 256 runs. A /24 and a /12 under new /8s, and then four /24s under
+       one new /8 pushed together, fail with ``CAPACITY``. Records in use return to their count,
+       and after the record agent has written its cache back, the top record in host memory links
+       none of the three /8s. With room made, four adds under another new /8 pushed together
+       succeed and take five records (one sub-record, four cluster records).
    * - ``cmd_direct_nested``
      - A direct-root VRF with 0/4, 10/8, 10.16/12 and longer routes: the /12 and then the /8
        deleted at once, before any drain, and added again, then deleted with 20,000 cycles between,
@@ -947,6 +973,15 @@ a cover point it requires was not reached.
    * - ``host.read_error``, ``host.write_error``
      - An error response given to a record read, a record write
      - ``cmd_host_error``
+   * - ``change.fatal_published``, ``change.fatal_unpublished``
+     - A ``FATAL`` route change found published, and one found not published
+     - ``cmd_record_write_fatal``
+   * - ``change.subrecord_shared``
+     - Concurrent adds under a new /8 that share one sub-record
+     - ``cmd_failed_add_subrecord``
+   * - ``ecc.change_list_skipped``, ``ecc.change_list_corrected``, ``ecc.fence_leak``
+     - A unit-list entry skipped as uncorrectable and one corrected, a damaged fence line counted
+     - ``ecc_change_list``, ``ecc_fence_replace``
    * - ``ecc.exact.<memory>``, ``ecc.random.punt``
      - Exact ECC counts checked for a memory kind, a punt on a randomly injected word
      - ``ecc_random`` (descriptor, root run, walk run and next hop, and the punt)

@@ -302,7 +302,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   reuse after the grace period are proved at a small size (`make formal`).
 - SECDED on every RAM, punt with the ECC-error flag on an uncorrectable word a lookup uses, and
   poison writes. A direct entry that the overlay drain reads uncorrectable is rebuilt from the
-  shadow records (`ecc_drain`). Error counters and the last uncorrectable location in the CSRs.
+  shadow records (`ecc_drain`). Error counters and the last uncorrectable location in the CSRs,
+  and `UNIT_LEAKS`, which counts units that a change left allocated because an uncorrectable word
+  named them (`ecc_change_list`, `ecc_fence_replace`).
 - A unit audit in the top-level testbench that compares the allocator's counts of every class with
   the units that the published tables and transaction chains hold, at idle points of `cmd_burst`,
   `cmd_txn`, `ipv6_cmd_neighbours` and `ipv6_cmd_burst`.
@@ -461,13 +463,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   only while the rebuild list has room (four entries per drain job), and any further one stays
   poisoned, so its /16 keeps punting. A direct root whose entries were drained is never given up
   by its VRF before reset, because the entries are not cleared.
-- A change context ignores the status of its record writes. The record agent no longer fails a
-  write on a host error (it retries the beat's read and goes fatal after eight failures), so a
-  write can fail only once the agent has stopped, but the context does not act on that either.
-- No test injects an error into a context's unit lists (memory 52), and no test makes a rebuild
-  repeat after its lines were emitted. When an uncorrectable error hits the fence line of a node
-  being replaced, its run lines are not known and stay allocated. A failed add can leave an empty
-  /8 sub-record linked in its top record.
+- A change whose record write fails at the fatal host-memory stop completes with `FATAL` while it
+  stays published, so the records no longer follow the tables and the block must be reset and
+  reloaded. The run lines named by an uncorrectable word of a replaced node's fence line, and the
+  unit of a skipped unit-list entry, stay allocated until reset, and `UNIT_LEAKS` only counts them
+  (for a fence line it can count entries that were unused). `ecc_change_list` damages the unlinked
+  list only, so a skipped entry of the created list (a failed change) is not tested, and no test
+  makes a rebuild repeat after its lines were emitted or fails the write that unlinks a sub-record.
+- A change under a /8 whose sub-record another change has just created waits, after its top-record
+  read, until that change is published or has unlinked the sub-record again, so changes under a
+  new /8 run one at a time until the first is published. Its cost on throughput is not measured.
 - The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
   that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
   eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
