@@ -208,6 +208,107 @@ interface kl_tb_backdoor_if;
     return CHAIN_ENTRY_W'(kl_tb_top.u_dut.u_root_publisher.u_chain.u_chain_ram.mem_r[line]);
   endfunction
 
+  // change contexts: the control state and the unit lists, the unlinked list when unlinked is set
+  localparam int unsigned LIST_ENTRY_W = kl_update_pkg::CLASS_W + kl_update_pkg::UNIT_W;
+  localparam int unsigned LIST_RAW_W = LIST_ENTRY_W + secded_check_w(LIST_ENTRY_W);
+
+  function automatic int unsigned change_state(int index);
+    case (index)
+      0: return int'(kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_control.state_r);
+      1: return int'(kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_control.state_r);
+      2: return int'(kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_control.state_r);
+      3: return int'(kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_control.state_r);
+      4: return int'(kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_control.state_r);
+      5: return int'(kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_control.state_r);
+      6: return int'(kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_control.state_r);
+      7: return int'(kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_control.state_r);
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [LIST_RAW_W-1:0] list_raw(int index, bit unlinked, int entry);
+    case (index)
+      0: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      1: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      2: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      3: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      4: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      5: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      6: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      7: return unlinked ? kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] :
+          kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_lists.u_created.u_ram.mem_r[entry];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic void list_write_raw(int index, bit unlinked, int entry,
+                                         logic [LIST_RAW_W-1:0] value);
+    case (index)
+      0: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      1: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      2: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      3: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      4: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      5: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      6: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      7: begin
+        if (unlinked) kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_lists.u_unlinked.u_ram.mem_r[entry] = value;
+        else kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_lists.u_created.u_ram.mem_r[entry] = value;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic int unsigned list_count(int index, bit unlinked);
+    case (index)
+      0: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[0].u_context.u_lists.u_created.count_r);
+      1: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[1].u_context.u_lists.u_created.count_r);
+      2: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[2].u_context.u_lists.u_created.count_r);
+      3: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[3].u_context.u_lists.u_created.count_r);
+      4: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[4].u_context.u_lists.u_created.count_r);
+      5: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[5].u_context.u_lists.u_created.count_r);
+      6: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[6].u_context.u_lists.u_created.count_r);
+      7: return unlinked ? int'(kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_lists.u_unlinked.count_r) :
+          int'(kl_tb_top.u_dut.u_change_engine.g_context[7].u_context.u_lists.u_created.count_r);
+      default: return 0;
+    endcase
+  endfunction
+
   // scrubber passes, timed in cycles in which the scrubber may run
   int unsigned scrub_passes;
   int unsigned scrub_pass_cycles;

@@ -91,6 +91,11 @@ class kl_tb_command_model;
   // failures the model cannot foresee
   bit host_memory_possible;
   bit class_capacity_possible;
+
+  // after the fatal stop, route changes may complete FATAL, published or not; each stays open
+  // until the test settles it
+  bit fatal_possible;
+  kl_tb_command fatal_open[$];
   int unsigned unforeseen_failures;
 
   int unsigned units_folded;
@@ -500,6 +505,8 @@ class kl_tb_command_model;
     endcase
     if (host_memory_possible && command.is_route() && command.expected != STATUS_BAD_COMMAND)
       command.allowed[STATUS_HOST_MEMORY] = 1;
+    if (fatal_possible && command.is_route() && command.expected != STATUS_BAD_COMMAND)
+      command.allowed[STATUS_FATAL] = 1;
     if (class_capacity_possible && command.is_route() && command.length > ROOT_BITS
         && command.expected == STATUS_OK)
       command.allowed[STATUS_CAPACITY] = 1;
@@ -509,7 +516,6 @@ class kl_tb_command_model;
   // "" when the completion is one the model allows
   function string completed(kl_tb_command command);
     kl_tb_change_unit unit;
-    kl_tb_command_vrf vrf_state;
     if (!command.allows(command.status))
       return $sformatf(
           "%s completed with %s, expected %s",
@@ -524,8 +530,33 @@ class kl_tb_command_model;
       if (unit.command == command) unit.certain = command.completed;
       return "";
     end
+    if (command.status == STATUS_FATAL && command.txn == null) begin
+      fatal_open.push_back(command);
+      return "";
+    end
+    return undo(command);
+  endfunction
 
-    // an unforeseen failure: the change never happened
+  // a FATAL change found published or not, from the edge at
+  function string settle(kl_tb_command command, bit published, longint at);
+    foreach (fatal_open[i]) begin
+      if (fatal_open[i] == command) begin
+        fatal_open.delete(i);
+        break;
+      end
+    end
+    if (published) begin
+      command.unit.certain = at;
+      return "";
+    end
+    return undo(command);
+  endfunction
+
+  // an unforeseen failure: the change never happened
+  local function string undo(kl_tb_command command);
+    kl_tb_change_unit unit;
+    kl_tb_command_vrf vrf_state;
+    unit = command.unit;
     unforeseen_failures++;
     vrf_state = state(command.vrf);
     unit.failed = 1;

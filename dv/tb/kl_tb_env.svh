@@ -22,6 +22,7 @@ localparam bit [11:0] REG_CMD_FAILED = 12'h074;
 localparam bit [11:0] REG_CMD_OVERFLOW = 12'h078;
 localparam bit [11:0] REG_HOST_ERRORS = 12'h07c;
 localparam bit [11:0] REG_FLIPS = 12'h080;
+localparam bit [11:0] REG_UNIT_LEAKS = 12'h084;
 localparam bit [11:0] REG_FREE_SELECT = 12'h090;
 localparam bit [11:0] REG_FREE_COUNT = 12'h094;
 localparam bit [11:0] REG_DEFERRED_COUNT = 12'h098;

@@ -23,6 +23,9 @@ class kl_tb_host_memory;
   bit [1:0] read_error[int unsigned];
   bit [1:0] write_error[int unsigned];
 
+  // every write burst from this number on answers SLVERR
+  int unsigned write_fail_from = 32'hffff_ffff;
+
   kl_tb_axi_burst reads[$];
   kl_tb_axi_burst read_active;
   kl_tb_axi_burst write_addresses[$];
@@ -99,6 +102,7 @@ class kl_tb_host_memory;
       burst.address = vif.awaddr;
       burst.length = vif.awlen + 1;
       burst.response = write_error.exists(burst.number) ? write_error[burst.number] : 2'b00;
+      if (burst.number >= write_fail_from) burst.response = 2'b10;
       if (trace)
         $display("[%0d] host write %0d address %h length %0d response %0d", at, burst.number,
                  burst.address, burst.length, burst.response);

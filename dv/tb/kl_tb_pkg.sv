@@ -155,6 +155,7 @@ package kl_tb_pkg;
   `include "kl_tb_tests_errors.svh"
   `include "kl_tb_tests_reset.svh"
   `include "kl_tb_tests_corner.svh"
+  `include "kl_tb_tests_update_errors.svh"
   `include "kl_tb_tests_control.svh"
 
 endpackage

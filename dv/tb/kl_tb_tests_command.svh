@@ -3,9 +3,14 @@ virtual class kl_tb_command_test extends kl_tb_test;
 
   int interrupt_mode = -1;
   int unsigned host_errors_expected;
+  bit fatal_expected;
+  bit leaks_possible;
   bit [15:0] pools[int unsigned][$];
   kl_tb_route_key_t known[int unsigned][$];
   int unsigned audits;
+
+  // units a test leaked on purpose, by class, that the audit finds in use but not held
+  int unsigned leaked_units[int unsigned];
 
   function new(kl_tb_env env);
     super.new(env);
@@ -58,10 +63,13 @@ virtual class kl_tb_command_test extends kl_tb_test;
     env.read_ok(REG_CMD_FREE, value);
     if (value != 64) kl_tb_report::fail($sformatf("CMD_FREE reads %0d at the end", value));
     env.read_ok(REG_STATUS, value);
-    if (value[3:1] != 0 || value[22:16] != 0 || value[30:24] != 0)
+    if (value[3:1] != (fatal_expected ? 3'b001 : 3'b000) || value[22:16] != 0 || value[30:24] != 0)
       kl_tb_report::fail($sformatf("STATUS reads %08h at the end", value));
     env.read_ok(REG_IRQ_STATUS, value);
     if (value[0]) kl_tb_report::fail("IRQ_STATUS bit 0 set with the completion FIFO empty");
+    env.read_ok(REG_UNIT_LEAKS, value);
+    if (!leaks_possible && value != 0)
+      kl_tb_report::fail($sformatf("UNIT_LEAKS reads %0d with no memory error injected", value));
     env.read_ok(REG_HOST_ERRORS, value);
     if (host_errors_expected == 0 && value != 0)
       kl_tb_report::fail($sformatf("HOST_ERRORS reads %0d with no error injected", value));
@@ -69,7 +77,8 @@ virtual class kl_tb_command_test extends kl_tb_test;
 
   // Units held by the tables against capacity minus free minus deferred, with no command
   // outstanding and the update side at rest. Counts are read again after a grace period before a
-  // difference is called a leak. Record numbers are not counted.
+  // difference is called a leak. Record numbers are not counted, and units in leaked_units are
+  // expected in use.
   task audit_units(string point);
     localparam int unsigned CLASSES = kl_tb_unit_audit::CLASSES;
     localparam int unsigned GRACE = 2000;
@@ -96,6 +105,7 @@ virtual class kl_tb_command_test extends kl_tb_test;
       total = 0;
       for (int unsigned c = 0; c < kl_tb_unit_audit::RECORD_CLASS; c++) begin
         used = kl_tb_unit_audit::capacity(c) - free[c] - deferred[c];
+        if (leaked_units.exists(c)) used -= leaked_units[c];
         total += audit.held[c];
         if (used != 0 || audit.held[c] != 0)
           usage = {usage, $sformatf(" [%0d %s] %0d", c, kl_tb_unit_audit::class_name(c), used)};

@@ -173,6 +173,7 @@ class kl_tb_test_csr_map extends kl_tb_test;
     expect_read(REG_CMD_OVERFLOW, '1, 32'h0, "CMD_OVERFLOW");
     expect_read(REG_HOST_ERRORS, '1, 32'h0, "HOST_ERRORS");
     expect_read(REG_FLIPS, '1, 32'h0, "FLIPS");
+    expect_read(REG_UNIT_LEAKS, '1, 32'h0, "UNIT_LEAKS");
     expect_read(REG_FREE_SELECT, '1, 32'h0, "FREE_SELECT");
   endtask
 
@@ -206,7 +207,6 @@ class kl_tb_test_csr_map extends kl_tb_test;
         12'h058,
         12'h05c,
         12'h06c,
-        12'h084,
         12'h088,
         12'h08c,
         12'h09c,
@@ -648,6 +648,22 @@ class kl_tb_tests;
       end
       "ecc_drain": begin
         kl_tb_test_ecc_drain test = new(env);
+        return test;
+      end
+      "cmd_record_write_fatal": begin
+        kl_tb_test_cmd_record_write_fatal test = new(env);
+        return test;
+      end
+      "ecc_change_list": begin
+        kl_tb_test_ecc_change_list test = new(env);
+        return test;
+      end
+      "ecc_fence_replace": begin
+        kl_tb_test_ecc_fence_replace test = new(env);
+        return test;
+      end
+      "cmd_failed_add_subrecord": begin
+        kl_tb_test_cmd_failed_add_subrecord test = new(env);
         return test;
       end
       default: return null;

@@ -7,6 +7,7 @@ virtual class kl_tb_error_test extends kl_tb_command_test;
 
   function new(kl_tb_env env);
     super.new(env);
+    leaks_possible = 1;
   endfunction
 
   virtual task run();

@@ -688,6 +688,7 @@ class kl_tb_test_ipv6_cmd_ecc_second_pass extends kl_tb_ipv6_command_test;
 
   function new(kl_tb_env env);
     super.new(env);
+    leaks_possible = 1;
     required = '{"response.ecc_punt", "lookup.recirculated"};
   endfunction
 
