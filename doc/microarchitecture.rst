@@ -140,8 +140,30 @@ Root stage
 
 The root node memory holds compact roots and overlays in the four node formats, with 80-bit
 ``root_entry_t`` entries and 16-bit boundaries. A root run line is 1,280 bits of 16 entries in four
-quarters of 320 bits. A root fence line holds 16 ``root_fence_entry_t`` (valid, 16-bit boundary,
-14-bit run line). The first entry of every root node has boundary 0.
+quarters of 320 bits. A root fence line has the same width and holds 32 ``root_fence_entry_t`` of 40
+bits, entry i in bits 40i + 39 down to 40i, so word q of the line holds entries 8q to 8q + 7. A root
+fence node therefore covers up to 32 run lines and 512 runs. The first entry of every root node has
+boundary 0.
+
+.. list-table:: ``root_fence_entry_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 39:33
+     - Reserved, written as zero
+   * - 32
+     - Valid
+   * - 31:16
+     - Boundary, the boundary of the first entry of its run line
+   * - 15:0
+     - Run line (``ROOT_LINE_W`` = 16)
+
+The fence read at offset 3 selects, among the 32 valid entries, the one of highest index with
+boundary at or below key bits 127:112, and the run read at offset 5 searches that run line's 16
+entries, so a compact root of 512 runs costs the same two reads and the latency stays 44 cycles. The
+32-way compare adds one level to the fence select after correction, and the root stage's synthesis
+at the full size must show it within the clock period.
 
 A direct root is a RAM of 65,536 ``direct_entry_t`` (48 bits) indexed by key bits 127:112. It holds
 the child pointer of the stage-1 node and the leaf of the longest prefix of length 1 to 16 covering
@@ -168,7 +190,7 @@ descriptor has no root node, or no entry qualifies, R is treated as a pass entry
        length, otherwise D's leaf
      - Child mode pass: D's child. Replace: R's child. Clear: none.
 
-A root fence read uses all four quarters of the fence line, and a root run read uses the node's
+A root fence read uses all four words of the fence line, and a root run read uses the node's
 quarters, as in the walk stages. A compact root holds only override entries with scope length 16, so
 its entries define leaf and child alone. When the combined leaf is invalid and the descriptor has a default route, the best match is
 the default route with length 0. When the descriptor is not valid the lookup misses.
@@ -539,7 +561,8 @@ Dispatching host routes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 In build B (``BUILD_B`` = 1) the dispatcher sends an IPv4 /32 or IPv6 /128 route command whose VRF
-family is enabled and whose lock key is free to ``kl_host_generation`` instead of a change context,
+family is enabled, whose first lock is free and which has no waiting entry ahead of it to
+``kl_host_generation`` instead of a change context,
 and waits at the head for its status. ``OK``, ``EXISTS``, ``BUSY`` and a modify's ``CAPACITY`` are
 completed at once through the head's completion. An add that ends with ``CAPACITY`` and a modify or
 delete that ends with ``NOT_FOUND`` go back to the head's decision as ordinary route changes, and
@@ -603,7 +626,7 @@ cycle reaches the read in flight. The instances are the following.
    * - Root fence lines
      - ``u_root_stage.u_root_fence_ram``
      - ``ROOT_FENCE_LINES``
-     - 4 x 128
+     - 4 x 320
    * - Root run lines
      - ``u_root_stage.u_root_run_ram``
      - ``ROOT_RUN_LINES``
@@ -648,6 +671,39 @@ cycle reaches the read in flight. The instances are the following.
      - ``g_host.u_host_table.u_rewrite.u_generation_ram``
      - 1,024
      - 1 x 18
+   * - Pool m free masks (m = 0 to 7 stages, 16 root)
+     - ``u_node_alloc.g_pool[m].u_mask_ram``
+     - pool lines / 16, rounded up
+     - 1 x 64
+   * - Pool m summary
+     - ``u_node_alloc.g_pool[m].u_summary_ram``
+     - pool lines / 1,024, rounded up
+     - 6 x 64
+
+The full-size defaults of ``kl_lpm`` hold the capacity shape of the verification plan (``make
+capacity CAPACITY_SIZES=proposed``) with the pool margins. They differ from the sizes of the fixed
+classes in four places. Stage 1 grows to 114,688 run lines because 512K IPv4 routes placed at random
+put 86,000 lines of mostly quarter and half nodes there. Stages 5 and 6 grow to 12,288 run lines
+because their IPv6 nodes with margin and room need 9,759 and 8,789. Stage 3 keeps 8,192 leaf lines
+instead of an eighth of its run lines because IPv6 /33 to /39 routes over /48 children need 5,431
+leaf-backed lines with the reserve. ``RECORD_COUNT`` grows to 655,360 because random placement
+needs 546,431 records, and the root fence RAM widens to 1,280-bit lines.
+
+.. list-table:: Full-size defaults
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - ``STAGE_RUN_LINES``
+     - 114,688, 32,768, 32,768, 32,768, 12,288, 12,288, 8,192, 8,192
+   * - ``STAGE_LEAF_LINES``
+     - 14,336, 4,096, 8,192, 4,096, 1,536, 1,536, 1,024, 1,024
+   * - ``STAGE_FENCE_LINES``
+     - 24,576, 8,192, 4,096, 4,096, 1,024, 1,024, 1,024, 1,024 (unchanged)
+   * - ``ROOT_RUN_LINES``, ``ROOT_FENCE_LINES``
+     - 16,384, 2,048 (unchanged)
+   * - ``RECORD_COUNT``
+     - 655,360
 
 Write-slot ports
 ----------------
@@ -840,8 +896,8 @@ descriptor is written with miss action drop and a next hop with action drop.
 Update path
 -----------
 
-Commands leave the command FIFO through ``kl_cmd_dispatch``, which decodes and checks them, keeps
-their order, and hands each to the unit that carries it out. Route changes go to one of eight change
+Commands leave the command FIFO through ``kl_cmd_dispatch``, which decodes and checks them, orders
+them per node, and hands each to the unit that carries it out. Route changes go to one of eight change
 contexts in ``kl_change_engine``. VRF configuration and transaction begin and commit go to
 ``kl_root_publisher``. Next-hop and ECMP writes go to ``kl_result_writer``. Every unit reports back
 to the dispatcher, which posts the completion. Types shared by these units are in ``kl_update_pkg``.
@@ -849,33 +905,209 @@ to the dispatcher, which posts the completion. Types shared by these units are i
 Dispatch and ordering
 ~~~~~~~~~~~~~~~~~~~~~
 
-The dispatcher takes commands in FIFO order and never reorders them. One command at a time sits in
-its head register. The field checks of the command table are made as the command enters the head,
-and the decision is made in the next cycle from the head and the dispatcher's own state. A command
-leaves the head when it is issued to a change context, when its completion is posted, or, for a
-command that runs alone, when its unit reports done. The next command can enter at the same edge,
-so a route change leaves the head in two cycles when a context is free.
+The dispatcher takes commands in FIFO order. One command at a time sits in its head register. The
+field checks of the command table are made as the command enters the head, and the decision is made
+in the next cycle from the head and the dispatcher's own state. A command leaves the head when it is
+issued to a change context, when it is placed in the waiting set, when its completion is posted, or,
+for a command that runs alone, when its unit reports done. The next command can enter at the same
+edge, so a route change leaves the head in two cycles.
 
-A route change is issued to an idle context together with its lock key, which is the VRF, the family
-and the first 16 address bits for a length above 16, and the VRF and a root flag for a length of 16
-or less, so root-level changes of both families of a VRF keep their command order. A context is idle when the dispatcher holds no key for it and its
-``i_context_busy`` bit is low, and the lowest idle context is chosen when the change is decided. A
-change whose key is held by a context waits at the head of the FIFO, and so does every later command,
-because the lock is granted in command order. Changes with different keys run in parallel in up to
-eight contexts. The dispatcher keeps the key, tag and opcode of each context, and when the engine
-reports the context done it posts the completion with the engine's status and frees the key. A
-change of a VRF with an open transaction is issued with its staged flag set.
+Route changes are ordered per node. Changes that lock the same node are carried out and completed in
+command order, and changes of different nodes run in parallel in up to eight contexts and complete in
+any order. A change whose first lock is held never stops the dispatcher. It is placed in the waiting
+set and later commands keep issuing. Every command posts one completion, in the order its work ends.
 
-VRF configuration, begin, commit, and next-hop and ECMP writes run alone. Such a command waits
-until no context holds a key, every ``i_context_busy`` bit is low and ``i_publisher_idle`` is high,
-and no later command is decided before its completion is posted. A begin while the VRF's
-transaction is open, and a commit while it is not, complete with ``TXN_ORDER`` at that point and are
-never sent to the publisher. Any other control command is sent to the publisher, and its
-completion carries the publisher's status. The dispatcher keeps the enable bit of every VRF and
-family (2,048 bits) and the open-transaction bit of every VRF (1,024 bits), all cleared by reset.
-A configuration that completes with ``OK`` sets the enable bit of its VRF and family to the
-command's enable bit, a successful begin sets the open bit and a successful commit clears it. A
-command that fails leaves both unchanged.
+Node names
+^^^^^^^^^^
+
+A node is one cluster of the walk, or the root level of a VRF. Its name (``node_name_t``, 135 bits)
+is the VRF, the family, the level and the address bits above the cluster's stride, with the lower
+address bits zero. Level k (1 to 14 for IPv6, 1 and 2 for IPv4) holds the prefixes of lengths 8k + 9
+to 8k + 16, so the name of a level-k cluster keeps the first 8k + 8 address bits. Level 0 is the root
+level of a VRF (lengths 0 to 16). Its name has the family and every address bit zero, so root-level
+changes of both families of a VRF share one name.
+
+.. list-table:: ``node_name_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 134:125
+     - VRF
+   * - 124
+     - Family (zero at level 0)
+   * - 123:120
+     - Level
+   * - 119:0
+     - Address bits 127:8, of which the first 8 × level + 8 are kept and the rest are zero (all
+       zero at level 0)
+
+The dispatcher forms the first lock of a route change from its length L and address.
+
+.. list-table:: First lock of a route change
+   :header-rows: 1
+
+   * - Change
+     - First lock
+   * - L of 16 or less
+     - Level 0 of the VRF
+   * - L above 16 with L = 8t + 16 and t below the family's last level (IPv4 /24, IPv6 /24, /32 up
+       to /120)
+     - The child's name, level t + 1 with the first L address bits, whether or not the child exists
+   * - Any other L above 16
+     - The target cluster, level t = (L - 9) / 8 with the first 8t + 8 address bits
+
+The full-length prefix of a cluster at an address with a child is stored as the header leaf of that
+child, and the child's name is known at dispatch whether or not the child exists, so such a change
+locks below its own target first. The first lock is always the deepest node on the change's path.
+All the locks a change ever holds are on that one path, so the dispatcher keeps only the change's
+path (VRF, family and address bits 127:8) for its context and a lock is named by its level.
+
+Issue
+^^^^^
+
+A route change at the head is issued at once when its first lock is free, no context has asked for
+that node, no entry of the waiting set is ahead of it (see below), and a context is idle. The lowest
+idle context is chosen, and the first lock is entered for it in the lock table in the same edge. A
+context is idle when the dispatcher holds no command for it and its ``i_context_busy`` bit is low. A
+change whose only obstacle is the lack of an idle context waits at the head, because every later
+change would need a context too. A change whose first lock is held or asked for, or which has a
+waiting entry ahead of it, is placed in the waiting set. Within one cycle the dispatcher issues at
+most one change, and a ready entry of the waiting set goes before the head. A change of a VRF with
+an open transaction is issued with its staged flag set. The dispatcher keeps the path, first level,
+tag and opcode of each context, and when the engine reports the context done it posts the completion
+with the engine's status and clears the context's locks.
+
+Waiting set
+^^^^^^^^^^^
+
+The waiting set holds 16 entries (``WAIT_ENTRIES``), two for each context. It needs at least one per
+context, so that a change queued behind every busy node can sit aside while the others run, and the
+second eight let a fence and the changes of its VRF behind it wait without stopping the other VRFs.
+An entry costs about 200 flip-flops, so 16 entries are 3,200.
+
+.. list-table:: Waiting entry
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``valid``, ``running``
+     - Entry in use, and for a fence, sent to the publisher
+   * - ``command``
+     - The decoded command (tag, opcode, VRF, family, length, address, result)
+   * - ``sequence``
+     - 7-bit sequence number given to the command as it entered the head
+   * - ``level``
+     - Level of the first lock (its name follows from the command's address)
+   * - ``behind``
+     - One bit per entry: the entries it must follow
+   * - ``blocked``
+     - Its first lock was found held at its last examination
+
+A command's ``behind`` bits are set when it enters the waiting set and cleared as those entries leave.
+A route change is behind every entry with the same first lock and every fence of its VRF. A fence is
+behind every entry of its VRF. Entries with no ``behind`` bit set are examined one a cycle, oldest
+sequence number first among those not blocked. A change is issued when its first lock is free and a
+context is idle, and otherwise it is marked blocked. A fence is sent to the publisher when no context
+runs a command of its VRF. Every release of a lock clears every ``blocked`` bit, so the next
+examinations find the freed node in command order. Sequence numbers are compared modulo 128, which is
+safe because at most 25 commands (eight contexts, 16 entries and the head) hold one.
+
+A head command with a ``behind`` bit set, or a route change whose first lock is held or asked for,
+goes to the waiting set. Issue stops only when the waiting set is full and the head must go aside,
+and while a command that runs alone waits.
+
+Fences
+^^^^^^
+
+Transaction begin and commit are fences of their VRF. A fence always takes an entry of the waiting
+set, and keeps it from the head until its completion. It is sent to the publisher once every earlier
+command of its VRF has completed, which for a change inside a transaction is once it is staged. Every
+later command of the VRF is behind the fence, so it waits aside until the begin completes or the
+commit has flipped. Commands of other VRFs keep issuing. A begin while the VRF's transaction is open,
+and a commit while it is not, complete with ``TXN_ORDER`` when they would be sent, and are never sent
+to the publisher. The dispatcher keeps the open-transaction bit of every VRF (1,024 bits), cleared by
+reset, set by a successful begin and cleared by a successful commit.
+
+Commands that run alone
+^^^^^^^^^^^^^^^^^^^^^^^
+
+VRF configuration and next-hop and ECMP writes are barriers and run alone. Such a command waits at
+the head until the waiting set is empty, no context holds a command, every ``i_context_busy`` bit is
+low and ``i_publisher_idle`` is high, and no later command is decided before its completion is
+posted. A configuration's completion carries the publisher's status. The dispatcher keeps the enable
+bit of every VRF and family (2,048 bits), cleared by reset. A configuration that completes with
+``OK`` sets the enable bit of its VRF and family to the command's enable bit, and a command that
+fails leaves it unchanged.
+
+Lock table
+^^^^^^^^^^
+
+The lock table (``kl_node_locks``, inside the dispatcher) holds every lock that a context can hold.
+Because the locks of a change lie on one path, one row per context is enough: the path, a held bit
+per level (levels 0 to 14) and an asked level with its valid bit. The table therefore holds the 120
+locks of eight contexts on the deepest IPv6 path (14 cluster levels, or level 0 for a root-level
+change) in eight rows of 131 path bits, 15 held bits and 5 asked bits.
+
+A name N of level l is held by a context when the context's held bit l is set, its VRF matches, and
+for l above zero its family and first 8l + 8 address bits match. The compare forms the equality of
+the VRF and family and of the first two address bytes and each later byte (15 groups), takes the
+running AND of the groups up to the name's level, and selects the held bit of that level. Per row
+this is 131 XNOR gates, an AND tree of four levels of 4-input gates, a 15-to-1 select and the
+final AND, about twelve gate levels. The eight rows are ORed in two more levels. The table has three
+such compare ports: the head's first lock against held and asked levels, the waiting candidate's
+first lock against held levels, and a context's ancestor request against held levels, 3,144 XNOR
+gates in all. The head's compare with the 16 waiting entries' names (2,160 XNOR gates) gives its
+``behind`` bits. At about 60 ps a gate level at the slow corner each compare takes about 0.7 ns, so it
+fits one 2.78 ns cycle after its registered inputs. The choice of the oldest waiting candidate
+(a tree of 7-bit compares over 16 entries) is registered one cycle ahead of its compare, so that a
+grant in one cycle is seen by the next examination.
+
+Ancestor locks
+^^^^^^^^^^^^^^
+
+A context asks for one lock at a time, always of a level above every lock it holds, and only while
+it holds no shared unit (builder, node port, allocator walk class or record mutex). It asks by level
+on the ``i_lock_*`` port, and the dispatcher forms the name from the context's path. Requests of
+different contexts are examined one a cycle, oldest sequence number first, together with the waiting
+candidate. A request whose node is free is granted with a pulse on ``o_lock_grant`` and the held bit
+is set. A request whose node is held stays asked and blocked until a lock is released. A context
+releases all its locks at once, with ``i_lock_release``, and keeps running until its publication.
+
+No wait cycle can form. A waiting entry and a context that is reserving lines wait for nothing that
+a lock holder waits for. A context that waits for a lock waits for a level above every lock it holds,
+so along a chain of waits the level strictly falls, and level 0 and level 1 locks wait for no lock.
+Shared units are asked for only with no lock request pending and are released without a lock wait,
+and the publisher, the scheduler and the epoch tracker never wait for a lock. Reservations that wait
+for deferred lines wait for a grace period, which ends without any change.
+
+.. list-table:: Lock port between the dispatcher and the change engine
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``i_lock_valid``
+     - ``CONTEXTS``
+     - In
+     - Context c asks for one lock. Held high until granted.
+   * - ``i_lock_level``
+     - ``CONTEXTS`` × ``LEVEL_W``
+     - In
+     - Level asked for, below the context's shallowest held level and 1 or more.
+   * - ``o_lock_grant``
+     - ``CONTEXTS``
+     - Out
+     - One-cycle pulse: the asked lock is held from the next edge. At most one bit a cycle.
+   * - ``i_lock_release``
+     - ``CONTEXTS``
+     - In
+     - One-cycle pulse: every lock of the context is freed at this edge.
+   * - ``o_change_level``
+     - ``LEVEL_W``
+     - Out
+     - With ``o_change``, the level of the first lock, already held.
 
 A next-hop or ECMP write also waits for the drained flag. The flag is set by reset, cleared by
 every flip, and set again when the epoch tracker reports the drain of the epoch that was current at
@@ -905,10 +1137,10 @@ Commands that fail at the dispatcher post their completion without reaching a un
      - At once
    * - Route change while ``i_fatal`` is high
      - ``FATAL``
-     - Once no context holds its key
+     - When it would be issued, so after the earlier changes of its first lock
    * - Begin with the transaction open, commit without one
      - ``TXN_ORDER``
-     - When the command would run alone
+     - When the fence would be sent to the publisher
 
 The field checks cover the reserved bits of words 0 and 1 for every opcode, and for each opcode the
 fields it uses. Opcode 0 and opcodes above 9 are unknown. A route change must have a length of at
@@ -922,17 +1154,18 @@ host can leave old values in the staging words. The ECC case keeps the tag and o
 which may be wrong.
 
 A failed command waits for the earlier commands so that its completion keeps command order. A route
-change of a disabled VRF can complete at once because no context can hold a key of that VRF and
-family: the configuration that disabled it ran alone. ``i_fatal`` is checked when a route change is
-decided, so a change decided before the fatal status rose is still issued and completes with the
-engine's status. Commands other than route changes are not affected by ``i_fatal``.
+change of a disabled VRF can complete at once because no context or waiting entry can hold a
+change of that VRF and family: the configuration that disabled it ran alone. ``i_fatal`` is checked
+when a route change is decided at the head and again when its waiting entry is issued, so a change
+issued before the fatal status rose completes with the engine's status. Commands other than route changes are not affected by ``i_fatal``.
 
-Completions from the engine and from the head can arrive in the same cycle, so they enter a queue of
-four entries in front of ``o_cpl``. ``o_done_ready`` is high while the queue has a free entry, a
-completion from the head is posted only while two entries are free, and a command that runs alone is
-started only while one entry is free. The publisher's and the writer's done pulses have no ready, and
-that free entry is theirs, because no change can finish while such a command runs. A held
-completion port therefore stops the dispatcher without losing a completion.
+Completions from the engine, the head and the publisher can arrive in the same cycle, so they enter
+a queue of eight entries in front of ``o_cpl``. The publisher's and the writer's done pulses have no
+ready, so the queue keeps one free entry for every fence at the publisher and for a command that runs
+alone. ``o_done_ready`` is high while the free entries outnumber those kept, a completion from the
+head or the waiting set is posted only while they outnumber them by two, and a fence is sent or a
+command that runs alone is started only while they outnumber them by one. A held completion port
+therefore stops the dispatcher without losing a completion.
 
 .. list-table::
    :header-rows: 1
@@ -943,7 +1176,8 @@ completion port therefore stops the dispatcher without losing a completion.
      - From ``kl_csr``, at an edge with valid and ready high
    * - ``o_cpl_valid``, ``i_cpl_ready``, ``o_cpl``
      - To ``kl_csr``, held stable until taken
-   * - ``o_change_valid``, ``i_change_ready``, ``o_change_context``, ``o_change``
+   * - ``o_change_valid``, ``i_change_ready``, ``o_change_context``, ``o_change``,
+       ``o_change_level``
      - To the change engine, held stable until taken; the context is idle while offered
    * - ``i_done_valid``, ``o_done_ready``, ``i_done_context``, ``i_done_status``
      - From the change engine, for a context that holds a key
@@ -955,6 +1189,8 @@ completion port therefore stops the dispatcher without losing a completion.
      - To the result writer, done as a pulse in the cycle of the handshake or later
    * - ``i_flip``, ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
      - From the scheduler's flip pulse and the epoch tracker's ``o_epoch`` and drain report
+   * - ``i_lock_valid``, ``i_lock_level``, ``o_lock_grant``, ``i_lock_release``
+     - From the change engine, one request per context held until granted (see the lock port)
    * - ``i_publisher_idle``, ``i_context_busy``, ``i_fatal``
      - Levels
 
@@ -1004,20 +1240,24 @@ Record numbers 0 to 2,047 are the top records, one per ``{vrf, family}``, which 
 and the prefixes of lengths 1 to 8 and point at the /8 sub-records.
 A /8 sub-record holds lengths 9 to 16 and points at the stage-1 cluster records of its /16s. A
 stage-k cluster record holds the lengths of walk stage k and points at the stage-(k + 1) records.
-Record numbers 2,048 to 4,095 are the run-list records of the root publisher, one per ``{vrf,
+Record numbers 2,048 to 6,143 are the run-list records of the root publisher, two per ``{vrf,
 family}``, holding the current compact root or overlay as run r (``root_entry_t``) in bits 79:0 of
-beat r. Record numbers from 4,096 up are allocated from the record class. A new record is opened
+beat r of record 2,048 + {vrf, family} for runs 0 to 255, and of beat r - 256 of record 4,096 +
+{vrf, family} for runs 256 to 511. Record numbers from 6,144 up are allocated from the record list. A new record is opened
 empty in the cache and is not read from host memory.
 
 Change contexts
 ~~~~~~~~~~~~~~~
 
-A context first reserves the worst case of lines its change can need, then walks the records from
-the top record down, reading one child record word per level, to the record of the target cluster.
-On the way it opens a missing /8 sub-record or cluster record for an add, taking a new record number.
-Creating a sub-record reads and writes the top record's child record word under one mutex shared by
-all contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the
-change.
+A context is issued its change with the change's first lock already held. It first reserves the
+worst case of lines its change can need, then walks the records from the top record down, reading
+one child record word per level, to the record of the target cluster. The walk holds no ancestor's
+lock, so what it reads of an ancestor is only a guess, used to find the records and to start reading
+early. What it reads at and below the first lock is final, because the words that name a node (its
+parent's child record word and child node word, and the full-length position word over it) are
+written only by holders of that node's lock, and a node with a child is never removed. Creating a
+/8 sub-record reads and writes the top record's child record word under one mutex shared by all
+contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the change.
 
 A new /8 sub-record is pending until its change is published or staged. Every other change whose
 length is above 8 and whose {VRF, family, first key byte} names a pending sub-record waits after its
@@ -1028,42 +1268,75 @@ between its top-record read and that check, so no change enters an unlinked reco
 therefore leaves no empty sub-record linked. If the unlinking write fails, the record number stays
 allocated.
 
-For a length above 16 the context loads the target cluster into the cluster builder from its
-position words (with the changed word substituted) and child node words, and the header from the
-parent record's full-length position word at the cluster's address (none at stage 1). It emits the
-new node into allocated lines through the node port of the write-slot scheduler. When the changed
-prefix has the cluster's full length and its address has a child, the child is rebuilt instead,
-because the leaf is its header. Every ancestor between the rebuilt node and stage 1 is copied from
-node memory with one child pointer replaced, and the new stage-1 pointer is sent to the publisher as
-an edit with scope 0 and child mode replace, or clear when the cluster became empty. A parent whose
-child appears or disappears is rebuilt from its record rather than copied.
+For a length above 16 the context then builds its levels from the deepest up. Before it builds an
+ancestor level it asks the dispatcher for that level's lock, and once it is granted it reads the
+ancestor's child record word and child node word in the parent record again (for level 1, in the /8
+sub-record). They give whether the ancestor exists, its record number and its newest node, which may
+not be published yet. From these the context plans the level again: create it (with a new record
+number) when it is missing, rebuild it from its record when its child appears or disappears or its
+full-length prefix over the child changes, remove it when it becomes empty, and otherwise copy its
+newest node with one child pointer replaced. The reservation covers the worst of these plans. A
+level that is created or removed changes its parent's child entry, so its parent is rebuilt rather
+than copied. The parent's lock is the next one up the path and is taken anyway.
 
-For a length of 16 or less the context edits the position word in the top record or the /8
-sub-record and sends the publisher an edit over the prefix's range with scope equal to the length,
-and the prefix's own leaf for an add or modify or the leaf of the longest shorter present prefix for
-a delete, found by reading the position words of the shorter lengths. A length of 0 is a default
-route edit.
+The context loads a rebuilt cluster into the cluster builder from its position words (with the
+changed word substituted) and child node words, and the header from the parent record's full-length
+position word at the cluster's address (none at stage 1). It emits the new node into allocated lines
+through the node port of the write-slot scheduler. When the changed prefix has the cluster's full
+length and its address has a child, the child is rebuilt instead, because the leaf is its header.
+The new stage-1 pointer is sent to the publisher as an edit with scope 0 and child mode replace, or
+clear when the cluster became empty.
 
-Records are written only after the publisher reports the edit published or staged. The context then
-frees the lines it unlinked, deferred, or hands them to the transaction's chain when staged, and
-reports done. A failed change frees its new lines at once and writes no record. The record agent
+For a length of 16 or less the context holds its VRF's level-0 lock and no other. It edits the
+position word in the top record or the /8 sub-record and sends the publisher an edit over the
+prefix's range with scope equal to the length, and the prefix's own leaf for an add or modify or the
+leaf of the longest shorter present prefix for a delete, found by reading the position words of the
+shorter lengths. A length of 0 is a default route edit.
+
+The publisher answers an edit twice: accepted, once it has applied the edit to its pending copy and,
+for a stage-1 cluster created or removed, written the /8 sub-record's child words, and published or
+staged later. A refused edit (``CAPACITY``) makes the change fail. After the acceptance the context
+writes its records: the position and node words of every level it rebuilt and the child words that
+each of its levels changes in its parent. It then waits until the scheduler has performed every node
+write it queued, so that a later change copying one of its nodes reads the new line, and releases
+all its locks. The context frees the lines it unlinked when the edit is published, deferred, or hands
+them to the transaction's chain when staged, and then reports done. A line that a later change
+unlinks before the earlier change's flip is freed under the later flip, which is never earlier. A
+failed change frees its new lines at once, writes no record and releases its locks. The record agent
 never fails a record write on a host-memory error, because it reads a partly written beat again until
-the read succeeds or the fatal host-memory status stops changes. A record write therefore fails only
-once the agent has stopped. The context then writes no further record of its change, frees the
-units it unlinked as above, keeps the record numbers that the change emptied (their parents may
-still name them) and completes with ``FATAL``, although the change is published. A record access
-that the stopped agent refuses before publication ends the change with ``FATAL`` and no effect.
+the read succeeds or the fatal host-memory status stops changes, so until that stop the records
+name the newest version of every node. Word writes into one beat are masked, so holders of
+different locks can write different words of one record.
+
+A record write therefore fails only once the agent has stopped. The context then writes no further
+record of its change, frees the units it unlinked as above, keeps the record numbers that the
+change emptied (their parents may still name them) and completes with ``FATAL``, although the
+change is published. A record access that the stopped agent refuses before publication ends the
+change with ``FATAL`` and no effect.
+
+The publisher publishes edits in the order it accepted them and answers them in that order, and the
+engine reports contexts done in the order of those answers. Every published version therefore holds
+whole changes, and changes of one node complete in command order even when one flip publishes
+several of them.
+
+The design gives no bound in cycles on the duration of one change, because a record read waits on
+host memory, whose latency the block does not bound, and a reservation can wait for a grace period.
+Every chain of lock waits falls in level and ends, but how long a change waits depends on the
+changes ahead of it on its path. A testbench therefore sets its command watchdog from its own host-memory model: the limit on cycles
+without a completion is at least twice the duration of the deepest IPv6 change measured with all
+eight contexts busy at the model's slowest latency.
 
 A context is built from a few parts. ``kl_change_control`` sequences the change and holds its
 reservation. ``kl_change_walk`` walks the records down to the target, and ``kl_change_level`` builds
 one node at a time from the deepest level up, copying it in ``kl_change_level_sequence`` or
 rebuilding it from its record in ``kl_change_level_rebuild``. ``kl_change_publish`` forms the root
-edit and the record writes that follow publication, and ``kl_change_lists`` holds the created and
+edit and the record writes that follow its acceptance, and ``kl_change_lists`` holds the created and
 unlinked unit lists and drives the free port. Every record access is a job of open, one read
 span or one beat write, and close, so a context holds one cache slot at a time (two jobs of one
 level share the open). The walk reads at most four single beats per level: the child node word,
 the child record word and the full-length position word over the child, and at the target the
-changed prefix's position word. A new record number is taken, and the new record opened empty with
+changed prefix's position word. After each ancestor lock it reads the two child words of that
+level again, one beat each. A new record number is taken, and the new record opened empty with
 its parent word written, under the mutex. A new /8 sub-record is also linked into the top record at
 once, after the top record's child word has been read again inside the mutex.
 
@@ -1076,9 +1349,9 @@ copy reads the old lines one at a time through the ancestor port while it holds 
 line below ``STAGE_LEAF_LINES`` is replaced by a new leaf-backed run line and its leaf line is
 copied unchanged. A copy that the builder answers with a rebuild, or a leaf line with an
 uncorrectable word, hands its new units to a rebuild of the node from its record. The rebuild takes
-one of these units whenever it needs a unit of the same class, allocates only when none is left,
-and frees the unused ones at once. A rebuild that must itself be repeated does the same, so a level
-never holds more than one node's units of a class.
+one of these units whenever it needs a unit of the same memory and kind, allocates only when none
+is left, and frees the unused ones at once. A rebuild that must itself be repeated does the same, so
+a level never holds more than one node's units of a kind.
 
 The old fence line of a replaced node is read once, and a fence line with an uncorrectable word is
 rebuilt from the record rather than copied. Its entries that lie wholly in clean words are unlinked
@@ -1093,14 +1366,19 @@ when a clean entry after the damaged word is in use, and an upper bound otherwis
    * - Change
      - Units reserved
    * - Length above 16, for each walk level from 1 to the deepest node
-     - 1 quarter, 1 half, 16 lines, 16 leaf-backed lines and 1 fence line of the level's stage,
-       at most 63 per class
+     - In the run-line pool of the level's stage: 1 quarter, 1 half, 16 lines and 16 leaf-backed
+       lines. In the stage's fence lines: 1 fence line.
    * - Add of length above 16
      - Target level plus 1 record numbers
    * - Add of length 9 to 16
      - 1 record number
    * - Other changes
      - None, and no reservation is made
+
+Levels k and k + 8 share stage k, so an IPv6 change can ask a stage pool for 2 quarters, 2 halves,
+32 lines and 32 leaf-backed lines, and its stage's fence list for 2 fence lines. Each count is at most
+63. The allocator sums a reservation's demand per memory and kind and checks it as Node memory
+allocation describes, so a change that is short only in one stage holds back only that stage.
 
 The deepest node is one level below the target when the changed prefix has the full length of its
 cluster and the walk may continue (IPv4 stops at level 2). The units that a change does not use are
@@ -1111,10 +1389,11 @@ A context lists the units it creates and the units it unlinks in two lists, each
 fence node with 16 run lines at each of 14 levels. The unlinked list therefore holds 238 entries
 (``UNLINKED_DEPTH``), and the created list 253 (``CREATED_DEPTH``), with room for the 15 record
 numbers of an add of a /128. A list is written while the change builds and read back one entry per
-three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated,
-the error is reported with memory number 52 and line {context, list, entry} (list 1 for the
-unlinked units), and ``UNIT_LEAKS`` counts one. The builder, the node port, the allocator's walk classes and the
-mutex with the record class are each held by one context at a time, granted round robin.
+three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated
+and ``UNIT_LEAKS`` counts one. The error is reported with memory number 52 and line {context, list,
+entry} (list 1 for the unlinked units). The builder, the node port, the allocator's unit requests in
+the walk memories and the mutex with the record numbers are each held by one context at a time,
+granted round robin.
 
 Root publisher
 ~~~~~~~~~~~~~~
@@ -1141,17 +1420,21 @@ then reports done.
      - Both families' copy entries of the VRF, two cycles.
    * - Open
      - ``RECORD_OPEN`` of record ``RUN_LIST_RECORD_BASE + {vrf, family}``, as a new record when the
-       run count is 0.
+       run count is 0. Runs 256 to 511 live in record ``RUN_LIST_RECORD_BASE + 2,048 + {vrf,
+       family}``, which is opened after the first is closed, in the load and in the write-back, only
+       when the list has or gets more than 256 runs.
    * - Load
      - ``RECORD_READ`` of beats 0 to runs - 1 into the builder. A run count of 0 loads the empty list
        instead: one override run of scope 16 with no leaf and child mode clear for a compact root,
        or one pass run for an overlay. The load is skipped when the builder still holds this list
        from the previous successful edit.
    * - Edit
-     - ``kl_root_builder`` edit. More than 256 runs fails with ``CAPACITY`` and changes nothing.
+     - ``kl_root_builder`` edit. More than 512 runs (``MAX_RUNS``) fails with ``CAPACITY`` and
+       changes nothing.
    * - Reserve and allocate
-     - The exact units of the new node in the root classes: one quarter, half or line unit, or one
-       fence unit and one line unit per run line. The allocator's wait answer is retried.
+     - The exact units of the new node in the root pool and root fence list: one quarter, half or
+       line, or one fence line and one line per run line (up to 32). The allocator's wait answer is
+       retried.
    * - Emit
      - Run lines and then the fence line on the node port (``SLOT_MEM_ROOT_RUN`` and
        ``SLOT_MEM_ROOT_FENCE``), each line's runs written to the record beside it.
@@ -1165,19 +1448,19 @@ then reports done.
      - Replaced root units freed deferred by the waiter after ``i_flip_valid`` for the VRF, or
        pushed on the chain when staged.
 
-The copy is one ``kl_ram`` of 1,024 lines of two 73-bit words (the descriptor and a 9-bit run count),
+The copy is one ``kl_ram`` of 1,024 lines of two 74-bit words (the descriptor and a 10-bit run count),
 word f for family f. A valid bit per descriptor, held in flops and cleared by reset, marks the words
 written since reset, and a word without it reads as the empty descriptor (not valid, miss action
 drop, no default route, no root). The copy needs no initialization pass for that reason. A word read
 uncorrectable is written back and to the pending bank poisoned, so its family punts instead of
 misforwarding, and it stays poisoned until reset.
 
-A run-list record holds run r in bits 79:0 of beat r. When the root is a fence node, bits 93:80 of
-beats 0 to 15 also hold the numbers of its run lines in order, so a later edit knows which lines it
+A run-list record holds run r in bits 79:0 of beat r. When the root is a fence node, bits 95:80 of
+beats 0 to 31 of the first record also hold the numbers of its run lines in order, so a later edit knows which lines it
 replaces without reading the root fence line. An edit writes back only the beats of runs whose
 boundary is at or above the first address of the edit's range, because runs below it keep their
 index and content, together with the first beats that carry run-line numbers. Each record write is one request
-and its acknowledgement, so an edit that moves most of 256 runs spends several cycles per run on
+and its acknowledgement, so an edit that moves most of 512 runs spends several cycles per run on
 record writes.
 
 A list that an edit returns to the empty list leaves the family without a root: the descriptor's
@@ -1203,11 +1486,11 @@ family is empty when its run count is 0 and it has no default route.
        the VRF flips, both are rewritten into the new pending bank, every chain unit is freed
        deferred and the chain is closed.
 
-A chain is a FIFO of ``CHAIN_DEPTH`` units (class and unit) in one ``kl_ram`` of ``CHAINS *
+A chain is a FIFO of ``CHAIN_DEPTH`` units (memory and node pointer) in one ``kl_ram`` of ``CHAINS *
 CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain`` at any time
 outside a commit, and the chain port stalls while the chain is full. A staged run-list edit is
-refused with ``CAPACITY`` unless its chain has room for 81 units: 17 for the root lines it replaces
-and 64 for the units that the engine hands over for the same change, which is the most a change may
+refused with ``CAPACITY`` unless its chain has room for 97 units: 33 for the root lines it replaces
+(32 run lines and a fence line) and 64 for the units that the engine hands over for the same change, which is the most a change may
 hand over. A unit handed over for a VRF without an open transaction is taken and dropped, and an
 assertion reports it. A chain unit read uncorrectable at commit is not freed, and the ECC event
 reports it.
@@ -1400,16 +1683,345 @@ A direct root whose entries the drain has written is never empty again as far as
 concerned, so it is not given up to another VRF or root kind until reset, because its entries are
 not cleared.
 
-Allocation classes
-~~~~~~~~~~~~~~~~~~
+Node memory allocation
+~~~~~~~~~~~~~~~~~~~~~~
 
-Each walk stage has five classes (quarters, halves, lines, leaf-backed lines and fence lines), the
-root node memory four (quarters, halves, lines and fence lines), and record numbers one. Run lines 0
-to ``STAGE_LEAF_LINES`` - 1 are leaf-backed, the next eighth of the rest hold quarters, the next
-quarter of the rest halves, and the remainder whole lines. The root run lines are split the same way
-without leaf-backed lines. ``FREE_SELECT`` numbers the classes as 5(k - 1) + c for stage k (c = 0
-quarter, 1 half, 2 line, 3 leaf-backed line, 4 fence), 40 to 43 for the root node memory, and 44 for
-record numbers.
+``kl_node_alloc`` hands out the units of every node memory. The run lines of each walk stage form one
+pool shared by every node size, and so do the root run lines. Quarter and half nodes are carved from
+pool lines as they are asked for, and a line whose pieces are all free again is a whole free line
+once more, so no node size runs out while its stage has free space. Walk fence lines, root fence
+lines and record numbers are single-size units and keep FIFO free lists (see Free lists below).
+
+.. list-table:: Allocator memories
+   :header-rows: 1
+
+   * - Memory m
+     - Units
+     - Kept as
+   * - 0 to 7: run lines of walk stage m + 1
+     - Quarter, half, line and leaf-backed line
+     - Pool
+   * - 8 to 15: fence lines of walk stage m - 7
+     - Fence line
+     - FIFO free list
+   * - 16: root run lines
+     - Quarter, half and line
+     - Pool
+   * - 17: root fence lines
+     - Fence line
+     - FIFO free list
+   * - 18: record numbers
+     - Record number
+     - FIFO free list
+
+Pool state
+^^^^^^^^^^
+
+Every pool line has a 4-bit free mask, bit q set when quarter q is free and may be handed out. A
+quarter that is allocated, written or waiting for its grace period has its bit clear. Pieces are
+never queued in a free list, so a line is whole and free exactly when its mask is 1111, and no piece
+of it can be handed out twice (review of the first build, merged lines). Each line is in one of six
+categories, given by its mask and, for a whole line, by whether it has a leaf line.
+
+.. list-table:: Line categories
+   :header-rows: 1
+
+   * - Category
+     - Free mask
+     - Free singles
+     - Free aligned halves
+   * - A
+     - 0001, 0010, 0100, 1000
+     - 1
+     - 0
+   * - D
+     - 0101, 1010, 1001, 0110
+     - 2
+     - 0
+   * - B
+     - 0011, 1100
+     - 0
+     - 1
+   * - C
+     - 0111, 1011, 1101, 1110
+     - 1
+     - 1
+   * - F
+     - 1111, line at or above ``STAGE_LEAF_LINES``
+     - Whole line
+     - Whole line
+   * - L
+     - 1111, line below ``STAGE_LEAF_LINES`` (leaf-backed)
+     - Whole line
+     - Whole line
+
+A line of mask 0000 is in no category. An aligned half is quarters 0 and 1 or quarters 2 and 3, and
+a single is a free quarter that is not part of a free aligned half. The root pool has no leaf-backed
+lines and no category L.
+
+The masks and two levels of summary bitmaps are held as follows. At the full size every pool has at
+most 131,072 lines (``LINE_W`` is 17), so level 2 never exceeds 128 bits per category.
+
+.. list-table:: Pool bitmap levels
+   :header-rows: 1
+
+   * - Level
+     - Storage
+     - Contents
+     - Full size, stage 1 (98,304 lines)
+   * - 0
+     - ``kl_ram`` of ceil(lines / 16) words of 64 bits
+     - The free masks of lines 16w to 16w + 15 in word w, line 16w + i in bits 4i + 3 down to 4i
+     - 6,144 words
+   * - 1
+     - ``kl_ram`` of ceil(lines / 1,024) words of 6 x 64 bits
+     - For each category, bit j of word g set when mask word 64g + j holds a line of that category
+     - 96 words
+   * - 2
+     - Flops, 6 x ceil(lines / 1,024) bits
+     - For each category, bit g set when level-1 word g has that category's bit set anywhere
+     - 6 x 96 bits
+
+Every level is written by the initialization pass: each line below the pool's size is free, in
+category F or L, and the bits of lines past the size are clear. The pool keeps counters of its whole
+free lines in F and L, its free singles and its free aligned halves, and its deferred quarters. They
+are updated from the old and new category of the line that each operation changes, and give the
+CSR counts and the reservation checks without reading the RAMs.
+
+Search pipeline
+^^^^^^^^^^^^^^^
+
+Every pool operation (an allocation of a quarter, half, line or leaf-backed line, a free of a piece,
+or the release of a deferred piece) runs through one pipeline of fixed depth 5, as below, with E0
+the edge that accepts it. A RAM read takes two edges as in the lookup pipeline.
+
+.. list-table:: Pool pipeline
+   :header-rows: 1
+
+   * - Edge
+     - Action in the cycle before the edge, and at the edge
+   * - E0
+     - The operation is accepted.
+   * - E1
+     - The category is chosen from the nonzero level-2 bitmaps in the order of the table below and
+       its level-2 bitmap is priority-encoded. A free or release takes the group of its own line.
+       The level-1 word g is sampled.
+   * - E2
+     - Level-1 word registered.
+   * - E3
+     - Word corrected, and the category's 64 bits priority-encoded. Mask word 64g + j is sampled.
+   * - E4
+     - Mask word registered.
+   * - E5
+     - Word corrected. The first line of the category in the word is chosen (a free names its own
+       line), its new mask and category are formed, and the grant is registered. The mask word and
+       the level-1 word are written back, the level-2 bits of the old and new categories are
+       updated, and so are the counters.
+
+Because every operation writes the bitmaps that the next one reads, one operation is accepted every
+five cycles per pool. A stage's run memory takes at most one line write per 16-cycle frame, so the
+pool is never the limit of a change. Allocations take priority over deferred releases, and frees over
+both, because a free is handed over from a list that must drain. There is no loop over a RAM: each
+operation reads one word of each level once.
+
+.. list-table:: Best-fit carving
+   :header-rows: 1
+
+   * - Request
+     - Categories tried, in order
+     - Quarter or half taken
+   * - Quarter
+     - A, D, C, B, F, then L when lending is allowed
+     - In A or D the lowest free quarter. In C the single outside the free half. In B, F or L
+       quarter 0 of the free half (lowest).
+   * - Half
+     - B, C, F, then L when lending is allowed
+     - The lowest free aligned half.
+   * - Line
+     - F, then L when lending is allowed
+     - Whole line.
+   * - Leaf-backed line
+     - L
+     - Whole line.
+
+Lending of category L is allowed while the whole free lines in L exceed the leaf-backed lines that
+granted reservations still hold plus ``LEAF_RESERVE`` (256, the leaf-backed lines of eight contexts'
+worst reservations in one stage, two walk levels each). A leaf-backed line handed out for another
+node is an ordinary line until it is whole again, when it returns to L.
+
+Frees and deferred pieces
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A free names a node pointer (format, line and quarter). A quarter sets one mask bit, a half two, and
+a line or fence run line four. An immediate free goes straight through the pipeline. A deferred
+free is appended, with the epoch of its free, to the pool's deferred FIFO (``DEFERRED_DEPTH``
+entries of a node pointer), and its bits stay clear, so a line with a deferred piece is never whole.
+When an epoch and every older one have drained, the entries up to the tail recorded at that
+epoch's close are released one by one through the pipeline and set their bits then. A deferred
+FIFO that holds more than ``DEFERRED_DEPTH`` - 256 entries asks the epoch tracker to close the open
+epoch, by the rule of a waiting reservation, and holds the free port while it is full, so it never
+overflows and always empties within two grace periods.
+
+Reservation checks
+^^^^^^^^^^^^^^^^^^
+
+A reservation names its demand per memory: quarters, halves, lines and leaf-backed lines for a
+pool, and units for a list. Fence run lines without a child with leaf are lines. The allocator keeps
+the total that granted reservations still hold, per memory and kind, and checks the new demand added
+to it. For a pool, with q, h, l and f the held plus new demand of quarters, halves, lines and
+leaf-backed lines, S the free singles, H the free aligned halves in partial lines, and W and W_L the
+whole free lines of categories F and L:
+
+- leaf-backed lines: f <= W_L
+- lines borrowed from L: B = max(0, W_L - f - ``LEAF_RESERVE``)
+- lines and pieces: l + ceil(max(0, q - S) / 4) + ceil(max(0, h - H) / 2) + P <= W + B
+
+P is 1 when q or h is not zero and 0 otherwise. It covers a quarter request that, under best fit,
+splits an aligned half that a half request later needs. Line and fence demand is thus checked
+against whole lines only, and quarter and half demand against both pieces and whole lines (review
+of the first build, one free count). The divisions are shifts. A list checks its units against its
+free units.
+
+The check is made twice. With the counts of free units alone it decides a grant. With each deferred
+piece counted as if released, and deferred whole lines counted as whole, it separates a wait from
+``CAPACITY``: when the demand does not fit even then, the reservation fails with ``CAPACITY``, and
+otherwise it is answered wait and holds nothing. A deferred piece is counted as a single, and a
+deferred line as whole, which can only overstate the supply, so a reservation answered wait is
+checked again on every retry and fails with ``CAPACITY`` once nothing of its memory is deferred
+and it still does not fit.
+
+Each memory has an owner register. The first reservation answered wait becomes the owner of each
+memory in which the free units fall short. A later reservation from another requester that has
+demand in an owned memory is answered wait, whatever the counts, and one without such demand is
+checked as usual, so a wait holds back later reservations only in the memories where it is short.
+An owner is cleared when its requester is granted or fails. Allocations, returns and frees of
+granted reservations go on in every memory. The publisher's root reservation is checked in the same
+way and owns only memories 16 and 17.
+
+Ports
+^^^^^
+
+.. list-table:: ``kl_node_alloc`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``i_reserve_valid``, ``o_reserve_ready``
+     - In, out
+     - 1
+     - Reservation handshake. One reservation is answered at a time.
+   * - ``i_reserve_requester``
+     - In
+     - 4
+     - Context 0 to 7, or 8 for the root publisher.
+   * - ``i_reserve_demand``
+     - In
+     - ``alloc_demand_t``
+     - Per pool quarters, halves, lines and leaf-backed lines, per list units, each 6 bits (at most
+       63).
+   * - ``o_reserve_answer_valid``, ``o_reserve_answer``
+     - Out
+     - 1, 2
+     - Grant, wait or ``CAPACITY``, two cycles after acceptance.
+   * - ``o_reserve_short``
+     - Out
+     - 19
+     - The memories in which a wait or ``CAPACITY`` answer fell short.
+   * - ``i_return_valid``, ``i_return_demand``
+     - In
+     - 1, ``alloc_demand_t``
+     - Unused units of a granted reservation given back.
+   * - ``i_unit_valid``, ``o_unit_ready``
+     - In, out
+     - 1
+     - Unit request handshake, one request at a time per memory.
+   * - ``i_unit_memory``, ``i_unit_kind``
+     - In
+     - 5, 3
+     - Memory and kind (quarter, half, line, leaf-backed line, fence line, record number).
+   * - ``o_grant_valid``, ``o_grant_memory``
+     - Out
+     - 1, 5
+     - A unit granted, five cycles after a pool request or two after a list request.
+   * - ``o_grant_pointer``
+     - Out
+     - ``node_ptr_t``
+     - Format, line and quarter of the node, or the record number in the line field.
+   * - ``i_free_valid``, ``o_free_ready``
+     - In, out
+     - 1
+     - Free handshake.
+   * - ``i_free_memory``, ``i_free_pointer``
+     - In
+     - 5, ``node_ptr_t``
+     - The unit freed. A fence format frees one fence line, and every run line is freed on its own.
+   * - ``i_free_deferred``
+     - In
+     - 1
+     - The unit was reachable and waits for the grace period of the current epoch.
+   * - ``i_epoch``, ``i_drain_valid``, ``i_drain_epoch``
+     - In
+     - ``epoch_t``, 1, ``epoch_t``
+     - Epoch tracker state.
+   * - ``o_advance_request``
+     - Out
+     - 1
+     - Close the open epoch (a waiting reservation or a nearly full deferred FIFO).
+   * - ``i_select``, ``o_free_count``, ``o_deferred_count``
+     - In, out
+     - 8, 32, 32
+     - CSR counts, by the ``FREE_SELECT`` numbering below.
+   * - ``o_corrected``, ``o_fatal``
+     - Out
+     - 1
+     - A corrected word, or an uncorrectable word in a mask, summary or list RAM, which stops changes
+       with the fatal status.
+
+.. list-table:: ``FREE_SELECT`` values
+   :header-rows: 1
+
+   * - Value
+     - ``FREE_COUNT``
+     - ``DEFERRED_COUNT``
+   * - 4(k - 1), stage k
+     - Free quarters of the run-line pool
+     - Deferred quarters of the pool
+   * - 4(k - 1) + 1
+     - Whole free lines in category F
+     - 0
+   * - 4(k - 1) + 2
+     - Whole free lines in category L
+     - 0
+   * - 4(k - 1) + 3
+     - Free fence lines, never-used ones included
+     - Deferred fence lines
+   * - 32, 33, 34
+     - Root pool: free quarters, whole free lines, free fence lines
+     - Deferred quarters, 0, deferred fence lines
+   * - 35
+     - Free record numbers
+     - Deferred record numbers
+
+Conservation
+^^^^^^^^^^^^
+
+For every memory, allocated plus free plus deferred equals capacity, counted in quarters for a pool
+and in units for a list, at every edge. Free is the number of set mask bits, deferred the quarters in
+the deferred FIFO, and allocated the quarters handed out and not yet freed. Conservation, single
+allocation and reuse only after the grace period are proved with carving and merging at a small size
+(``make formal``), once the pool is built.
+
+Fragmentation margin
+^^^^^^^^^^^^^^^^^^^^
+
+A pool can refuse a line while it holds free quarters in partial lines. The capacity model therefore
+counts quarter and half nodes packed four and two to a line and adds a fragmentation margin of one
+eighth of those lines, and it keeps room for eight contexts' worst reservations and for the units
+that one grace period defers, which are the same units again (a change unlinks at most what it
+rebuilds). The full-size defaults are chosen so that the capacity shape fits with these margins
+(see the verification plan's Capacity section).
 
 Publication and reclamation
 ---------------------------
@@ -1450,37 +2062,36 @@ an epoch without a flip never reports an older count.
 Free lists
 ~~~~~~~~~~
 
-Each class of each memory (quarters, halves, run lines and fence lines of every stage, the same classes
-of the root node memory, and record numbers) has a FIFO free list filled behind a watermark of units
-never used. A line unlinked by a flip is appended to its list's tail. Entries are not compared with
-epoch tags when they are allocated, because a tag is reused every four epochs and a line freed long
-ago could carry the number of the current epoch and look busy while traffic keeps that epoch's count
-above zero. Instead, when an epoch closes, the tail of every list is recorded, and when that epoch
-and every older one have drained, the list's safe pointer moves to the recorded tail. Entries ahead
-of the safe pointer can be allocated. Allocated plus free plus deferred units equal the capacity of
-every class at all times.
+Walk fence lines, root fence lines and record numbers each have a FIFO free list filled behind a
+watermark of units never used, so a list never overflows and needs no initialization. A unit
+unlinked by a flip is appended to its list's tail. Entries are not compared with epoch tags when
+they are allocated, because a tag is reused every four epochs and a unit freed long ago could carry
+the number of the current epoch and look busy while traffic keeps that epoch's count above zero.
+Instead, when an epoch closes, the tail of every list and of every pool's deferred FIFO is recorded,
+and when that epoch and every older one have drained, the list's safe pointer moves to the recorded
+tail. List entries ahead of the safe pointer can be allocated, and deferred FIFO entries ahead of it
+are released into their pool.
 
-A change reserves its worst-case lines before it takes its lock. When free and deferred units together
-cannot cover the reservation, it fails with ``CAPACITY``. When they can but the free units that no
-other change has reserved cannot, it waits while holding nothing. The change engine then offers the
-allocator only that change's reservation until it is granted or refused, so later changes cannot
-take the units it waits for and it cannot starve. Only other contexts' new reservations are held
-back. Allocations, returns and frees of reservations already granted go on, and so does the
-publisher's root reservation. Every answer to the waiting change checks ``CAPACITY`` again, so
-whether two changes that meet on a nearly full class both succeed, or the later one fails, depends
-on their timing. A deferred free is presented no
-earlier than the edge that writes the flip which unlinked the unit. A unit that was never reachable
-(from a failed change) is free at once when its class has no deferred units, and otherwise joins the
-open epoch's deferred units, so each class stays one FIFO. ``FREE_COUNT`` includes reserved and
-never-used units. Conservation, single allocation and reuse only after the grace period are proved
-for the allocator at a small size (``make formal``).
+A change reserves its worst-case units before it takes any lock beyond its first, and the reservation is checked as
+Node memory allocation describes. ``CAPACITY`` is returned only there, and by the root builder for a
+run list of more than 512 runs. A change answered wait holds nothing and offers its reservation
+again. Every answer checks ``CAPACITY`` again, so whether two changes that meet on a nearly full
+memory both succeed, or the later one fails, depends on their timing. A deferred free is presented
+no earlier than the edge that writes the flip which unlinked the unit. A unit that was never
+reachable (from a failed change) is freed at once. ``FREE_COUNT`` includes reserved and never-used
+units.
 
 Decisions from the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. The /16 lock
-is granted in command order, including to changes still reserving lines and to changes that end in a
-capacity error, because otherwise a later delete can overtake an earlier add. The allocator never
+The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. The first
+lock of a change is granted in command order for its node, at issue, including to changes still
+reserving lines and to changes that end in a capacity error, because otherwise a later delete can
+overtake an earlier add. The first lock is the change's place in that order, and a change that waits
+for deferred lines keeps it while it holds no units. After each lock a change reads the node's
+existence and newest pointer again, and releases its locks only after its records and node writes
+are done, because a change that planned from its walk creates a cluster twice, and one that copies a
+line still queued puts back an old version. The allocator never
 hands out a line whose previous write is still queued. The drained state used by the next-hop
 barrier and by a released direct root is a flag set when that epoch retires, never a later comparison
 of epoch numbers. Nodes built and then replaced inside one transaction also go on the transaction's
@@ -1489,13 +2100,13 @@ chain.
 Transactions
 ~~~~~~~~~~~~
 
-A begin takes effect only after every earlier change of its VRF is published, and later changes of
-the VRF wait until it has taken effect. Inside a transaction a change is built normally and staged in
+A begin takes effect only after every earlier command of its VRF has completed, and later commands
+of the VRF wait aside until it has taken effect (see the fences of the dispatcher). Inside a transaction a change is built normally and staged in
 the pending descriptor, compact root or overlay, and it releases its lock and context and posts its
 completion once staged. A live node that a staged change replaces is still reachable from the live
 root until the commit flip, so it is kept on a per-transaction chain (in host memory) and counted as
 allocated. After the commit flip the chain is moved to the free lists under the epoch current at that
-flip. Changes after a commit wait until its flip.
+flip. Commands of the VRF after a commit wait aside until its flip.
 
 Direct roots
 ~~~~~~~~~~~~
@@ -1511,11 +2122,21 @@ or clear. When a newer override N lands on an older run O, the two compose into 
 the larger of the two, the leaf is N's where O has no leaf or O's leaf length is at or below N's
 scope and O's otherwise, and the child is N's unless N's mode is pass. A pass run composes as an
 override with scope 0, no leaf and child mode pass. Equal neighbouring runs are merged, and an edit
-that would leave more than 256 runs is refused without a change. A compact root is the same list
-with every run at scope 16. A direct root stays owned by
+that would leave more than 512 runs is refused with ``CAPACITY`` and changes nothing. A compact root
+is the same list with every run at scope 16. A direct root stays owned by
 its VRF, with its last overlay, until every overriding run has drained and the grace period after the
 last drain write has passed. A VRF configuration that would give the root to another VRF, or change
 the VRF's root kind, before then fails with ``BUSY``.
+
+No drain runs while the VRF has an open transaction, so every staged edit of a direct-root VRF stays
+in its overlay until the commit. An edit adds at most two runs, and a transaction begins with at most
+``DRAIN_THRESHOLD`` (128) runs, because a published edit that leaves more queues a drain that runs
+before the begin is taken. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
+overlay would pass 512 runs or when the chain lacks room for the 97 units above, whichever comes
+first. Once the overlay is a fence node, each staged edit puts up to 33 replaced root lines on the
+chain, so at ``CHAIN_DEPTH`` 256 the chain is the limit that a transaction meets, and the run limit is
+reached only with a deeper chain. The change whose edit is refused fails as any failed change does,
+and the edits staged before it are published by the commit.
 
 Host routes (build B)
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1540,11 +2161,11 @@ line, because an attached entry would cost a second slot. Each walk stage has a 
 ``STAGE_LEAF_LINES`` lines, read at the run offset with the same line address as the run memory. A
 leaf line holds 16 ``walk_leaf_t`` values, leaf i for entry i of the run line at that address, in
 four 84-bit words with SECDED each (word q holds leaves 4q to 4q + 3, leaf i in bits 21(i mod 4) + 20
-down to 21(i mod 4)). Only run lines 0 to ``STAGE_LEAF_LINES`` - 1 have a leaf line, and they form
-their own allocation class (leaf-backed run lines). A run line of a fence node that holds at least
-one child with leaf is taken from that class, and its whole leaf line is written with it, by the
-builder or by an ancestor copy alike. The other run lines of the node, and every other node, use
-the ordinary classes and never touch the leaf memory. Leaf-line writes go through the node port of
+down to 21(i mod 4)). Only run lines 0 to ``STAGE_LEAF_LINES`` - 1 have a leaf line (leaf-backed run
+lines). A run line of a fence node that holds at least one child with leaf is allocated as a
+leaf-backed line, and its whole leaf line is written with it, by the builder or by an ancestor copy
+alike. The other run lines of the node, and every other node, are allocated as ordinary lines or
+pieces and never touch the leaf memory, even when the pool lends them a leaf-backed line. Leaf-line writes go through the node port of
 the write-slot scheduler like run-line writes, so a flip is never released before them. A header is
 counted only when the parent cluster has a prefix of its full length over the child, so a cluster
 of 16 runs without one is a line node.
@@ -1560,9 +2181,9 @@ The leaf memory was chosen over a leaf line beside every run line because it add
 dense clusters need it. The alternative costs 336 data bits beside every 512-bit run line, which
 raises the coded run memory by about two thirds, while leaf memories of one eighth of the run lines
 add about 8% to it, and the node memory per route changes only for run lines that hold a child with
-a leaf. The leaf-backed lines are closed to other nodes, so a table without such clusters leaves an
-eighth of every stage's run lines unused, and a table with many of them can meet ``CAPACITY`` in the
-leaf-backed class while ordinary lines are free. One route
+a leaf. The pool lends leaf-backed lines to other nodes only above ``LEAF_RESERVE`` free ones, so a
+table without such clusters still uses them, and a table with many of them meets ``CAPACITY`` only
+when the leaf-backed lines themselves run out. One route
 change still rewrites at most two nodes, because a covering leaf stays inside its own cluster.
 
 Cluster builder
@@ -1597,8 +2218,8 @@ until the emission request takes it.
    * - ``o_result_error``
      - An uncorrectable error in the builder's prefix or child memory. The node must be discarded.
 
-The engine allocates the run lines flagged in ``o_result_leaf_lines`` from the leaf-backed class and
-the others from the line class, and passes all of them with the emission request. A fence node is
+The engine allocates the run lines flagged in ``o_result_leaf_lines`` as leaf-backed lines and the
+others as lines, and passes all of them with the emission request. A fence node is
 emitted as its run lines in order, each flagged one followed at once by its leaf line, and then the
 fence line, which carries ``o_line_last``. A leaf line has ``o_line_leaf`` set, the number of its run
 line, the 336 leaf bits in the low bits of ``o_line_data`` with zeros above them, and all four word
