@@ -509,10 +509,13 @@ specification and the node-lock model but not the RTL, which still locks per /16
        root-level add of 10.5.0.0/16 in the first VRF then writes its position word into that
        cluster's record, and a later rebuild of the cluster publishes a route that was never added.
      - High
-     - A /8 sub-record is taken off the created list when it is linked, so a failed change leaves
-       it linked and allocated. Its words stay empty, which row 28 shows gives the same root entry.
-     - Planned: a refused first add under a new /8, then a root-level add under the same /8 and an
-       add in another VRF that takes a new record.
+     - A new /8 sub-record is pending until its change is published or staged, and every other
+       change of that /8 above length 8 waits for it after its top-record read. A change that fails
+       unlinks its pending sub-record under the mutex and only then frees the record number. This
+       is built in the per-/16 RTL and is part of the per-node specification.
+     - Written: ``cmd_failed_add_subrecord`` (refused adds under new /8s, one at a time and four
+       at once, leave the top record unlinked and the records in use unchanged). Planned: a
+       root-level add under the same /8 and an add in another VRF that takes a new record.
    * - 49
      - A record created below an ancestor that the change does not hold yet gets a stale parent
        word. S holds only 10.1.0.0/20 in record r. A delete of the /20 (first lock S) and an add of

@@ -359,11 +359,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   the microarchitecture), and the node-lock model (`make model`) checks that design, but
   `kl_cmd_dispatch` and the change contexts are not rebuilt for it. A change whose /16 is held
   still stops every later command at the head. The review of the per-node design (rows 46 to 50
-  of the design review) found three faults that must be fixed before it is built: a reservation
+  of the design review) found two faults that must be fixed before it is built: a reservation
   that waits while its change holds its first lock can deadlock against the holder of a lower lock,
-  a change that fails without an edit can complete before an earlier change of its node, and a
-  failed add frees a /8 sub-record that is still linked. The rows of the review of the pool and
-  512-run roots (31 to 45) are open as well.
+  and a change that fails without an edit can complete before an earlier change of its node. The
+  third, a failed add that frees a /8 sub-record still linked (row 48), is fixed in the RTL and the
+  specification. The rows of the review of the pool and 512-run roots (31 to 45) are open as well.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A change told to wait used to retry among all reserving contexts, later changes that fitted took
