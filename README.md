@@ -441,6 +441,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   record and applied the edit, so while it waits for units to pass their grace period it holds the
   record's cache slot, the builder and its job slot, and stage-1 pointer updates of every context
   wait behind it. No test covers it.
+- `ecc_random` seed 1 fails at edge 552,302: a lookup of VRF 501 (199.175.246.224) punts with the
+  ECC flag, but the scoreboard's walks of it at admission and at response read no uncorrectable
+  word. A log of the same seed on a build without the change contexts' error paths, which differs
+  only in the record agent, shows the same failure at edge 475,138 (199.175.50.214), so it occurs
+  without those paths. Whether the design or the scoreboard's ECC window (below) is wrong has not
+  been found.
 - The top-level scoreboard accepts either a correct answer or an ECC punt for a lookup whose walk at
   admission and at response disagree on whether it meets an uncorrectable word, because it does not
   use the read offsets of the pipeline. A design that ignored an error injected just before its
