@@ -524,14 +524,15 @@ High rows (46, 47 and 48) are now in the specification and in the node-lock mode
        root-level add of 10.5.0.0/16 in the first VRF then writes its position word into that
        cluster's record, and a later rebuild of the cluster publishes a route that was never added.
      - High
-     - In the specification: the record number of a /8 sub-record is not entered in the created
-       list, so a failed change leaves it linked and allocated. Its words stay empty, which row 28
-       shows gives the same root entry. The per-node engine is not built. The current change walk
-       also leaves the sub-record off its created list, which is the README's known issue of an
-       empty sub-record left linked.
-     - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_sub_record_freed``
-       frees a linked sub-record). Planned: a refused first add under a new /8, then a root-level
-       add under the same /8 and an add in another VRF that takes a new record.
+     - A new /8 sub-record is pending until its change is published or staged, and every other
+       change of that /8 above length 8 waits for it after its top-record read. A change that fails
+       unlinks its pending sub-record under the mutex and only then frees the record number. This
+       is built in the per-/16 RTL and is part of the per-node specification. The node-lock model
+       keeps a failed change's sub-record linked and allocated instead, which shows only that a
+       linked sub-record is never freed.
+     - Written: ``cmd_failed_add_subrecord`` (refused adds under new /8s, one at a time and four
+       at once, leave the top record unlinked and the records in use unchanged). Planned: a
+       root-level add under the same /8 and an add in another VRF that takes a new record.
    * - 49
      - A record created below an ancestor that the change does not hold yet gets a stale parent
        word. S holds only 10.1.0.0/20 in record r. A delete of the /20 (first lock S) and an add of

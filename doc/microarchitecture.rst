@@ -1347,6 +1347,15 @@ written only by holders of that node's lock, and a node with a child is never re
 /8 sub-record reads and writes the top record's child record word under one mutex shared by all
 contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the change.
 
+A new /8 sub-record is pending until its change is published or staged. Every other change whose
+length is above 8 and whose {VRF, family, first key byte} names a pending sub-record waits after its
+top-record read until the sub-record settles, and then reads the top record again. A change that
+fails while its sub-record is pending unlinks it under the mutex by clearing the top record's child
+record word, and frees its record number. The sub-record stays pending until no change of the /8 is
+between its top-record read and that check, so no change enters an unlinked record. A failed add
+therefore leaves no empty sub-record linked. If the unlinking write fails, the record number stays
+allocated.
+
 For a length above 16 the context then builds its levels from the deepest up. Before it builds an
 ancestor level it asks the dispatcher for that level's lock, and once it is granted it reads the
 ancestor's child record word and child node word in the parent record again (for level 1, in the /8
@@ -1384,9 +1393,15 @@ them to the transaction's chain when staged, and then reports done. A line that 
 unlinks before the earlier change's flip is freed under the later flip, which is never earlier. A
 failed change frees its new lines at once, writes no record and releases its locks. The record agent
 never fails a record write on a host-memory error, because it reads a partly written beat again until
-the read succeeds or the fatal host-memory status stops changes, so the records always name the
-newest version of every node. Word writes into one beat are masked, so holders of different locks
-can write different words of one record.
+the read succeeds or the fatal host-memory status stops changes, so until that stop the records
+name the newest version of every node. Word writes into one beat are masked, so holders of
+different locks can write different words of one record.
+
+A record write therefore fails only once the agent has stopped. The context then writes no further
+record of its change, frees the units it unlinked as above, keeps the record numbers that the
+change emptied (their parents may still name them) and completes with ``FATAL``, although the
+change is published. A record access that the stopped agent refuses before publication ends the
+change with ``FATAL`` and no effect.
 
 The publisher publishes edits in the order it accepted them and answers them in that order, and the
 engine reports contexts done in the order of those answers. Every published version therefore holds
@@ -1417,8 +1432,8 @@ changed prefix's position word. After each ancestor lock it reads the two child 
 level again, one beat each. A new record number is taken, and the new record opened empty with
 its parent word written, under the mutex. A new /8 sub-record is also linked into the top record at
 once, after the top record's child word has been read again inside the mutex. Its record number is
-not entered in the created list, so a change that fails afterwards leaves it linked and allocated.
-Its words stay empty, which gives the same root entry as an absent sub-record.
+not entered in the created list. It stays pending as described above, and a change that fails
+unlinks it under the mutex before its record number is freed, so a linked sub-record is never free.
 
 A node is rebuilt when it is the deepest node of the change, when its child appears or disappears,
 or when it is the target of an add or delete whose full-length prefix sits over a child (the
@@ -1431,8 +1446,14 @@ copied unchanged. A copy that the builder answers with a rebuild, or a leaf line
 uncorrectable word, hands its new units to a rebuild of the node from its record. The rebuild takes
 one of these units whenever it needs a unit of the same memory and kind, allocates only when none
 is left, and frees the unused ones at once. A rebuild that must itself be repeated does the same, so
-a level never holds more than one node's units of a kind. The run lines under a fence line that reads
-uncorrectable are not known, so they stay allocated.
+a level never holds more than one node's units of a kind.
+
+The old fence line of a replaced node is read once, and a fence line with an uncorrectable word is
+rebuilt from the record rather than copied. Its entries that lie wholly in clean words are unlinked
+as usual. An entry that touches an uncorrectable word names a run line that is not known, so the
+run line stays allocated and the entry is counted in ``UNIT_LEAKS``. Run lines fill the entries
+from entry 0, so an entry after a clean unused entry is not counted. The count is therefore exact
+when a clean entry after the damaged word is in use, and an upper bound otherwise.
 
 .. list-table:: Reservation of one change
    :header-rows: 1
@@ -1464,10 +1485,11 @@ lists are sized for the worst case of an IPv6 change, which builds and unlinks a
 fence node with 16 run lines at each of 14 levels. The unlinked list therefore holds 238 entries
 (``UNLINKED_DEPTH``), and the created list 253 (``CREATED_DEPTH``), with room for the 15 record
 numbers of an add of a /128. A list is written while the change builds and read back one entry per
-three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated,
-and the error is reported with memory number 52 and line {context, list, entry} (list 1 for the
-unlinked units). The builder, the node port, the allocator's unit requests in the walk
-memories and the mutex with the record numbers are each held by one context at a time, granted round robin.
+three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated
+and ``UNIT_LEAKS`` counts one. The error is reported with memory number 52 and line {context, list,
+entry} (list 1 for the unlinked units). The builder, the node port, the allocator's unit requests in
+the walk memories and the mutex with the record numbers are each held by one context at a time,
+granted round robin.
 
 Root publisher
 ~~~~~~~~~~~~~~

@@ -559,7 +559,9 @@ Writing the models required the following decisions, which the RTL must follow.
   a wait is only for deferred units, which a grace period releases.
 * A change that ends without an edit (an add of a present prefix, a delete of a missing one, a
   refused reservation) is reported after every edit accepted before it ended has been answered. A /8
-  sub-record that a change links is not on its created list, so a failed change leaves it allocated.
+  sub-record that a change links is not on its created list, so a failed change never frees it
+  while it is linked. The model then leaves it linked and allocated. The RTL unlinks it under the
+  mutex and only then frees its record number, a step the model does not contain.
 * The allocator does not hand out a line whose previous write is still queued. This can happen only
   to a line that a transaction built and replaced before its commit.
 * Every publication writes both families of the pending bank from the publisher's copy, and a

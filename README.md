@@ -303,7 +303,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   reuse after the grace period are proved at a small size (`make formal`).
 - SECDED on every RAM, punt with the ECC-error flag on an uncorrectable word a lookup uses, and
   poison writes. A direct entry that the overlay drain reads uncorrectable is rebuilt from the
-  shadow records (`ecc_drain`). Error counters and the last uncorrectable location in the CSRs.
+  shadow records (`ecc_drain`). Error counters and the last uncorrectable location in the CSRs,
+  and `UNIT_LEAKS`, which counts units that a change left allocated because an uncorrectable word
+  named them (`ecc_change_list`, `ecc_fence_replace`).
 - A unit audit in the top-level testbench that compares the allocator's counts of every class with
   the units that the published tables and transaction chains hold, at idle points of `cmd_burst`,
   `cmd_txn`, `ipv6_cmd_neighbours` and `ipv6_cmd_burst`.
@@ -361,13 +363,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   of the design review) found three High faults: a reservation that waits while its change holds
   its first lock can deadlock against the holder of a lower lock, a change that fails without an
   edit can complete before an earlier change of its node, and a failed add frees a /8 sub-record
-  that is still linked. Their fixes are in the specification and in the node-lock model
-  (`nodes_failures` in `make model`, and one variant each in `make model-variants`), but not in
-  the RTL. The High rows of the review of the pool and 512-run roots (31, 32, 33 and 35: record
-  numbers cut to 17 bits, two waiting reservations owning each other's pools, the drain reading
-  past 256 runs, and the chain check ignoring an IPv6 change's unlinked units) are fixed in the
-  specification and not built either, because the pool allocator and 512-run roots are not in the
-  RTL. Rows 34, 36 to 45, 49 and 50 are open.
+  that is still linked. The fixes of the first two are in the specification and in the node-lock
+  model (`nodes_failures` in `make model`, and one variant each in `make model-variants`), but not
+  in the RTL. The third is fixed in the per-/16 RTL and the specification (row 48). The High rows
+  of the review of the pool and 512-run roots (31, 32, 33 and 35: record numbers cut to 17 bits,
+  two waiting reservations owning each other's pools, the drain reading past 256 runs, and the
+  chain check ignoring an IPv6 change's unlinked units) are fixed in the specification and not
+  built either, because the pool allocator and 512-run roots are not in the RTL. Rows 34, 36 to 45,
+  49 and 50 are open.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A change told to wait used to retry among all reserving contexts, later changes that fitted took
@@ -445,13 +448,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   record and applied the edit, so while it waits for units to pass their grace period it holds the
   record's cache slot, the builder and its job slot, and stage-1 pointer updates of every context
   wait behind it. No test covers it.
-- `ecc_random` seed 1 fails at edge 475,138: a lookup of VRF 501 (199.175.50.214), admitted at
-  edge 475,094, punts with the ECC flag, but the scoreboard's walks of it read no uncorrectable
-  word. It was first seen with the record agent's beat-state RAM. The test's changes, injections
-  and lookups follow the design's timing, so a change in any unit's timing runs another sequence,
-  and a build with the earlier record agent and changed change contexts fails the same way at edge
-  552,302. The record agent is therefore not shown to be the cause. Whether the design or the
-  scoreboard's ECC window (below) is wrong has not been found.
+- `ecc_random` seed 1 fails: a lookup of VRF 501 punts with the ECC flag, but the scoreboard's
+  walks of it read no uncorrectable word (at edge 475,138 for 199.175.50.214 with the record
+  agent's beat-state RAM, at edge 552,302 for 199.175.246.224 with the change contexts' error paths
+  and the earlier record agent). The test's changes, injections and lookups follow the design's
+  timing, so a change in any unit's timing runs another sequence, and neither unit is shown to be
+  the cause. Whether the design or the scoreboard's ECC window (below) is wrong has not been found.
 - The top-level scoreboard accepts either a correct answer or an ECC punt for a lookup whose walk at
   admission and at response disagree on whether it meets an uncorrectable word, because it does not
   use the read offsets of the pipeline. A design that ignored an error injected just before its
@@ -550,13 +552,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   977 before it. The burst draws its changes from the random stream that the lookup traffic and
   the host-memory model also draw from, so the two runs did not apply the same changes (1,301 adds
   against 1,284), and how much of the difference the record agent causes has not been measured.
-- A change context ignores the status of its record writes. The record agent no longer fails a
-  write on a host error (it retries the beat's read and goes fatal after eight failures), so a
-  write can fail only once the agent has stopped, but the context does not act on that either.
-- No test injects an error into a context's unit lists (memory 52), and no test makes a rebuild
-  repeat after its lines were emitted. When an uncorrectable error hits the fence line of a node
-  being replaced, its run lines are not known and stay allocated. A failed add can leave an empty
-  /8 sub-record linked in its top record.
+- A change whose record write fails at the fatal host-memory stop completes with `FATAL` while it
+  stays published, so the records no longer follow the tables and the block must be reset and
+  reloaded. The run lines named by an uncorrectable word of a replaced node's fence line, and the
+  unit of a skipped unit-list entry, stay allocated until reset, and `UNIT_LEAKS` only counts them
+  (for a fence line it can count entries that were unused). `ecc_change_list` damages the unlinked
+  list only, so a skipped entry of the created list (a failed change) is not tested, and no test
+  makes a rebuild repeat after its lines were emitted or fails the write that unlinks a sub-record.
+- A change under a /8 whose sub-record another change has just created waits, after its top-record
+  read, until that change is published or has unlinked the sub-record again, so changes under a
+  new /8 run one at a time until the first is published. Its cost on throughput is not measured.
 - The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
   that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
   eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
