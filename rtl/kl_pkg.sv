@@ -190,21 +190,24 @@ package kl_pkg;
   localparam int unsigned ROOT_ENTRY_W = $bits(root_entry_t);
   localparam int unsigned ROOT_RUN_LINE_W = ENTRIES_PER_LINE * ROOT_ENTRY_W;
   localparam int unsigned ROOT_RUN_QUARTER_W = ROOT_RUN_LINE_W / 4;
-  localparam int unsigned ROOT_LINE_W = 14;
+  localparam int unsigned ROOT_LINE_W = 16;
+
+  // a root fence line covers up to 32 run lines, so a compact root holds up to 512 runs
+  localparam int unsigned ROOT_FENCE_ENTRIES = 32;
+  localparam int unsigned ROOT_MAX_RUNS = ROOT_FENCE_ENTRIES * ENTRIES_PER_LINE;
 
   typedef struct packed {
+    logic [6:0] reserved;
     logic valid;
     logic [ROOT_BITS-1:0] boundary;
     logic [ROOT_LINE_W-1:0] line;
   } root_fence_entry_t;
 
   localparam int unsigned ROOT_FENCE_ENTRY_W = $bits(root_fence_entry_t);
-  localparam int unsigned ROOT_FENCE_SPARE_W = FENCE_LINE_W - ENTRIES_PER_LINE * ROOT_FENCE_ENTRY_W;
+  localparam int unsigned ROOT_FENCE_LINE_W = ROOT_FENCE_ENTRIES * ROOT_FENCE_ENTRY_W;
+  localparam int unsigned ROOT_FENCE_QUARTER_W = ROOT_FENCE_LINE_W / 4;
 
-  typedef struct packed {
-    logic [ROOT_FENCE_SPARE_W-1:0] reserved;
-    root_fence_entry_t [ENTRIES_PER_LINE-1:0] entry;
-  } root_fence_line_t;
+  typedef struct packed {root_fence_entry_t [ROOT_FENCE_ENTRIES-1:0] entry;} root_fence_line_t;
 
   typedef struct packed {
     logic [2:0] reserved;

@@ -74,6 +74,7 @@ module kl_root_stage
 
   localparam int unsigned KEY_ROOT_LSB = ADDR_W - ROOT_BITS;
   localparam int unsigned ENTRIES_PER_WORD = ENTRIES_PER_LINE / NODE_WORDS;
+  localparam int unsigned FENCE_ENTRIES_PER_WORD = ROOT_FENCE_ENTRIES / NODE_WORDS;
   localparam int unsigned ECC_LINE_W = $bits(o_ecc[0].line);
   localparam int unsigned ECC_DESCRIPTOR = 0;
   localparam int unsigned ECC_ROOT_FENCE = 1;
@@ -194,8 +195,11 @@ module kl_root_stage
   logic root_is_fence;
   logic fence_error;
   logic direct_error;
-  logic [ENTRIES_PER_LINE-1:0] fence_candidate;
-  logic [ENTRIES_PER_LINE-1:0] fence_pick;
+  logic [NODE_WORDS-1:0][FENCE_ENTRIES_PER_WORD-1:0] fence_candidate;
+  logic [NODE_WORDS-1:0][FENCE_ENTRIES_PER_WORD-1:0] fence_pick;
+  logic [NODE_WORDS-1:0][ROOT_LINE_W-1:0] fence_word_line;
+  logic [NODE_WORDS-1:0] fence_word_hit;
+  logic [NODE_WORDS-1:0] fence_word_pick;
   logic fence_hit;
   logic [ROOT_LINE_W-1:0] fence_run_line;
   logic [NODE_WORDS-1:0] run_words;
@@ -379,7 +383,7 @@ module kl_root_stage
   kl_ram #(
       .DEPTH (ROOT_FENCE_LINES),
       .WORDS (NODE_WORDS),
-      .WORD_W(FENCE_QUARTER_W)
+      .WORD_W(ROOT_FENCE_QUARTER_W)
   ) u_root_fence_ram (
       .i_clk          (i_clk),
       .i_en           (root_fence_ram_en),
@@ -486,18 +490,29 @@ module kl_root_stage
   assign fence_error   = root_read_4_r && root_is_fence && (root_fence_uncorrectable != '0);
   assign direct_error  = direct_read_4_r && direct_uncorrectable[direct_index_4_r];
 
+  // The highest entry at or below the key is picked within each word and then across the four
+  // words, which keeps the 32-way select two short one-hot levels deep after the compare.
   always_comb begin
+    for (int unsigned w = 0; w < NODE_WORDS; w++) begin
+      fence_word_line[w] = '0;
+      for (int unsigned i = 0; i < FENCE_ENTRIES_PER_WORD; i++) begin
+        fence_candidate[w][i] = root_fence_rdata.entry[w*FENCE_ENTRIES_PER_WORD+i].valid &&
+            (root_fence_rdata.entry[w*FENCE_ENTRIES_PER_WORD+i].boundary <=
+             lookup_4_r.key[KEY_ROOT_LSB+:ROOT_BITS]);
+      end
+      for (int unsigned i = 0; i < FENCE_ENTRIES_PER_WORD; i++) begin
+        fence_pick[w][i] = (fence_candidate[w] >> i) == FENCE_ENTRIES_PER_WORD'(1'b1);
+        fence_word_line[w] = fence_word_line[w] | ({ROOT_LINE_W{fence_pick[w][i]}} &
+            root_fence_rdata.entry[w*FENCE_ENTRIES_PER_WORD+i].line);
+      end
+      fence_word_hit[w] = fence_candidate[w] != '0;
+    end
     fence_run_line = '0;
-    for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
-      fence_candidate[i] = root_fence_rdata.entry[i].valid &&
-          (root_fence_rdata.entry[i].boundary <= lookup_4_r.key[KEY_ROOT_LSB+:ROOT_BITS]);
+    for (int unsigned w = 0; w < NODE_WORDS; w++) begin
+      fence_word_pick[w] = (fence_word_hit >> w) == NODE_WORDS'(1'b1);
+      fence_run_line = fence_run_line | ({ROOT_LINE_W{fence_word_pick[w]}} & fence_word_line[w]);
     end
-    for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
-      fence_pick[i] = (fence_candidate >> i) == ENTRIES_PER_LINE'(1'b1);
-      fence_run_line = fence_run_line | ({ROOT_LINE_W{fence_pick[i]}} &
-          root_fence_rdata.entry[i].line);
-    end
-    fence_hit = fence_candidate != '0;
+    fence_hit = fence_word_hit != '0;
   end
 
   // words of the run line that the node occupies

@@ -91,10 +91,10 @@ package kl_slot_pkg;
 
   // Lanes: memories whose write slots differ share a payload ram and an output register. Walk
   // fences 1 to 4 with leaf memories 1 to 4, and fences 5 to 8 with leaf memories 5 to 8, form
-  // lanes 0 and 1, walk runs 1 to 4 with the root fence lines and runs 5 to 8 with the direct roots
-  // lanes 2 and 3, and the wide lane 4 holds descriptors, root run lines, ecmp groups and next
-  // hops, in that member order. A leaf memory has the write slot of its stage's run memory, so it
-  // never shares a lane with a run memory.
+  // lanes 0 and 1, walk runs 1 to 4 and runs 5 to 8 with the direct roots lanes 2 and 3, and the
+  // wide lane 4 holds descriptors, root run lines, ecmp groups, next hops and root fence lines, in
+  // that member order. A leaf memory has the write slot of its stage's run memory, so it never
+  // shares a lane with a run memory.
   localparam int unsigned SLOT_LANES = 5;
   localparam int unsigned SLOT_LANE_W = 3;
   localparam int unsigned SLOT_MEMBER_W = 3;
@@ -105,7 +105,7 @@ package kl_slot_pkg;
   localparam int unsigned FENCE_LANE_MEMBERS = 8;
   localparam int unsigned FENCE_LANE_FENCES = 4;
   localparam int unsigned RUN_LANE_MEMBERS = 5;
-  localparam int unsigned WIDE_LANE_MEMBERS = 4;
+  localparam int unsigned WIDE_LANE_MEMBERS = 5;
   localparam int unsigned NODE_WORDS = 4;
   localparam int unsigned NARROW_PAYLOAD_WORD_W = FENCE_QUARTER_W;
   localparam int unsigned NARROW_PAYLOAD_W = NODE_WORDS * NARROW_PAYLOAD_WORD_W;
@@ -141,7 +141,7 @@ package kl_slot_pkg;
     if (memory == SLOT_MEM_ROOT_RUN) return '{lane: SLOT_LANE_W'(LANE_WIDE), member: 3'd1};
     if (memory == SLOT_MEM_ECMP) return '{lane: SLOT_LANE_W'(LANE_WIDE), member: 3'd2};
     if (memory == SLOT_MEM_NEXT_HOP) return '{lane: SLOT_LANE_W'(LANE_WIDE), member: 3'd3};
-    if (memory == SLOT_MEM_ROOT_FENCE) return '{lane: SLOT_LANE_W'(LANE_RUN), member: 3'd4};
+    if (memory == SLOT_MEM_ROOT_FENCE) return '{lane: SLOT_LANE_W'(LANE_WIDE), member: 3'd4};
     if (memory == SLOT_MEM_DIRECT) return '{lane: SLOT_LANE_W'(LANE_RUN + 1), member: 3'd4};
     if (slot_memory_is_leaf(memory)) begin
       walk = 4'(memory - SLOT_MEM_WALK_LEAF_1);
@@ -153,6 +153,7 @@ package kl_slot_pkg;
   function automatic int unsigned slot_lane_members(int unsigned lane);
     if (lane == LANE_WIDE) return WIDE_LANE_MEMBERS;
     if (lane < LANE_RUN) return FENCE_LANE_MEMBERS;
+    if (lane == LANE_RUN) return RUN_LANE_MEMBERS - 1;
     return RUN_LANE_MEMBERS;
   endfunction
 
@@ -161,7 +162,8 @@ package kl_slot_pkg;
       if (member == 0) return SLOT_MEM_DESCRIPTOR;
       if (member == 1) return SLOT_MEM_ROOT_RUN;
       if (member == 2) return SLOT_MEM_ECMP;
-      return SLOT_MEM_NEXT_HOP;
+      if (member == 3) return SLOT_MEM_NEXT_HOP;
+      return SLOT_MEM_ROOT_FENCE;
     end
     if (lane < LANE_RUN) begin
       if (member >= FENCE_LANE_FENCES) begin
@@ -169,7 +171,7 @@ package kl_slot_pkg;
       end
       return slot_memory_walk_fence(4 * lane + member + 1);
     end
-    if (member == 4) return (lane == LANE_RUN) ? SLOT_MEM_ROOT_FENCE : SLOT_MEM_DIRECT;
+    if (member == 4) return SLOT_MEM_DIRECT;
     return slot_memory_walk_run(4 * (lane - LANE_RUN) + member + 1);
   endfunction
 
@@ -209,6 +211,7 @@ package kl_slot_pkg;
   // bit range of a memory word inside the request data
   function automatic int unsigned slot_word_lsb(slot_memory_e memory, int unsigned word);
     if (memory == SLOT_MEM_ROOT_RUN) return word * ROOT_RUN_QUARTER_W;
+    if (memory == SLOT_MEM_ROOT_FENCE) return word * ROOT_FENCE_QUARTER_W;
     if (slot_memory_is_leaf(memory)) return word * LEAF_WORD_W;
     if (memory == SLOT_MEM_ECMP) begin
       if (word < ECMP_MEMBERS)
@@ -223,6 +226,7 @@ package kl_slot_pkg;
     if (memory == SLOT_MEM_DIRECT) return DIRECT_ENTRY_W;
     if (memory == SLOT_MEM_NEXT_HOP) return NEXT_HOP_ENTRY_W;
     if (memory == SLOT_MEM_ROOT_RUN) return ROOT_RUN_QUARTER_W;
+    if (memory == SLOT_MEM_ROOT_FENCE) return ROOT_FENCE_QUARTER_W;
     if (slot_memory_is_leaf(memory)) return LEAF_WORD_W;
     if (memory == SLOT_MEM_ECMP) return (word < ECMP_MEMBERS) ? NEXT_HOP_W : ECMP_BOUNDARY_WORD_W;
     return FENCE_QUARTER_W;
@@ -234,7 +238,7 @@ package kl_slot_pkg;
     slot_memory_e memory;
     int unsigned lsb;
     int unsigned msb;
-    map = '0;
+    map = slot_wide_map_t'(0);
     for (int unsigned j = 0; j < WIDE_LANE_MEMBERS; j++) begin
       memory = slot_lane_memory(LANE_WIDE, j);
       for (int unsigned w = 0; w < slot_memory_words(memory); w++) begin

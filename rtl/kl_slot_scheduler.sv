@@ -476,24 +476,25 @@ module kl_slot_scheduler
     assign lane_response[LANE].rcorrected = SLOT_WORDS'(response_rcorrected);
   end
 
-  // walk run lanes, with the root fence lines and the direct roots in the fifth place
+  // walk run lanes, with the direct roots in the fifth place of the second
   for (genvar h = 0; h < 2; h++) begin : g_run_lane
     localparam int unsigned LANE = LANE_RUN + h;
     localparam int unsigned RUN_ADDR_W = (h == 0) ? LINE_W : SLOT_ADDR_W;
+    localparam int unsigned MEMBERS = slot_lane_members(LANE);
 
     localparam logic [SLOT_MAX_MEMBERS-1:0][SLOT_W-1:0] MEMBER_SLOT = slot_lane_slots(LANE);
     localparam slot_narrow_map_t MAP = slot_narrow_error_map(LANE);
 
-    logic [RUN_LANE_MEMBERS-1:0] slot_valid;
+    logic [MEMBERS-1:0] slot_valid;
     logic slot_write;
     logic [RUN_ADDR_W-1:0] slot_addr;
     logic [NARROW_PAYLOAD_W-1:0] slot_wdata;
     logic [NODE_WORDS-1:0] slot_wmask;
     logic [NODE_WORDS-1:0] slot_poison;
-    logic [RUN_LANE_MEMBERS-1:0][NARROW_PAYLOAD_W-1:0] rdata;
-    logic [RUN_LANE_MEMBERS-1:0][NODE_WORDS-1:0] rerror;
-    logic [RUN_LANE_MEMBERS-1:0][NODE_WORDS-1:0] rcorrected;
-    logic [RUN_LANE_MEMBERS-1:0] rvalid;
+    logic [MEMBERS-1:0][NARROW_PAYLOAD_W-1:0] rdata;
+    logic [MEMBERS-1:0][NODE_WORDS-1:0] rerror;
+    logic [MEMBERS-1:0][NODE_WORDS-1:0] rcorrected;
+    logic [MEMBERS-1:0] rvalid;
     logic [SLOT_PORTS-1:0][RUN_ADDR_W-1:0] addr;
     logic [SLOT_PORTS-1:0][NARROW_PAYLOAD_W-1:0] wdata;
     logic [SLOT_PORTS-1:0][NODE_WORDS-1:0] wmask;
@@ -524,33 +525,22 @@ module kl_slot_scheduler
       assign rcorrected[j] = i_walk_run_slot_rcorrected[STAGE];
     end
 
-    if (h == 0) begin : g_root_fence
-      assign o_root_fence_slot_valid = slot_valid[RUN_LANE_MEMBERS-1];
-      assign o_root_fence_slot_write = slot_write;
-      assign o_root_fence_slot_addr = slot_addr[ROOT_FENCE_ADDR_W-1:0];
-      assign o_root_fence_slot_wdata = slot_wdata;
-      assign o_root_fence_slot_wmask = slot_wmask;
-      assign o_root_fence_slot_poison = slot_poison;
-      assign rvalid[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rvalid;
-      assign rdata[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rdata;
-      assign rerror[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rerror;
-      assign rcorrected[RUN_LANE_MEMBERS-1] = i_root_fence_slot_rcorrected;
-    end else begin : g_direct
-      assign o_direct_slot_valid = slot_valid[RUN_LANE_MEMBERS-1];
+    if (h == 1) begin : g_direct
+      assign o_direct_slot_valid = slot_valid[MEMBERS-1];
       assign o_direct_slot_root = slot_addr[ROOT_BITS+:DIRECT_ROOT_W];
       assign o_direct_slot_write = slot_write;
       assign o_direct_slot_addr = slot_addr[ROOT_BITS-1:0];
       assign o_direct_slot_wdata = slot_wdata[DIRECT_ENTRY_W-1:0];
       assign o_direct_slot_wmask = slot_wmask[0];
       assign o_direct_slot_poison = slot_poison[0];
-      assign rvalid[RUN_LANE_MEMBERS-1] = i_direct_slot_rvalid;
-      assign rdata[RUN_LANE_MEMBERS-1] = NARROW_PAYLOAD_W'(i_direct_slot_rdata);
-      assign rerror[RUN_LANE_MEMBERS-1] = NODE_WORDS'(i_direct_slot_rerror);
-      assign rcorrected[RUN_LANE_MEMBERS-1] = NODE_WORDS'(i_direct_slot_rcorrected);
+      assign rvalid[MEMBERS-1] = i_direct_slot_rvalid;
+      assign rdata[MEMBERS-1] = NARROW_PAYLOAD_W'(i_direct_slot_rdata);
+      assign rerror[MEMBERS-1] = NODE_WORDS'(i_direct_slot_rerror);
+      assign rcorrected[MEMBERS-1] = NODE_WORDS'(i_direct_slot_rcorrected);
     end
 
     kl_slot_lane #(
-        .MEMBERS      (RUN_LANE_MEMBERS),
+        .MEMBERS      (MEMBERS),
         .DEPTH        (QUEUE_DEPTH),
         .WORDS        (NODE_WORDS),
         .WORD_W       (NARROW_PAYLOAD_WORD_W),
@@ -558,8 +548,8 @@ module kl_slot_scheduler
         .LINE_ADDR_W  (RUN_ADDR_W),
         .GROUP_W      (GROUP_W),
         .MEMORY_NUMBER(MEM_SLOT_QUEUE_0 + 8'(LANE)),
-        .MEMBER_SLOT  (MEMBER_SLOT[RUN_LANE_MEMBERS-1:0]),
-        .ERROR_MAP    (MAP[RUN_LANE_MEMBERS-1:0])
+        .MEMBER_SLOT  (MEMBER_SLOT[MEMBERS-1:0]),
+        .ERROR_MAP    (MAP[MEMBERS-1:0])
     ) u_lane (
         .i_clk                (i_clk),
         .i_rst_n              (i_rst_n),
@@ -571,16 +561,16 @@ module kl_slot_scheduler
         .i_request_wmask      (wmask),
         .i_request_poison     (poison),
         .i_request_wdata      (wdata),
-        .i_push               (lane_push[LANE][RUN_LANE_MEMBERS-1:0]),
-        .i_push_port          (lane_push_port[LANE][RUN_LANE_MEMBERS-1:0]),
+        .i_push               (lane_push[LANE][MEMBERS-1:0]),
+        .i_push_port          (lane_push_port[LANE][MEMBERS-1:0]),
         .i_push_group         (open_group),
-        .o_full               (lane_full[LANE][RUN_LANE_MEMBERS-1:0]),
-        .o_empty              (lane_empty[LANE][RUN_LANE_MEMBERS-1:0]),
+        .o_full               (lane_full[LANE][MEMBERS-1:0]),
+        .o_empty              (lane_empty[LANE][MEMBERS-1:0]),
         .o_payload_busy       (lane_busy[LANE]),
         .o_read_request       (lane_read_request[LANE]),
         .o_read_port          (lane_read_port[LANE]),
         .i_read_grant         (lane_read_grant[LANE]),
-        .o_write_pop          (lane_write_pop[LANE][RUN_LANE_MEMBERS-1:0]),
+        .o_write_pop          (lane_write_pop[LANE][MEMBERS-1:0]),
         .o_write_pop_group    (lane_write_pop_group[LANE]),
         .o_slot_valid         (slot_valid),
         .o_slot_write         (slot_write),
@@ -601,15 +591,15 @@ module kl_slot_scheduler
         .o_ecc                (o_ecc[LANE])
     );
 
-    assign lane_full[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '1;
-    assign lane_empty[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
-    assign lane_write_pop[LANE][SLOT_MAX_MEMBERS-1:RUN_LANE_MEMBERS] = '0;
+    assign lane_full[LANE][SLOT_MAX_MEMBERS-1:MEMBERS] = '1;
+    assign lane_empty[LANE][SLOT_MAX_MEMBERS-1:MEMBERS] = '0;
+    assign lane_write_pop[LANE][SLOT_MAX_MEMBERS-1:MEMBERS] = '0;
     assign lane_response[LANE].rdata = SLOT_DATA_W'(response_rdata);
     assign lane_response[LANE].rerror = SLOT_WORDS'(response_rerror);
     assign lane_response[LANE].rcorrected = SLOT_WORDS'(response_rcorrected);
   end
 
-  // descriptors, root run lines, ecmp groups and next hops
+  // descriptors, root run lines, ecmp groups, next hops and root fence lines
   localparam int unsigned WIDE_ADDR_W =
       (ROOT_RUN_ADDR_W > NEXT_HOP_W) ? ROOT_RUN_ADDR_W : NEXT_HOP_W;
   localparam logic [SLOT_MAX_MEMBERS-1:0][SLOT_W-1:0] WIDE_MEMBER_SLOT = slot_lane_slots(LANE_WIDE);
@@ -680,6 +670,17 @@ module kl_slot_scheduler
   assign wide_rdata[3] = SLOT_DATA_W'(i_next_hop_slot_rdata);
   assign wide_rerror[3] = ECMP_WORDS'(i_next_hop_slot_rerror);
   assign wide_rcorrected[3] = ECMP_WORDS'(i_next_hop_slot_rcorrected);
+
+  assign o_root_fence_slot_valid = wide_slot_valid[4];
+  assign o_root_fence_slot_write = wide_slot_write;
+  assign o_root_fence_slot_addr = wide_slot_addr[ROOT_FENCE_ADDR_W-1:0];
+  assign o_root_fence_slot_wdata = wide_slot_wdata[ROOT_FENCE_LINE_W-1:0];
+  assign o_root_fence_slot_wmask = wide_slot_wmask[NODE_WORDS-1:0];
+  assign o_root_fence_slot_poison = wide_slot_poison[NODE_WORDS-1:0];
+  assign wide_rvalid[4] = i_root_fence_slot_rvalid;
+  assign wide_rdata[4] = SLOT_DATA_W'(i_root_fence_slot_rdata);
+  assign wide_rerror[4] = ECMP_WORDS'(i_root_fence_slot_rerror);
+  assign wide_rcorrected[4] = ECMP_WORDS'(i_root_fence_slot_rcorrected);
 
   kl_slot_lane #(
       .MEMBERS      (WIDE_LANE_MEMBERS),
@@ -783,7 +784,9 @@ module kl_slot_scheduler
   a_scrub_write_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid[SLOT_PORT_SCRUB] && i_req[SLOT_PORT_SCRUB].write |->
-      i_slot + SLOT_W'(32'd4) == slot_memory_slot(i_req[SLOT_PORT_SCRUB].memory));
+      i_slot + SLOT_W'(32'd4) == slot_memory_slot(
+      i_req[SLOT_PORT_SCRUB].memory
+  ));
 
   // at most one read of a port per slot cycle
   for (genvar k = 0; k < SLOT_LANES; k++) begin : g_grant_assertions

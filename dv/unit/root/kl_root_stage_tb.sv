@@ -9,7 +9,7 @@ module kl_root_stage_tb;
   localparam int unsigned DESCRIPTOR_ADDR_W = 12;
   localparam int unsigned NODE_WORDS = 4;
   localparam int unsigned ENTRY_W = 80;
-  localparam int unsigned FENCE_WORD_W = 128;
+  localparam int unsigned FENCE_WORD_W = 320;
   localparam int unsigned RUN_WORD_W = 320;
   localparam int unsigned INIT_LINES = 65536;
   localparam int unsigned RANDOM_LOOKUPS = 6000;
@@ -363,7 +363,7 @@ module kl_root_stage_tb;
           for (int unsigned w = 0; w < NODE_WORDS; w++) begin
             if (fence_errors[fence_line][w] == ERR_DOUBLE) error = 1'b1;
           end
-          for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+          for (int unsigned i = 0; i < ROOT_FENCE_ENTRIES; i++) begin
             if (fence.entry[i].valid && (fence.entry[i].boundary <= key)) begin
               run_read = 1'b1;
               run_line = fence.entry[i].line % ROOT_RUN_LINES;
@@ -641,7 +641,7 @@ module kl_root_stage_tb;
     function void store_fence(int unsigned line, root_fence_line_t value, word_errors_t errors);
       fence_table[line]  = value;
       fence_errors[line] = errors;
-      for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+      for (int unsigned i = 0; i < ROOT_FENCE_ENTRIES; i++) begin
         if (value.entry[i].valid) interesting.push_back(value.entry[i].boundary);
       end
       fence_code[line] = (NODE_WORDS * FENCE_CODE_W)
@@ -933,7 +933,14 @@ module kl_root_stage_tb;
 
     static function root_fence_entry_t fence_entry(logic valid, int unsigned boundary,
                                                    int unsigned line);
-      return '{valid: valid, boundary: ROOT_BITS'(boundary), line: ROOT_LINE_W'(line)};
+      return
+      '{
+          reserved: 7'($urandom),
+          valid: valid,
+          boundary: ROOT_BITS'(boundary),
+          line: ROOT_LINE_W'(line)
+      }
+      ;
     endfunction
 
     // random filler whose boundary 0 would win if the quarter were wrongly used
@@ -970,6 +977,7 @@ module kl_root_stage_tb;
   localparam int unsigned VRF_EMPTY = 16;
   localparam int unsigned VRF_FENCE_GAP = 17;
   localparam int unsigned VRF_HALF_ECC = 18;
+  localparam int unsigned VRF_FENCE_WIDE = 19;
   localparam int unsigned VRF_SLOT = 20;
   localparam int unsigned VRF_UNCONFIGURED = 100;
 
@@ -1030,7 +1038,6 @@ module kl_root_stage_tb;
 
     // fence node over run lines 20 to 24
     f = '0;
-    f.reserved = 16'($urandom);
     f.entry[0] = tables::fence_entry(1'b1, 16'h0000, 20);
     f.entry[1] = tables::fence_entry(1'b1, 16'h4000, 21);
     f.entry[2] = tables::fence_entry(1'b0, 16'h6000, 22);
@@ -1066,6 +1073,36 @@ module kl_root_stage_tb;
     model.store_run(26, e, CLEAN);
     model.store_descriptor(descriptor_line(VRF_FENCE_GAP, FAMILY_IPV4, 1'b0), tables::compact(
                            FORMAT_FENCE, 8, 0, 1'b1, 'h5ff, ACTION_DROP), ERR_NONE);
+
+    // fence nodes of 32 entries over run lines 200 to 231, entry 13 invalid for IPv4, and
+    // entries 24 to 31 invalid for IPv6
+    f = '0;
+    for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
+      f.entry[j] = tables::fence_entry(j != 13, j * 'h800, 200 + j);
+    end
+    model.store_fence(9, f, CLEAN);
+    for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
+      f.entry[j] = tables::fence_entry(j < 24, j * 'h800, 231 - j);
+    end
+    model.store_fence(10, f, tables::word_error(3, ERR_SINGLE));
+    for (int unsigned line = 200; line < 200 + ROOT_FENCE_ENTRIES; line++) begin
+      for (int unsigned i = 0; i < ENTRIES_PER_LINE; i++) begin
+        e[i] = tables::run(
+            (line - 200) * 'h800 + i * 'h80,
+            (i % 3) != 1,
+            line * 16 + i,
+            16,
+            (i % 4) == 2,
+            line * 16 + i
+        );
+      end
+      if (line % 5 == 0) e[ENTRIES_PER_LINE-1] = tables::empty_entry(16'h0000);
+      model.store_run(line, e, CLEAN);
+    end
+    model.store_descriptor(descriptor_line(VRF_FENCE_WIDE, FAMILY_IPV4, 1'b0), tables::compact(
+                           FORMAT_FENCE, 9, 0, 1'b1, 'h6ff, ACTION_DROP), ERR_NONE);
+    model.store_descriptor(descriptor_line(VRF_FENCE_WIDE, FAMILY_IPV6, 1'b0), tables::compact(
+                           FORMAT_FENCE, 10, 0, 1'b0, 0, ACTION_PUNT), ERR_NONE);
 
     // direct root without overlay
     model.store_direct(0, 16'h0a00, tables::direct_entry(1'b1, 'h1a, 8, 1'b1, 'h100), ERR_NONE);
@@ -1226,6 +1263,7 @@ module kl_root_stage_tb;
         VRF_EMPTY,
         VRF_FENCE_GAP,
         VRF_HALF_ECC,
+        VRF_FENCE_WIDE,
         VRF_UNCONFIGURED
     };
   endfunction
@@ -1370,6 +1408,16 @@ module kl_root_stage_tb;
     foreach (keys[i]) plan(VRF_FENCE, FAMILY_IPV4, keys[i], "fence node");
     keys = '{16'h0000, 16'h0fff, 16'h1000, 16'h1005, 16'hffff};
     foreach (keys[i]) plan(VRF_FENCE_GAP, FAMILY_IPV4, keys[i], "fence with no entry below key");
+
+    // 32-entry fences, every entry's boundary, the key below it and the last key of its line
+    for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
+      for (int unsigned f = 0; f < 2; f++) begin
+        plan(VRF_FENCE_WIDE, 1'(f), ROOT_BITS'(j * 'h800), $sformatf("32-entry fence %0d", j));
+        plan(VRF_FENCE_WIDE, 1'(f), ROOT_BITS'(j * 'h800 - 1), $sformatf("32-entry fence %0d", j));
+        plan(VRF_FENCE_WIDE, 1'(f), ROOT_BITS'(j * 'h800 + 'h7c1), $sformatf("32-entry fence %0d", j
+             ));
+      end
+    end
 
     // direct roots
     keys = '{16'h0a00, 16'h0a01, 16'h0a02, 16'h0a03, 16'h0a04, 16'h0a05};
