@@ -3,9 +3,9 @@ module kl_root_builder
 #(
     localparam int unsigned QUARTERS = 4,
     localparam int unsigned QUARTER_W = $clog2(QUARTERS),
-    localparam int unsigned MAX_RUNS = 256,
+    localparam int unsigned MAX_RUNS = ROOT_MAX_RUNS,
     localparam int unsigned RUN_COUNT_W = $clog2(MAX_RUNS + 1),
-    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
+    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ROOT_FENCE_ENTRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -38,11 +38,11 @@ module kl_root_builder
     output logic         [RUN_LINE_COUNT_W-1:0] o_run_lines,
 
     // emission
-    input  logic                                         i_emit_valid,
-    output logic                                         o_emit_ready,
-    input  logic [       QUARTER_W-1:0]                  i_emit_quarter,
-    input  logic [     ROOT_LINE_W-1:0]                  i_emit_fence_line,
-    input  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_emit_run_line,
+    input  logic                                           i_emit_valid,
+    output logic                                           o_emit_ready,
+    input  logic [         QUARTER_W-1:0]                  i_emit_quarter,
+    input  logic [       ROOT_LINE_W-1:0]                  i_emit_fence_line,
+    input  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] i_emit_run_line,
 
     // node lines
     output logic                       o_line_valid,
@@ -62,17 +62,17 @@ module kl_root_builder
   localparam int unsigned BANKS = 2;
   localparam int unsigned ENTRY_INDEX_W = $clog2(MAX_RUNS);
   localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE);
+  localparam int unsigned LINE_INDEX_W = $clog2(ROOT_FENCE_ENTRIES);
   localparam int unsigned LIST_LINES = MAX_RUNS / ENTRIES_PER_LINE;
   localparam int unsigned LIST_ADDR_W = $clog2(LIST_LINES);
   localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / QUARTERS;
-  localparam int unsigned ITEM_W = $clog2(ENTRIES_PER_LINE + 2);
+  localparam int unsigned ITEM_W = $clog2(ROOT_FENCE_ENTRIES + 2);
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_INDEX_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned CREDIT_W = QUEUE_LEVEL_W + 1;
-  localparam int unsigned FENCE_PAD_W = ROOT_RUN_LINE_W - FENCE_LINE_W;
   localparam logic [ROOT_BITS-1:0] FULL_RANGE = '1;
 
   typedef enum logic [1:0] {
@@ -156,12 +156,12 @@ module kl_root_builder
   logic [QUARTER_W-1:0] emit_quarter_r;
   logic [QUARTERS-1:0] emit_wmask_r;
   logic [ROOT_LINE_W-1:0] emit_fence_line_r;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] emit_run_line_r;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] emit_run_line_r;
   logic [ITEM_W-1:0] emit_item_r;
   logic [ITEM_W-1:0] emit_items;
   logic emit_item_fence;
   logic emit_issue;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_BITS-1:0] fence_boundary_r;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_BITS-1:0] fence_boundary_r;
   logic fence_poison_r;
 
   // list memories
@@ -501,7 +501,7 @@ module kl_root_builder
     return_masked = '0;
     return_poison = '0;
     for (int unsigned k = 0; k < ENTRIES_PER_LINE; k++) begin
-      return_used[k] = {1'b0, tag_2_r.index[WORD_INDEX_W-1:0], WORD_INDEX_W'(k)} < count_r;
+      return_used[k] = {1'b0, tag_2_r.index[LINE_INDEX_W-1:0], WORD_INDEX_W'(k)} < count_r;
       if (return_used[k]) begin
         return_masked[k*ROOT_ENTRY_W+:ROOT_ENTRY_W] = return_entry[k];
         if (return_uncorrectable[k]) return_poison[k/ENTRIES_PER_QUARTER] = 1'b1;
@@ -513,7 +513,7 @@ module kl_root_builder
 
   always_comb begin
     fence_line = '0;
-    for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+    for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
       if (j < 32'(emit_lines_r)) begin
         fence_line.entry[j].valid = 1'b1;
         fence_line.entry[j].boundary = fence_boundary_r[j];
@@ -527,12 +527,12 @@ module kl_root_builder
     if (tag_2_r.fence) begin
       queue_in.fence  = 1'b1;
       queue_in.number = emit_fence_line_r;
-      queue_in.data   = {FENCE_PAD_W'(0), fence_line};
+      queue_in.data   = ROOT_RUN_LINE_W'(fence_line);
       queue_in.wmask  = '1;
       queue_in.poison = {QUARTERS{fence_poison_r}};
     end else begin
       queue_in.fence  = 1'b0;
-      queue_in.number = emit_run_line_r[tag_2_r.index[WORD_INDEX_W-1:0]];
+      queue_in.number = emit_run_line_r[tag_2_r.index[LINE_INDEX_W-1:0]];
       queue_in.data   = return_masked;
       queue_in.wmask  = emit_wmask_r;
       queue_in.poison = return_poison;
@@ -542,7 +542,7 @@ module kl_root_builder
   // fence boundaries
   always_ff @(posedge i_clk) begin
     if (emit_return && !tag_2_r.fence) begin
-      fence_boundary_r[tag_2_r.index[WORD_INDEX_W-1:0]] <= return_entry[0].boundary;
+      fence_boundary_r[tag_2_r.index[LINE_INDEX_W-1:0]] <= return_entry[0].boundary;
     end
   end
 

@@ -1,7 +1,7 @@
 module kl_root_edit
   import kl_pkg::*;
 #(
-    localparam int unsigned MAX_RUNS = 256,
+    localparam int unsigned MAX_RUNS = ROOT_MAX_RUNS,
     localparam int unsigned RUN_COUNT_W = $clog2(MAX_RUNS + 1)
 ) (
     input logic i_clk,

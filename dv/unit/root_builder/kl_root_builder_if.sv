@@ -3,8 +3,8 @@ interface kl_root_builder_if (
 );
   import kl_pkg::*;
 
-  localparam int unsigned RUN_COUNT_W = 9;
-  localparam int unsigned RUN_LINE_COUNT_W = 5;
+  localparam int unsigned RUN_COUNT_W = 10;
+  localparam int unsigned RUN_LINE_COUNT_W = 6;
   localparam int unsigned QUARTERS = 4;
 
   logic rst_n;
@@ -41,7 +41,7 @@ interface kl_root_builder_if (
   logic emit_ready;
   logic [1:0] emit_quarter;
   logic [ROOT_LINE_W-1:0] emit_fence_line;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] emit_run_line;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] emit_run_line;
 
   // node lines
   logic line_valid;

@@ -5,7 +5,7 @@ package kl_root_builder_tb_pkg;
   localparam int unsigned VALUES = 1 << KEY_BITS;
   localparam int unsigned POSITIONS = 2 * VALUES;
   localparam int unsigned MAX_LENGTH = KEY_BITS;
-  localparam int unsigned RUN_LIMIT = 256;
+  localparam int unsigned RUN_LIMIT = 512;
   localparam int unsigned QUARTERS = 4;
   localparam int unsigned QUARTER_ENTRIES = ENTRIES_PER_LINE / QUARTERS;
   localparam int unsigned LINE_SPACE = 1 << ROOT_LINE_W;
@@ -13,7 +13,7 @@ package kl_root_builder_tb_pkg;
   localparam int unsigned WAIT_LIMIT = 5000;
 
   typedef bit [ROOT_RUN_LINE_W-1:0] run_line_t;
-  typedef bit [FENCE_LINE_W-1:0] fence_line_t;
+  typedef bit [ROOT_FENCE_LINE_W-1:0] fence_line_t;
   typedef bit [QUARTERS-1:0] quarter_mask_t;
 
   // what a lookup takes from the root for one 16-bit value
@@ -419,7 +419,7 @@ package kl_root_builder_tb_pkg;
     endfunction
 
     function fence_line_t fence_line(int unsigned number);
-      if (!fence_lines.exists(number)) fence_lines[number] = FENCE_LINE_W'(random_run_line());
+      if (!fence_lines.exists(number)) fence_lines[number] = ROOT_FENCE_LINE_W'(random_run_line());
       return fence_lines[number];
     endfunction
 
@@ -429,7 +429,8 @@ package kl_root_builder_tb_pkg;
         old = fence_line(line.number);
         for (int unsigned q = 0; q < QUARTERS; q++) begin
           if (line.wmask[q])
-            old[q*FENCE_QUARTER_W+:FENCE_QUARTER_W] = line.data[q*FENCE_QUARTER_W+:FENCE_QUARTER_W];
+            old[q*ROOT_FENCE_QUARTER_W+:ROOT_FENCE_QUARTER_W] =
+              line.data[q*ROOT_FENCE_QUARTER_W+:ROOT_FENCE_QUARTER_W];
         end
         fence_lines[line.number] = old;
       end else begin
@@ -449,7 +450,7 @@ package kl_root_builder_tb_pkg;
   class kl_rb_searcher;
     bit is_fence;
     root_fence_line_t fence;
-    root_entry_t entries[ENTRIES_PER_LINE][ENTRIES_PER_LINE];
+    root_entry_t entries[ROOT_FENCE_ENTRIES][ENTRIES_PER_LINE];
     bit used[ENTRIES_PER_LINE];
 
     function void open(kl_rb_memory memory, node_ptr_t root);
@@ -457,7 +458,7 @@ package kl_root_builder_tb_pkg;
       is_fence = root.format == FORMAT_FENCE;
       fence = '0;
       if (is_fence) fence = root_fence_line_t'(memory.fence_line(root.line));
-      for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+      for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
         if (is_fence && fence.entry[j].valid) line = memory.run_line(fence.entry[j].line);
         else if (!is_fence && (j == 0)) line = memory.run_line(root.line);
         else line = '0;
@@ -485,7 +486,7 @@ package kl_root_builder_tb_pkg;
       entry = '0;
       if (is_fence) begin
         fence_hit = 1'b0;
-        for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+        for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
           if (fence.entry[j].valid && (fence.entry[j].boundary <= key)) begin
             line = j;
             fence_hit = 1'b1;
@@ -513,7 +514,7 @@ package kl_root_builder_tb_pkg;
       lines   = 1;
       if (is_fence) begin
         lines = 0;
-        for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+        for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
           if (fence.entry[j].valid) begin
             if (j != lines) begin
               problem = $sformatf("fence entry %0d valid after an invalid one", j);
@@ -682,14 +683,14 @@ package kl_root_builder_tb_pkg;
 
     // allocate lines, emit the node and collect its lines
     task automatic emit(int unsigned run_lines, node_format_e format, output node_ptr_t root,
-                        output int unsigned numbers[ENTRIES_PER_LINE],
+                        output int unsigned numbers[ROOT_FENCE_ENTRIES],
                         output int unsigned fence_number, output line_out_t got[$],
                         output bit timeout);
       int unsigned quarter;
       int unsigned taken[int unsigned];
       int unsigned cycles;
       int unsigned expected;
-      for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+      for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
         do numbers[j] = $urandom_range(0, LINE_SPACE - 1); while (taken.exists(numbers[j]));
         taken[numbers[j]] = 1;
       end
@@ -706,7 +707,7 @@ package kl_root_builder_tb_pkg;
       vif.emit_valid = 1'b1;
       vif.emit_quarter = 2'(quarter);
       vif.emit_fence_line = ROOT_LINE_W'(fence_number);
-      for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+      for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
         vif.emit_run_line[j] = ROOT_LINE_W'(numbers[j]);
       end
       wait_ready(vif.emit_ready, timeout);
@@ -757,7 +758,7 @@ package kl_root_builder_tb_pkg;
     int unsigned drain_count;
     int unsigned longest_edit;
     int unsigned longest_edit_runs;
-    quarter_mask_t expect_poison[ENTRIES_PER_LINE + 1];
+    quarter_mask_t expect_poison[ROOT_FENCE_ENTRIES + 1];
 
     function new(virtual kl_root_builder_if vif);
       driver = new(vif);
@@ -778,7 +779,7 @@ package kl_root_builder_tb_pkg;
     endfunction
 
     function void clear_poison();
-      for (int unsigned j = 0; j <= ENTRIES_PER_LINE; j++) expect_poison[j] = '0;
+      for (int unsigned j = 0; j <= ROOT_FENCE_ENTRIES; j++) expect_poison[j] = '0;
     endfunction
 
     function void report(bit ok, string name, string detail = "");
@@ -859,7 +860,7 @@ package kl_root_builder_tb_pkg;
     // the builder's node against the model, for every 16-bit value
     task automatic check(string name, bit poison_expected = 1'b0);
       node_ptr_t root;
-      int unsigned numbers[ENTRIES_PER_LINE];
+      int unsigned numbers[ROOT_FENCE_ENTRIES];
       int unsigned fence_number;
       line_out_t got[$];
       bit timeout;
@@ -1074,7 +1075,7 @@ package kl_root_builder_tb_pkg;
     // run list of the builder against a list written out by hand
     task automatic expect_list(root_entry_t want[$], string name);
       node_ptr_t root;
-      int unsigned numbers[ENTRIES_PER_LINE];
+      int unsigned numbers[ROOT_FENCE_ENTRIES];
       int unsigned fence_number;
       line_out_t got[$];
       bit timeout;
@@ -1266,32 +1267,32 @@ package kl_root_builder_tb_pkg;
       set_child(0, 1'b0, '0, {name, ": clear child of 0000"});
     endtask
 
-    // exactly 256 runs fit, one more is refused and changes nothing
+    // exactly 512 runs fit, one more is refused and changes nothing
     task automatic capacity_compact();
       string   name;
-      result_t results[128];
+      result_t results[256];
       name = "capacity, compact";
       start_compact(name);
-      for (int unsigned i = 0; i < 128; i++) begin
+      for (int unsigned i = 0; i < 256; i++) begin
         results[i] = random_result();
         add(16, 2 * i, results[i], $sformatf("%s: /16 at %0d", name, 2 * i), i % 16 == 15);
       end
-      report(driver.vif.runs == RUN_LIMIT, {name, ": 256 runs"}, $sformatf(
+      report(driver.vif.runs == RUN_LIMIT, {name, ": 512 runs"}, $sformatf(
              "%0d runs", driver.vif.runs));
-      add(16, 255, random_result(), {name, ": 257th run refused"});
-      add(16, 1000, random_result(), {name, ": 258th run refused"});
-      set_child(701, 1'b1, random_pointer(), {name, ": child needing two more runs refused"});
-      add(16, 2, random_result(), {name, ": modify at 256 runs"});
+      add(16, 511, random_result(), {name, ": 513th run refused"});
+      add(16, 2000, random_result(), {name, ": 514th run refused"});
+      set_child(1401, 1'b1, random_pointer(), {name, ": child needing two more runs refused"});
+      add(16, 2, random_result(), {name, ": modify at 512 runs"});
       add(16, 1, results[0], {name, ": /16 equal to its neighbour merges"});
-      remove(16, 254, {name, ": delete the last /16"});
-      add(16, 255, random_result(), {name, ": 256 runs again"});
+      remove(16, 510, {name, ": delete the last /16"});
+      add(16, 511, random_result(), {name, ": 512 runs again"});
       report(driver.vif.runs == RUN_LIMIT - 1, {name, ": run count"}, $sformatf(
              "%0d runs", driver.vif.runs));
-      add(16, 256, random_result(), {name, ": one more /16 after the last"});
+      add(16, 512, random_result(), {name, ": one more /16 after the last"});
       report(driver.vif.runs == RUN_LIMIT, {name, ": full again"}, $sformatf(
              "%0d runs", driver.vif.runs));
       add(16, 'hff00, random_result(), {name, ": refused at the top of the space"});
-      add(1, 0, random_result(), {name, ": /1 refused over 256 runs"});
+      add(1, 0, random_result(), {name, ": /1 refused over 512 runs"});
     endtask
 
     task automatic capacity_overlay();
@@ -1300,26 +1301,26 @@ package kl_root_builder_tb_pkg;
       name = "capacity, overlay";
       routes.clear();
       start_overlay(name);
-      for (int unsigned i = 0; i < 128; i++) begin
+      for (int unsigned i = 0; i < 256; i++) begin
         set_child(2 * i, 1'b1, random_pointer(), $sformatf("%s: child at %0d", name, 2 * i),
                   i % 32 == 31);
       end
-      report(driver.vif.runs == RUN_LIMIT, {name, ": 256 runs"}, $sformatf(
+      report(driver.vif.runs == RUN_LIMIT, {name, ": 512 runs"}, $sformatf(
              "%0d runs", driver.vif.runs));
-      driver.edit(child_edit(255, 1'b1, random_pointer()), result);
+      driver.edit(child_edit(511, 1'b1, random_pointer()), result);
       report(
-          !result.timeout && result.capacity && !result.error && (result.runs == 257) &&
+          !result.timeout && result.capacity && !result.error && (result.runs == 513) &&
              (driver.vif.runs == RUN_LIMIT),
-          {name, ": 257th run refused"}, $sformatf(
+          {name, ": 513th run refused"}, $sformatf(
           "capacity %0d runs %0d, list %0d", result.capacity, result.runs, driver.vif.runs));
       driver.edit(prefix_edit(12, 'h123, 1'b1, random_result(), 12), result);
       report(
-          !result.timeout && result.capacity && (result.runs == 258) &&
+          !result.timeout && result.capacity && (result.runs == 514) &&
              (driver.vif.runs == RUN_LIMIT),
-          {name, ": 258th run refused"}, $sformatf(
+          {name, ": 514th run refused"}, $sformatf(
           "capacity %0d runs %0d, list %0d", result.capacity, result.runs, driver.vif.runs));
       check({name, ": unchanged after the refusals"});
-      set_child(0, 1'b0, '0, {name, ": clear at 256 runs"});
+      set_child(0, 1'b0, '0, {name, ": clear at 512 runs"});
       set_child(1, 1'b1, routes.child[2], {name, ": child equal to its neighbour"});
       report(driver.vif.runs == RUN_LIMIT - 1, {name, ": merged"}, $sformatf(
              "%0d runs", driver.vif.runs));
@@ -1494,7 +1495,7 @@ package kl_root_builder_tb_pkg;
     task automatic line_rate();
       string name;
       node_ptr_t root;
-      int unsigned numbers[ENTRIES_PER_LINE];
+      int unsigned numbers[ROOT_FENCE_ENTRIES];
       int unsigned fence_number;
       line_out_t got[$];
       bit timeout;
