@@ -4,7 +4,7 @@ module kl_root_lines
   import kl_update_pkg::*;
 #(
     parameter  int unsigned ROOT_RUN_LINES   = 16384,
-    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
+    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ROOT_FENCE_ENTRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,16 +15,16 @@ module kl_root_lines
     output logic         [     NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
 
     // allocation of the new root's units
-    input  logic                                                 i_alloc_start,
-    input  logic                                                 i_alloc,
-    input  node_format_e                                         i_new_format,
-    input  logic         [RUN_LINE_COUNT_W-1:0]                  i_new_lines,
-    output logic                                                 o_alloc_done,
-    output node_ptr_t                                            o_new_root,
-    output logic         [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] o_new_run_line,
-    input  logic         [     NUM_CLASSES-1:0]                  i_unit_valid,
-    input  logic         [     NUM_CLASSES-1:0][     UNIT_W-1:0] i_unit,
-    output logic         [     NUM_CLASSES-1:0]                  o_alloc,
+    input  logic                                                   i_alloc_start,
+    input  logic                                                   i_alloc,
+    input  node_format_e                                           i_new_format,
+    input  logic         [  RUN_LINE_COUNT_W-1:0]                  i_new_lines,
+    output logic                                                   o_alloc_done,
+    output node_ptr_t                                              o_new_root,
+    output logic         [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] o_new_run_line,
+    input  logic         [       NUM_CLASSES-1:0]                  i_unit_valid,
+    input  logic         [       NUM_CLASSES-1:0][     UNIT_W-1:0] i_unit,
+    output logic         [       NUM_CLASSES-1:0]                  o_alloc,
 
     // node lines from the builder
     input logic                       i_line_write,
@@ -48,7 +48,7 @@ module kl_root_lines
     output logic          o_node_busy
 );
 
-  localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE);
+  localparam int unsigned LINE_INDEX_W = $clog2(ROOT_FENCE_ENTRIES);
   localparam int unsigned ROOT_QUARTER_LINES = quarter_lines(ROOT_RUN_LINES, 0);
   localparam int unsigned ROOT_HALF_LINES = half_lines(ROOT_RUN_LINES, 0);
   localparam int unsigned ROOT_WHOLE_BASE = ROOT_QUARTER_LINES + ROOT_HALF_LINES;
@@ -59,9 +59,9 @@ module kl_root_lines
 
   logic main_needed_r;
   logic [RUN_LINE_COUNT_W-1:0] lines_left_r;
-  logic [WORD_INDEX_W-1:0] line_slot_r;
+  logic [LINE_INDEX_W-1:0] line_slot_r;
   node_ptr_t new_root_r;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] new_run_line_r;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] new_run_line_r;
   logic [CLASS_W-1:0] main_class;
   node_ptr_t main_node;
   logic [NUM_CLASSES-1:0] alloc;
@@ -134,7 +134,7 @@ module kl_root_lines
       end
       if ((lines_left_r != '0) && alloc[CLASS_ROOT_LINE]) begin
         lines_left_r <= lines_left_r - RUN_LINE_COUNT_W'(1);
-        line_slot_r <= line_slot_r + WORD_INDEX_W'(1);
+        line_slot_r <= line_slot_r + LINE_INDEX_W'(1);
         new_run_line_r[line_slot_r] <= ROOT_LINE_W'(32'(i_unit[CLASS_ROOT_LINE]) + ROOT_WHOLE_BASE);
       end
     end

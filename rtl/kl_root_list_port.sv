@@ -3,10 +3,11 @@ module kl_root_list_port
   import kl_record_pkg::*;
   import kl_update_pkg::*;
 #(
-    localparam int unsigned MAX_RUNS = 256,
+    localparam int unsigned MAX_RUNS = ROOT_MAX_RUNS,
     localparam int unsigned RUN_COUNT_W = $clog2(MAX_RUNS + 1),
-    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1),
-    localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE)
+    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ROOT_FENCE_ENTRIES + 1),
+    localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE),
+    localparam int unsigned LINE_INDEX_W = $clog2(ROOT_FENCE_ENTRIES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,23 +28,23 @@ module kl_root_list_port
     input logic                   i_status_ok,
 
     // new list, line by line from the builder
-    input  node_format_e                                         i_new_format,
-    input  logic         [     RUN_COUNT_W-1:0]                  i_new_runs,
-    input  logic         [RUN_LINE_COUNT_W-1:0]                  i_new_lines,
-    input  logic         [                 1:0]                  i_new_quarter,
-    input  logic         [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_new_run_line,
-    input  logic         [       ROOT_BITS-1:0]                  i_edit_first,
-    input  logic                                                 i_line_valid,
-    output logic                                                 o_line_ready,
-    input  logic                                                 i_line_fence,
-    input  logic         [ ROOT_RUN_LINE_W-1:0]                  i_line_data,
-    input  logic                                                 i_line_last,
-    input  logic                                                 i_drop_line,
-    input  logic                                                 i_node_busy,
-    output logic                                                 o_emit_done,
-    output logic                                                 o_hold_valid,
-    output logic                                                 o_free_now,
-    input  logic                                                 i_free_ready,
+    input  node_format_e                                           i_new_format,
+    input  logic         [       RUN_COUNT_W-1:0]                  i_new_runs,
+    input  logic         [  RUN_LINE_COUNT_W-1:0]                  i_new_lines,
+    input  logic         [                   1:0]                  i_new_quarter,
+    input  logic         [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] i_new_run_line,
+    input  logic         [         ROOT_BITS-1:0]                  i_edit_first,
+    input  logic                                                   i_line_valid,
+    output logic                                                   o_line_ready,
+    input  logic                                                   i_line_fence,
+    input  logic         [   ROOT_RUN_LINE_W-1:0]                  i_line_data,
+    input  logic                                                   i_line_last,
+    input  logic                                                   i_drop_line,
+    input  logic                                                   i_node_busy,
+    output logic                                                   o_emit_done,
+    output logic                                                   o_hold_valid,
+    output logic                                                   o_free_now,
+    input  logic                                                   i_free_ready,
 
     // list load into the builder
     output logic        o_load_valid,
@@ -52,7 +53,7 @@ module kl_root_list_port
 
     // run line numbers kept in the first beats
     output logic                    o_run_line_valid,
-    output logic [WORD_INDEX_W-1:0] o_run_line_index,
+    output logic [LINE_INDEX_W-1:0] o_run_line_index,
     output logic [ ROOT_LINE_W-1:0] o_run_line,
 
     // overriding runs for the drain
@@ -92,6 +93,7 @@ module kl_root_list_port
 );
 
   localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / 4;
+  localparam logic [RUN_COUNT_W-1:0] FIRST_RUNS = RUN_COUNT_W'(RECORD_BEATS);
   localparam logic [ROOT_BITS-1:0] FULL_RANGE = '1;
   localparam logic [BEAT_WORDS-1:0] ALL_WORDS = '1;
 
@@ -115,17 +117,27 @@ module kl_root_list_port
   logic record_free;
   root_entry_t record_entry;
   logic opened_r;
+  logic second_r;
+  logic record_quiet_r;
+  logic close_sent_r;
+  logic end_pulse_r;
+  logic access_valid;
+  logic access_second;
+  logic access_ready;
   logic read_issued_r;
+  logic load_second_r;
+  logic load_done_r;
+  logic load_read_quiet;
   logic load_seen_r;
 
   // emission
   logic hold_valid_r;
   logic hold_last_r;
   logic [ROOT_RUN_LINE_W-1:0] hold_data_r;
-  logic [WORD_INDEX_W-1:0] hold_line_r;
+  logic [LINE_INDEX_W-1:0] hold_line_r;
   logic [RUN_LINE_COUNT_W-1:0] hold_word_r;
   logic hold_records_r;
-  logic [WORD_INDEX_W-1:0] emitted_r;
+  logic [LINE_INDEX_W-1:0] emitted_r;
   logic emit_done_r;
   logic hold_done;
   logic [RUN_COUNT_W-1:0] hold_index;
@@ -135,15 +147,18 @@ module kl_root_list_port
   logic free_now_r;
   logic line_take;
 
-  // drain runs
+  // drain runs, each offered once the next one's boundary has been read
   logic [RUN_COUNT_W-1:0] drain_index_r;
+  logic drain_next_valid_r;
+  root_entry_t drain_next_r;
   logic drain_run_held_r;
   root_entry_t drain_run_r;
   logic [ROOT_BITS-1:0] drain_end_r;
 
   assign o_record_valid = record_valid_r && i_rst_n;
   assign o_record_op = record_op_r;
-  assign o_record_number = RECORD_W'(RUN_LIST_RECORD_BASE) + RECORD_W'({i_vrf, i_family});
+  assign o_record_number = RECORD_W'(second_r ? RUN_LIST_SECOND_BASE : RUN_LIST_RECORD_BASE) +
+      RECORD_W'({i_vrf, i_family});
   assign o_record_new = record_new_r;
   assign o_record_slot = record_slot_r;
   assign o_record_beat = record_beat_r;
@@ -155,8 +170,8 @@ module kl_root_list_port
   assign record_free = !record_busy_r && !record_valid_r;
   assign record_entry = i_record_rsp_data[ROOT_ENTRY_W-1:0];
 
-  // emission of the new list into the record, beat r holding run r and, for a fence root,
-  // beats 0 to 15 also the run line numbers in bits 93:80
+  // emission of the new list into the records, run r in beat r mod 256 of record r / 256 and,
+  // for a fence root, the run line numbers in bits 95:80 of the first record's first beats
   assign o_line_ready = i_emit && !hold_valid_r;
   assign line_take = i_line_valid && o_line_ready;
   assign hold_quarter = (i_new_format == FORMAT_FENCE) || (i_new_format == FORMAT_LINE) ? 2'd0 :
@@ -170,81 +185,152 @@ module kl_root_list_port
   assign hold_done = !hold_records_r || (hold_word_r == RUN_LINE_COUNT_W'(ENTRIES_PER_LINE)) ||
       (hold_index >= i_new_runs);
 
+  // Every read or write names the record it needs. When the other one is open, it is closed and
+  // the needed one opened first, and the ends of those requests are not reported. The second
+  // record is opened as a new record whenever the list had no run in it.
+  always_comb begin
+    access_valid  = 1'b0;
+    access_second = 1'b0;
+    if (i_load) begin
+      access_valid  = (i_runs != '0) && !load_done_r && !read_issued_r;
+      access_second = load_second_r;
+    end else if (i_drain) begin
+      access_valid  = i_status_ok && !drain_run_held_r && (drain_index_r != i_runs);
+      access_second = drain_index_r >= FIRST_RUNS;
+    end else if (i_emit) begin
+      access_valid  = hold_valid_r && !hold_done && hold_write && !record_failed_r;
+      access_second = hold_index >= FIRST_RUNS;
+    end
+  end
+
+  assign access_ready = access_valid && record_free && opened_r && (second_r == access_second);
+  assign load_read_quiet = !load_second_r && (i_runs > FIRST_RUNS);
+
   always_ff @(posedge i_clk) begin
+    end_pulse_r <= 1'b0;
     if (!i_rst_n) begin
       record_valid_r <= 1'b0;
       record_busy_r <= 1'b0;
       record_failed_r <= 1'b0;
+      record_quiet_r <= 1'b0;
       opened_r <= 1'b0;
+      second_r <= 1'b0;
+      close_sent_r <= 1'b0;
       read_issued_r <= 1'b0;
+      load_second_r <= 1'b0;
+      load_done_r <= 1'b0;
       hold_valid_r <= 1'b0;
       hold_word_r <= '0;
       emitted_r <= '0;
       emit_done_r <= 1'b0;
       free_now_r <= 1'b0;
       drain_index_r <= '0;
+      drain_next_valid_r <= 1'b0;
       drain_run_held_r <= 1'b0;
     end else begin
       if (record_take) begin
         record_valid_r <= 1'b0;
         record_busy_r  <= 1'b1;
       end
-      if (record_end) record_busy_r <= 1'b0;
-      if (!i_load) read_issued_r <= 1'b0;
+      if (record_end) begin
+        record_busy_r <= 1'b0;
+        if (record_op_r == RECORD_OPEN) begin
+          record_slot_r <= i_record_rsp_slot;
+          if (i_record_rsp_status != RECORD_OK) opened_r <= 1'b0;
+        end
+      end
+      if (!i_load) begin
+        read_issued_r <= 1'b0;
+        load_second_r <= 1'b0;
+        load_done_r   <= 1'b0;
+      end
+      if (!i_close) close_sent_r <= 1'b0;
       if (i_idle) begin
         record_failed_r <= 1'b0;
         opened_r <= 1'b0;
+        second_r <= 1'b0;
         emitted_r <= '0;
         emit_done_r <= 1'b0;
         drain_index_r <= '0;
+        drain_next_valid_r <= 1'b0;
         drain_run_held_r <= 1'b0;
       end
 
-      // open
-      if (i_open) begin
-        if (!opened_r && record_free) begin
-          record_valid_r <= 1'b1;
+      // record switch
+      if (access_valid && record_free && !(opened_r && (second_r == access_second))) begin
+        record_valid_r <= 1'b1;
+        record_quiet_r <= 1'b1;
+        record_new_r   <= 1'b0;
+        if (opened_r) begin
+          record_op_r <= RECORD_CLOSE;
+          opened_r <= 1'b0;
+        end else begin
           record_op_r <= RECORD_OPEN;
-          record_new_r <= i_runs == '0;
+          record_new_r <= access_second ? (i_runs <= FIRST_RUNS) : (i_runs == '0);
           opened_r <= 1'b1;
+          second_r <= access_second;
         end
-        if (record_end) record_slot_r <= i_record_rsp_slot;
       end
 
-      // whole list for the builder
-      if (i_load && (i_runs != '0) && record_free && !read_issued_r) begin
+      // open
+      if (i_open && !opened_r && record_free) begin
+        record_valid_r <= 1'b1;
+        record_quiet_r <= 1'b0;
+        record_op_r <= RECORD_OPEN;
+        record_new_r <= i_runs == '0;
+        opened_r <= 1'b1;
+        second_r <= 1'b0;
+      end
+
+      // whole list for the builder, in one read per record
+      if (i_load && access_ready) begin
         read_issued_r <= 1'b1;
         record_valid_r <= 1'b1;
+        record_quiet_r <= load_read_quiet;
         record_op_r <= RECORD_READ;
         record_new_r <= 1'b0;
         record_beat_r <= '0;
-        record_last_r <= BEAT_W'(i_runs - RUN_COUNT_W'(1));
+        record_last_r <= load_second_r ? BEAT_W'(i_runs - FIRST_RUNS - RUN_COUNT_W'(1)) :
+            load_read_quiet ? BEAT_W'(RECORD_BEATS - 1) : BEAT_W'(i_runs - RUN_COUNT_W'(1));
+      end
+      if (i_load && record_end) begin
+        if ((i_record_rsp_status != RECORD_OK) || !record_quiet_r) begin
+          load_done_r <= 1'b1;
+        end else if (record_op_r == RECORD_READ) begin
+          load_second_r <= 1'b1;
+          read_issued_r <= 1'b0;
+        end
       end
 
-      // one run and the next one's boundary at a time for the drain
+      // one run at a time for the drain
       if (i_drain) begin
-        if (i_status_ok && !drain_run_held_r && record_free && (drain_index_r != i_runs)) begin
+        if (access_ready) begin
           record_valid_r <= 1'b1;
+          record_quiet_r <= 1'b0;
           record_op_r <= RECORD_READ;
           record_new_r <= 1'b0;
           record_beat_r <= BEAT_W'(drain_index_r);
           record_last_r <= BEAT_W'(drain_index_r);
-          if (drain_index_r + RUN_COUNT_W'(1) != i_runs) begin
-            record_last_r <= BEAT_W'(drain_index_r + RUN_COUNT_W'(1));
-          end
         end
-        if (i_record_rsp_valid && record_busy_r) begin
-          if (i_record_rsp_beat == BEAT_W'(drain_index_r)) begin
-            drain_run_r <= record_entry;
-            drain_end_r <= FULL_RANGE;
-          end else begin
+        if (i_record_rsp_valid && record_busy_r && (record_op_r == RECORD_READ) &&
+            (i_record_rsp_status == RECORD_OK)) begin
+          if (drain_next_valid_r) begin
+            drain_run_held_r <= 1'b1;
+            drain_run_r <= drain_next_r;
             drain_end_r <= record_entry.boundary - ROOT_BITS'(1);
           end
-          if (i_record_rsp_last && (i_record_rsp_status == RECORD_OK)) drain_run_held_r <= 1'b1;
+          drain_next_valid_r <= 1'b1;
+          drain_next_r <= record_entry;
+          drain_index_r <= drain_index_r + RUN_COUNT_W'(1);
         end
         if (drain_run_held_r && (!o_drain_run_valid || i_drain_run_ready)) begin
           drain_run_held_r <= 1'b0;
-          drain_index_r <= drain_index_r + RUN_COUNT_W'(1);
+        end else if (!drain_run_held_r && drain_next_valid_r && (drain_index_r == i_runs) &&
+                     record_free) begin
+          drain_run_held_r <= 1'b1;
+          drain_run_r <= drain_next_r;
+          drain_end_r <= FULL_RANGE;
+          drain_next_valid_r <= 1'b0;
         end
       end
 
@@ -257,7 +343,7 @@ module kl_root_list_port
           hold_line_r <= emitted_r;
           hold_word_r <= '0;
           hold_records_r <= !i_line_fence && !i_drop_line;
-          if (!i_line_fence) emitted_r <= emitted_r + WORD_INDEX_W'(1);
+          if (!i_line_fence) emitted_r <= emitted_r + LINE_INDEX_W'(1);
           if (i_drop_line) free_now_r <= 1'b1;
         end else if (hold_valid_r && record_free) begin
           if (hold_done) begin
@@ -265,17 +351,19 @@ module kl_root_list_port
               hold_valid_r <= 1'b0;
               if (hold_last_r) emit_done_r <= 1'b1;
             end
-          end else begin
-            if (hold_write) begin
-              record_valid_r <= 1'b1;
-              record_op_r <= RECORD_WRITE;
-              record_beat_r <= BEAT_W'(hold_index);
-              record_data_r <= '0;
-              record_data_r[ROOT_ENTRY_W-1:0] <= hold_entry;
-              if ((i_new_format == FORMAT_FENCE) && (hold_index < RUN_COUNT_W'(i_new_lines))) begin
-                record_data_r[ROOT_ENTRY_W+:ROOT_LINE_W] <=
-                    i_new_run_line[hold_index[WORD_INDEX_W-1:0]];
-              end
+          end else if (!hold_write || record_failed_r) begin
+            hold_word_r <= hold_word_r + RUN_LINE_COUNT_W'(1);
+          end else if (access_ready) begin
+            record_valid_r <= 1'b1;
+            record_quiet_r <= 1'b0;
+            record_op_r <= RECORD_WRITE;
+            record_new_r <= 1'b0;
+            record_beat_r <= BEAT_W'(hold_index);
+            record_data_r <= '0;
+            record_data_r[ROOT_ENTRY_W-1:0] <= hold_entry;
+            if ((i_new_format == FORMAT_FENCE) && (hold_index < RUN_COUNT_W'(i_new_lines))) begin
+              record_data_r[ROOT_ENTRY_W+:ROOT_LINE_W] <=
+                  i_new_run_line[hold_index[LINE_INDEX_W-1:0]];
             end
             hold_word_r <= hold_word_r + RUN_LINE_COUNT_W'(1);
           end
@@ -283,14 +371,21 @@ module kl_root_list_port
         if (free_now_r && i_free_ready) free_now_r <= 1'b0;
       end
 
-      // close
-      if (i_close && opened_r && record_free) begin
-        record_valid_r <= 1'b1;
-        record_op_r <= RECORD_CLOSE;
-        opened_r <= 1'b0;
+      // close whichever record is open, or report the end at once when none is
+      if (i_close && record_free && !close_sent_r) begin
+        close_sent_r <= 1'b1;
+        if (opened_r) begin
+          record_valid_r <= 1'b1;
+          record_quiet_r <= 1'b0;
+          record_op_r <= RECORD_CLOSE;
+          record_new_r <= 1'b0;
+          opened_r <= 1'b0;
+        end else begin
+          end_pulse_r <= 1'b1;
+        end
       end
 
-      // failed writes are collected and reported after the close
+      // failed writes and record switches are collected and reported after the close
       if (record_end && i_emit && (i_record_rsp_status != RECORD_OK)) begin
         record_failed_r <= 1'b1;
         record_status_r <= record_failure(i_record_rsp_status);
@@ -313,9 +408,10 @@ module kl_root_list_port
         o_load_valid = 1'b1;
         o_load_last  = 1'b1;
         o_load_entry = root_empty_run(i_direct);
-      end else if (i_record_rsp_valid && record_busy_r) begin
+      end else if (i_record_rsp_valid && record_busy_r &&
+                   ((record_op_r == RECORD_READ) || (i_record_rsp_status != RECORD_OK))) begin
         o_load_valid = 1'b1;
-        o_load_last  = i_record_rsp_last;
+        o_load_last  = i_record_rsp_last && (!record_quiet_r || (i_record_rsp_status != RECORD_OK));
         // A failed read ends the load with a pass run placed after every boundary so far, which
         // keeps the builder's list well formed, and the edit is then refused.
         if (i_record_rsp_status != RECORD_OK) begin
@@ -329,20 +425,21 @@ module kl_root_list_port
 
   // run line numbers
   assign o_run_line_valid = (i_load || i_drain) && i_record_rsp_valid && record_busy_r &&
-      (i_record_rsp_beat < BEAT_W'(ENTRIES_PER_LINE));
-  assign o_run_line_index = i_record_rsp_beat[WORD_INDEX_W-1:0];
+      (record_op_r == RECORD_READ) && !second_r && (i_record_rsp_beat < BEAT_W'(ROOT_FENCE_ENTRIES));
+  assign o_run_line_index = i_record_rsp_beat[LINE_INDEX_W-1:0];
   assign o_run_line = i_record_rsp_data[ROOT_ENTRY_W+:ROOT_LINE_W];
 
   // drain runs
   assign o_drain_run_valid = i_drain && drain_run_held_r && (drain_run_r.kind == ROOT_OVERRIDE);
   assign o_drain_run = drain_run_r;
   assign o_drain_end = drain_end_r;
-  assign o_drain_runs_done = ((drain_index_r == i_runs) || !i_status_ok) && !drain_run_held_r &&
-      record_free;
+  assign o_drain_runs_done = (((drain_index_r == i_runs) && !drain_next_valid_r) || !i_status_ok) &&
+      !drain_run_held_r && record_free;
 
   // outcome
-  assign o_record_end = record_end;
-  assign o_record_error = i_record_rsp_status != RECORD_OK;
+  assign o_record_end = (record_end && (!record_quiet_r || (i_record_rsp_status != RECORD_OK))) ||
+      end_pulse_r;
+  assign o_record_error = record_end && (i_record_rsp_status != RECORD_OK);
   assign o_record_failure = record_failure(i_record_rsp_status);
   assign o_write_failed = record_failed_r;
   assign o_write_failure = record_status_r;

@@ -2,14 +2,15 @@ package kl_root_pkg;
   import kl_pkg::*;
 
   // run lists
-  localparam int unsigned MAX_RUNS = 256;
+  localparam int unsigned MAX_RUNS = ROOT_MAX_RUNS;
   localparam int unsigned RUN_COUNT_W = $clog2(MAX_RUNS + 1);
-  localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1);
+  localparam int unsigned RUN_LINE_COUNT_W = $clog2(ROOT_FENCE_ENTRIES + 1);
   localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE);
+  localparam int unsigned LINE_INDEX_W = $clog2(ROOT_FENCE_ENTRIES);
   localparam int unsigned FAMILIES = 2;
 
   // units a job retires: a fence line and its run lines
-  localparam int unsigned RETIRE_UNITS = ENTRIES_PER_LINE + 1;
+  localparam int unsigned RETIRE_UNITS = ROOT_FENCE_ENTRIES + 1;
   localparam int unsigned RETIRE_W = $clog2(RETIRE_UNITS + 1);
 
   // publications whose flips are still in the write-slot scheduler

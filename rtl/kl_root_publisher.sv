@@ -72,7 +72,7 @@ module kl_root_publisher
     input  logic           [VRF_W-1:0] i_flip_vrf,
 
     // contexts holding a change that is not yet done, so its records may lag the table
-    input  logic           [CONTEXTS-1:0] i_context_held,
+    input logic [CONTEXTS-1:0] i_context_held,
 
     // grace periods
     input epoch_t i_epoch,
@@ -140,7 +140,7 @@ module kl_root_publisher
   logic write_failed;
   status_e write_failure;
   logic run_line_valid;
-  logic [WORD_INDEX_W-1:0] run_line_index;
+  logic [LINE_INDEX_W-1:0] run_line_index;
   logic [ROOT_LINE_W-1:0] run_line;
 
   // builder
@@ -175,9 +175,9 @@ module kl_root_publisher
   node_format_e new_format;
   logic [RUN_LINE_COUNT_W-1:0] new_lines;
   node_ptr_t new_root;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] new_run_line;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] new_run_line;
   node_ptr_t old_root;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] old_run_line;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] old_run_line;
 
   // emission and node port
   logic emit_done;

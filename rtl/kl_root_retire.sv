@@ -3,23 +3,23 @@ module kl_root_retire
   import kl_update_pkg::*;
 #(
     parameter int unsigned ROOT_RUN_LINES = 16384,
-    localparam int unsigned RETIRE_UNITS = ENTRIES_PER_LINE + 1,
+    localparam int unsigned RETIRE_UNITS = ROOT_FENCE_ENTRIES + 1,
     localparam int unsigned RETIRE_W = $clog2(RETIRE_UNITS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // list of one job's units, the old root's or those of a root never published
-    input  logic                                              i_load,
-    input  logic      [        RETIRE_W-1:0]                  i_count,
-    input  logic                                              i_deferred,
-    input  logic                                              i_published,
-    input  node_ptr_t                                         i_old_root,
-    input  logic      [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_old_run_line,
-    input  node_ptr_t                                         i_new_root,
-    input  logic      [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_new_run_line,
-    input  logic                                              i_walk,
-    output logic                                              o_done,
+    input  logic                                                i_load,
+    input  logic      [          RETIRE_W-1:0]                  i_count,
+    input  logic                                                i_deferred,
+    input  logic                                                i_published,
+    input  node_ptr_t                                           i_old_root,
+    input  logic      [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] i_old_run_line,
+    input  node_ptr_t                                           i_new_root,
+    input  logic      [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] i_new_run_line,
+    input  logic                                                i_walk,
+    output logic                                                o_done,
 
     // staged units go to the vrf's chain
     output logic               o_push_valid,

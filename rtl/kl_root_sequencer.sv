@@ -66,32 +66,32 @@ module kl_root_sequencer
     input status_e i_write_failure,
 
     // builder and emission
-    input  logic                                                 i_builder_edit_done,
-    input  logic                                                 i_builder_capacity,
-    input  logic                                                 i_builder_error,
-    input  logic         [     RUN_COUNT_W-1:0]                  i_builder_edit_runs,
-    input  node_format_e                                         i_builder_format,
-    input  logic         [RUN_LINE_COUNT_W-1:0]                  i_builder_run_lines,
-    input  logic                                                 i_emit_done,
-    input  logic                                                 i_free_now,
-    input  logic                                                 i_line_dropped,
-    input  logic                                                 i_alloc_done,
-    input  node_ptr_t                                            i_new_root,
-    output logic         [     RUN_COUNT_W-1:0]                  o_new_runs,
-    output node_format_e                                         o_new_format,
-    output logic         [RUN_LINE_COUNT_W-1:0]                  o_new_lines,
-    input  logic                                                 i_run_line_valid,
-    input  logic         [    WORD_INDEX_W-1:0]                  i_run_line_index,
-    input  logic         [     ROOT_LINE_W-1:0]                  i_run_line,
-    input  logic         [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_new_run_line,
+    input  logic                                                   i_builder_edit_done,
+    input  logic                                                   i_builder_capacity,
+    input  logic                                                   i_builder_error,
+    input  logic         [       RUN_COUNT_W-1:0]                  i_builder_edit_runs,
+    input  node_format_e                                           i_builder_format,
+    input  logic         [  RUN_LINE_COUNT_W-1:0]                  i_builder_run_lines,
+    input  logic                                                   i_emit_done,
+    input  logic                                                   i_free_now,
+    input  logic                                                   i_line_dropped,
+    input  logic                                                   i_alloc_done,
+    input  node_ptr_t                                              i_new_root,
+    output logic         [       RUN_COUNT_W-1:0]                  o_new_runs,
+    output node_format_e                                           o_new_format,
+    output logic         [  RUN_LINE_COUNT_W-1:0]                  o_new_lines,
+    input  logic                                                   i_run_line_valid,
+    input  logic         [      LINE_INDEX_W-1:0]                  i_run_line_index,
+    input  logic         [       ROOT_LINE_W-1:0]                  i_run_line,
+    input  logic         [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] i_new_run_line,
 
     // retire lists
-    output node_ptr_t                                         o_old_root,
-    output logic      [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] o_old_run_line,
-    output logic      [        RETIRE_W-1:0]                  o_retire_count,
-    output logic      [        RETIRE_W-1:0]                  o_main_retire_count,
-    output logic                                              o_retire_deferred,
-    input  logic                                              i_retire_done,
+    output node_ptr_t                                           o_old_root,
+    output logic      [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] o_old_run_line,
+    output logic      [          RETIRE_W-1:0]                  o_retire_count,
+    output logic      [          RETIRE_W-1:0]                  o_main_retire_count,
+    output logic                                                o_retire_deferred,
+    input  logic                                                i_retire_done,
 
     // allocator
     output logic o_reserve_valid,
@@ -197,7 +197,7 @@ module kl_root_sequencer
   logic new_empty_r;
   logic [RUN_COUNT_W-1:0] old_runs_r;
   node_ptr_t old_root_r;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] old_run_line_r;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] old_run_line_r;
   logic allocated_r;
 
   // descriptors and flips
@@ -221,6 +221,8 @@ module kl_root_sequencer
   logic drain_pending_r;
   logic [VRF_W-1:0] drain_vrf_r;
   logic drain_family_r;
+  logic drain_other_r;
+  logic [FAMILIES-1:0] commit_drain;
   logic [NUM_DIRECT_ROOTS-1:0] direct_dirty_r;
   epoch_t flip_epoch_r;
   logic flip_drained_r;
@@ -287,6 +289,15 @@ module kl_root_sequencer
   end
 
   assign both_empty = empty_pair == '1;
+
+  // A commit leaves every staged run in its overlays, so an overlay that ends above the threshold
+  // is drained before the next job, as after a published edit.
+  always_comb begin
+    for (int unsigned f = 0; f < FAMILIES; f++) begin
+      commit_drain[f] = current[f].descriptor.direct &&
+          (current[f].runs > RUN_COUNT_W'(DRAIN_THRESHOLD));
+    end
+  end
   assign direct_taken = control_r.direct && owner_valid_r[control_r.direct_index] &&
       (owner_key_r[control_r.direct_index] != {vrf_r, family_r});
 
@@ -327,6 +338,7 @@ module kl_root_sequencer
       descriptor_family_r <= 1'b0;
       descriptor_both_r <= 1'b0;
       drain_pending_r <= 1'b0;
+      drain_other_r <= 1'b0;
       direct_dirty_r <= '0;
       handed_r <= 1'b0;
       group_last_r <= '0;
@@ -414,7 +426,9 @@ module kl_root_sequencer
               end
             end
             JOB_DRAIN: begin
-              drain_pending_r <= 1'b0;
+              drain_pending_r <= drain_other_r;
+              drain_family_r <= !family_r;
+              drain_other_r <= 1'b0;
               new_empty_r <= 1'b1;
               if (i_chain_hit || !current[family_r].descriptor.direct ||
                   (current[family_r].runs == '0)) begin
@@ -652,6 +666,13 @@ module kl_root_sequencer
               drain_pending_r <= 1'b1;
               drain_vrf_r <= vrf_r;
               drain_family_r <= family_r;
+              drain_other_r <= 1'b0;
+            end
+            if ((job_r == JOB_COMMIT) && (status_r == STATUS_OK) && (commit_drain != '0)) begin
+              drain_pending_r <= 1'b1;
+              drain_vrf_r <= vrf_r;
+              drain_family_r <= !commit_drain[0];
+              drain_other_r <= commit_drain == '1;
             end
             if ((((job_r == JOB_EDIT) && (edit_r.kind != EDIT_DEFAULT)) || (job_r == JOB_DRAIN)) &&
                 (status_r == STATUS_OK)) begin

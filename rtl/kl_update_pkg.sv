@@ -5,11 +5,12 @@ package kl_update_pkg;
   localparam int unsigned CONTEXTS = 8;
   localparam int unsigned CONTEXT_W = 3;
 
-  // record numbers: a top record and a run-list record per vrf and family, then allocated ones
+  // record numbers: a top record and two run-list records per vrf and family, then allocated ones
   localparam int unsigned RECORD_W = 20;
   localparam int unsigned TOP_RECORD_BASE = 0;
   localparam int unsigned RUN_LIST_RECORD_BASE = NUM_DESCRIPTORS;
-  localparam int unsigned FIRST_ALLOC_RECORD = 2 * NUM_DESCRIPTORS;
+  localparam int unsigned RUN_LIST_SECOND_BASE = 2 * NUM_DESCRIPTORS;
+  localparam int unsigned FIRST_ALLOC_RECORD = 3 * NUM_DESCRIPTORS;
 
   // word offsets inside a record of 1,024 words
   localparam int unsigned RECORD_NODE_WORD = 0;
@@ -82,7 +83,7 @@ package kl_update_pkg;
     int unsigned quarters;
     int unsigned halves;
     quarters = quarter_lines(run_lines, leaf_lines);
-    halves = half_lines(run_lines, leaf_lines);
+    halves   = half_lines(run_lines, leaf_lines);
     case (kind)
       CLASS_QUARTER: return 4 * quarters;
       CLASS_HALF: return 2 * halves;
@@ -94,7 +95,7 @@ package kl_update_pkg;
 
   function automatic node_ptr_t unit_node(int unsigned run_lines, int unsigned leaf_lines,
                                           int unsigned kind, logic [UNIT_W-1:0] unit);
-    node_ptr_t node;
+    node_ptr_t   node;
     int unsigned quarters;
     int unsigned halves;
     quarters = quarter_lines(run_lines, leaf_lines);
@@ -113,11 +114,11 @@ package kl_update_pkg;
       end
       CLASS_LINE: begin
         node.format = FORMAT_LINE;
-        node.line = LINE_W'(leaf_lines + quarters + halves + 32'(unit));
+        node.line   = LINE_W'(leaf_lines + quarters + halves + 32'(unit));
       end
       default: begin
         node.format = FORMAT_FENCE;
-        node.line = LINE_W'(unit);
+        node.line   = LINE_W'(unit);
       end
     endcase
     return node;
@@ -179,9 +180,9 @@ package kl_update_pkg;
 
   // unit freed when a transaction commits
   typedef struct packed {
-    logic [VRF_W-1:0] vrf;
+    logic [VRF_W-1:0]   vrf;
     logic [CLASS_W-1:0] unit_class;
-    logic [UNIT_W-1:0] unit;
+    logic [UNIT_W-1:0]  unit;
   } chain_entry_t;
 
   // results, from the dispatcher to the result writer
@@ -193,7 +194,7 @@ package kl_update_pkg;
   } result_command_t;
 
   // the publisher's copy of a descriptor with the run count of its list
-  localparam int unsigned ROOT_RUN_COUNT_W = 9;
+  localparam int unsigned ROOT_RUN_COUNT_W = $clog2(ROOT_MAX_RUNS + 1);
 
   typedef struct packed {
     logic [ROOT_RUN_COUNT_W-1:0] runs;
