@@ -5,7 +5,7 @@ interface kl_tb_backdoor_if;
 
   // codeword line widths
   localparam int unsigned DESCRIPTOR_RAW_W = 1 * (64 + secded_check_w(64));
-  localparam int unsigned ROOT_FENCE_RAW_W = 4 * (128 + secded_check_w(128));
+  localparam int unsigned ROOT_FENCE_RAW_W = 4 * (320 + secded_check_w(320));
   localparam int unsigned ROOT_RUN_RAW_W = 4 * (320 + secded_check_w(320));
   localparam int unsigned DIRECT_RAW_W = 1 * (48 + secded_check_w(48));
   localparam int unsigned WALK_FENCE_RAW_W = 4 * (128 + secded_check_w(128));

@@ -300,7 +300,7 @@ class kl_tb_command_model;
             || vrf_state.deep[command.address[127:112]] <= 1);
     if (capacity_possible) runs_before = root_runs(vrf_state);
     ordered_apply(vrf_state, op);
-    if (capacity_possible && runs_before <= 256 && root_runs(vrf_state) > 256) begin
+    if (capacity_possible && runs_before <= ROOT_MAX_RUNS && root_runs(vrf_state) > ROOT_MAX_RUNS) begin
       restore(vrf_state, unit);
       set_allowed(command, STATUS_CAPACITY);
       return;

@@ -494,7 +494,8 @@ class kl_tb_compiler;
   endfunction
 
   // run lines of a fence node; an attached entry stays with its child
-  local function bit split(bit paired[$], ref int unsigned starts[$], ref int unsigned counts[$]);
+  local function bit split(bit paired[$], ref int unsigned starts[$], ref int unsigned counts[$],
+                           input int unsigned max_lines = ENTRIES_PER_LINE);
     int unsigned i;
     int unsigned limit;
     int unsigned count;
@@ -516,7 +517,7 @@ class kl_tb_compiler;
         counts.push_back(count);
         i += count;
       end
-      if (starts.size() <= ENTRIES_PER_LINE) return 1;
+      if (starts.size() <= max_lines) return 1;
     end
     return 0;
   endfunction
@@ -684,8 +685,8 @@ class kl_tb_compiler;
     end
 
     foreach (entries[i]) paired.push_back(1'b0);
-    if (!split(paired, starts, counts))
-      kl_tb_report::fail("tb table compiler: root fence node over 16 run lines");
+    if (!split(paired, starts, counts, ROOT_FENCE_ENTRIES))
+      kl_tb_report::fail("tb table compiler: root fence node over 32 run lines");
     take(fence_space[0], FORMAT_LINE, "root fence lines", line, quarter);
     fence = '0;
     foreach (starts[j]) begin
@@ -709,7 +710,7 @@ class kl_tb_compiler;
   local function kl_tb_node finish_root(root_entry_t entries[$], kl_tb_node old_root);
     string signature;
     kl_tb_node node;
-    if (entries.size() > 256)
+    if (entries.size() > ROOT_MAX_RUNS)
       kl_tb_report::fail($sformatf("tb table compiler: %0d root runs", entries.size()));
     signature = $sformatf("%p", entries);
     if (old_root != null && old_root.signature == signature) return old_root;

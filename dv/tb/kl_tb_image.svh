@@ -21,7 +21,7 @@ class kl_tb_image;
   virtual kl_tb_backdoor_if backdoor;
 
   bit [63:0] descriptor[2*NUM_DESCRIPTORS];
-  bit [FENCE_LINE_W-1:0] root_fence[TB_ROOT_FENCE_LINES];
+  bit [ROOT_FENCE_LINE_W-1:0] root_fence[TB_ROOT_FENCE_LINES];
   bit [ROOT_RUN_LINE_W-1:0] root_run[TB_ROOT_RUN_LINES];
   bit [DIRECT_ENTRY_W-1:0] direct[NUM_DIRECT_ROOTS][DIRECT_ENTRIES];
   bit [FENCE_LINE_W-1:0] walk_fence[NUM_WALK_STAGES+1][TB_STAGE_FENCE_LINES];
@@ -147,7 +147,7 @@ class kl_tb_image;
                           kl_tb_data_t data);
     case (memory)
       TB_DESCRIPTOR: descriptor[line] = data[63:0];
-      TB_ROOT_FENCE: root_fence[line] = data[FENCE_LINE_W-1:0];
+      TB_ROOT_FENCE: root_fence[line] = data[ROOT_FENCE_LINE_W-1:0];
       TB_ROOT_RUN: root_run[line] = data[ROOT_RUN_LINE_W-1:0];
       TB_DIRECT: direct[unit][line] = data[DIRECT_ENTRY_W-1:0];
       TB_WALK_FENCE: walk_fence[unit][line] = data[FENCE_LINE_W-1:0];

@@ -67,7 +67,7 @@ package kl_tb_pkg;
   function automatic int unsigned tb_word_w(kl_tb_memory_e memory);
     case (memory)
       TB_DESCRIPTOR, TB_ECMP_BOUNDARY: return 64;
-      TB_ROOT_RUN: return 320;
+      TB_ROOT_RUN, TB_ROOT_FENCE: return 320;
       TB_DIRECT: return 48;
       TB_ECMP_MEMBER: return 16;
       TB_NEXT_HOP: return 4;

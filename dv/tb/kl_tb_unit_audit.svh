@@ -16,8 +16,8 @@ class kl_tb_unit_audit;
   localparam int unsigned CHAIN_DEPTH = 256;
   localparam int unsigned UNIT_W = kl_update_pkg::UNIT_W;
 
-  // record numbers below 4,096 are fixed, the rest of the 524,288 are allocated
-  localparam int unsigned RECORD_UNITS = 524288 - 4096;
+  // record numbers below 6,144 are fixed, the rest of the 524,288 are allocated
+  localparam int unsigned RECORD_UNITS = 524288 - 6144;
 
   virtual kl_tb_backdoor_if backdoor;
 
@@ -255,7 +255,7 @@ class kl_tb_unit_audit;
         end
         if (!take(ROOT_CLASS + 3, line, here)) return;
         fence = root_fence_line_t'(line_data(TB_ROOT_FENCE, 0, line));
-        for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+        for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
           if (!fence.entry[j].valid) continue;
           if (take_root_line(fence.entry[j].line, here))
             scan_root_run(fence.entry[j].line, 0, ENTRIES_PER_LINE, family, here);

@@ -57,7 +57,7 @@ class kl_tb_walker;
       fence = root_fence_line_t'(image.root_fence[line]);
       for (int unsigned w = 0; w < 4; w++) use_word(TB_ROOT_FENCE, 0, line, w);
       selected = -1;
-      for (int j = 0; j < ENTRIES_PER_LINE; j++) begin
+      for (int j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
         if (fence.entry[j].valid && fence.entry[j].boundary <= x) selected = j;
       end
       if (selected < 0) return 0;
