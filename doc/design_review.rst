@@ -8,8 +8,9 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
 
 Rows 31 to 45 come from the review of the run-line pool and 512-run root change. It worked cases
 through the changed text of the microarchitecture and interface specifications and the printed
-results of ``make capacity CAPACITY_SIZES=proposed``, without reading the RTL, so every fix in them
-is proposed and none is built yet.
+results of ``make capacity CAPACITY_SIZES=proposed``, without reading the RTL, so its fixes were
+proposed. The fixes of rows 33, 34, 42 and 43 have since been built or written as those rows say,
+and the others are still proposed.
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +315,9 @@ is proposed and none is built yet.
        published empty and the /16s above run 255's boundary forward on the wrong entries. If it
        fails, the drain ends with ``FATAL``.
      - High
-     - Proposed: the drain opens the second record for runs 256 to 511, and the end of run 255 is
-       read from beat 0 of the second record.
+     - Fixed. The drain reads one run at a time and passes a run on once the next run is read, so
+       the end of run 255 comes from beat 0 of the second record. It closes the first record and
+       opens the second for runs 256 to 511.
      - Planned: a drain of an overlay of more than 256 runs, every /16 looked up before and after
        the drain flip.
    * - 34
@@ -329,8 +331,9 @@ is proposed and none is built yet.
        limit only with a deeper chain. Every later edit that adds a run then fails with
        ``CAPACITY``, staged or not, and because a refused edit is not published no drain is queued.
      - Medium
-     - Proposed: a commit of a direct-root VRF whose overlay ends above ``DRAIN_THRESHOLD`` queues a
-       drain as an edit does, and the next begin waits behind it.
+     - Fixed as proposed. A commit queues a drain for every direct-root family of its VRF whose
+       overlay ends above ``DRAIN_THRESHOLD`` (family 0 first), and drain jobs run before any other
+       job is taken.
      - Planned: two transactions back to back on a direct-root VRF, the second beginning with at
        most 128 runs, in ``direct_txn_overlay_limit``.
    * - 35
@@ -340,10 +343,11 @@ is proposed and none is built yet.
        free: the chain fills, the context stalls on ``i_chain`` with its busy bit high, and the
        commit, which runs only when every context is idle, never runs. The update path hangs.
      - High
-     - Proposed: the context passes its unlinked count with the root edit, and the publisher checks
-       room for that count plus the root lines the edit replaces (at most 33 + 238). Only a change
-       whose own count passes an empty chain is then refused, which a ``CHAIN_DEPTH`` of 271 or
-       more avoids.
+     - Not fixed. Proposed: the context passes its unlinked count with the root edit, and the
+       publisher checks room for that count plus the root lines the edit replaces (at most 33 +
+       238). Only a change whose own count passes an empty chain is then refused, which a
+       ``CHAIN_DEPTH`` of 271 or more avoids. The root edit does not carry the count yet, so the
+       publisher still keeps room for 64 handed-over units.
      - Planned: a staged IPv6 change with fence nodes at six levels into a chain with less room
        than its unlinked units, refused with ``CAPACITY`` and the commit completing.
    * - 36
@@ -430,7 +434,7 @@ is proposed and none is built yet.
        + 2,048 + {vrf, family} from host memory, which the block has not written since the reset,
        against the interface. A host error on that read fails the edit with ``HOST_MEMORY``.
      - Low
-     - Proposed: the second record is opened as new whenever the old run count is 256 or less.
+     - Fixed as proposed.
      - Planned: after a reset, a compact root grown past 256 runs with no host read of the second
        record.
    * - 43
@@ -439,7 +443,7 @@ is proposed and none is built yet.
        it and the free-list text says ``CAPACITY`` is returned only by the reservation check and the
        512-run limit.
      - Low
-     - Proposed: list the chain-room refusal under ``CAPACITY`` in the interface and drop "only".
+     - Fixed as proposed in the interface and in Free lists.
      - Planned: ``direct_txn_overlay_limit`` checks the status.
    * - 44
      - The pool bitmap table gives stage 1 at 98,304 lines (6,144 mask words, 96 summary words),

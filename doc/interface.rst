@@ -721,8 +721,8 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - ``CAPACITY``
      - No room: a compact root or overlay would need more than 512 runs, a node memory (the
        leaf-backed run lines included) cannot cover the change's reservation with its free and
-       deferred units, or in build B a host
-       route's modify finds no place for its new copy.
+       deferred units, a staged change finds too little room on its transaction's chain, or in
+       build B a host route's modify finds no place for its new copy.
    * - 0x5
      - ``TXN_ORDER``
      - Begin while a transaction is open, or commit without one.

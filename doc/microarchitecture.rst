@@ -757,7 +757,8 @@ that memory's write slot. Request ports are ranked: node writes, ancestor-copy r
 ECMP and next-hop traffic, and the scrubber, which enters only an empty queue. Memories whose slots
 differ share a payload RAM (a lane), so one read of the lane's RAM per slot is enough. A leaf memory
 has the write slot of its stage's run memory, so leaf memories 1 to 4 and 5 to 8 share the lanes of
-fence memories 1 to 4 and 5 to 8. In a request (``slot_request_t``) for a leaf memory, leaf word w is in
+fence memories 1 to 4 and 5 to 8. The root fence lines are as wide as the root run lines and share
+the wide lane of the descriptors, root run lines, ECMP groups and next hops. In a request (``slot_request_t``) for a leaf memory, leaf word w is in
 data bits 84w + 83 down to 84w, and its write enable and poison are bit w of the mask and poison
 fields. A request
 issues at the earliest four cycles after it is accepted, and a read returns three cycles after its
@@ -1185,10 +1186,12 @@ then reports done.
    * - Open
      - ``RECORD_OPEN`` of record ``RUN_LIST_RECORD_BASE + {vrf, family}``, as a new record when the
        run count is 0. Runs 256 to 511 live in record ``RUN_LIST_RECORD_BASE + 2,048 + {vrf,
-       family}``, which is opened after the first is closed, in the load and in the write-back, only
-       when the list has or gets more than 256 runs.
+       family}``. Only one of the two is open at a time: when a read or write needs the other one,
+       the open record is closed and the other opened first, in the load, the write-back and the
+       drain. The second record is opened as a new record whenever the old run count is 256 or
+       less, because then it holds no run of the list.
    * - Load
-     - ``RECORD_READ`` of beats 0 to runs - 1 into the builder. A run count of 0 loads the empty list
+     - ``RECORD_READ`` of beats 0 to runs - 1 into the builder, one read per record. A run count of 0 loads the empty list
        instead: one override run of scope 16 with no leaf and child mode clear for a compact root,
        or one pass run for an overlay. The load is skipped when the builder still holds this list
        from the previous successful edit.
@@ -1203,7 +1206,7 @@ then reports done.
      - Run lines and then the fence line on the node port (``SLOT_MEM_ROOT_RUN`` and
        ``SLOT_MEM_ROOT_FENCE``), each line's runs written to the record beside it.
    * - Close
-     - ``RECORD_CLOSE``.
+     - ``RECORD_CLOSE`` of the open record.
    * - Publish
      - Copy entry written, the edited family's descriptor written to ``{~bank, vrf, family}`` with
        ``SLOT_MEM_DESCRIPTOR``, flip requested once it was accepted, and the job handed to a
@@ -1327,8 +1330,10 @@ Overlay drain
 ^^^^^^^^^^^^^
 
 An edit of a direct-root overlay that is published by its own flip (not staged) and leaves the
-overlay with more than ``DRAIN_THRESHOLD`` runs (128) queues a drain job for that VRF and family. The
-drain job runs before any other job is accepted.
+overlay with more than ``DRAIN_THRESHOLD`` runs (128) queues a drain job for that VRF and family. A
+commit queues one for every direct-root family of its VRF whose overlay ends above the threshold,
+the family 0 job first and the family 1 job after it. A drain job runs before any other job is
+accepted.
 
 .. list-table:: Steps of a drain job
    :header-rows: 1
@@ -1344,14 +1349,15 @@ drain job runs before any other job is accepted.
        flip or an earlier one, so no lookup still in flight can combine an older overlay with a
        drained entry.
    * - Open
-     - ``RECORD_OPEN`` of the run-list record.
+     - ``RECORD_OPEN`` of the first run-list record.
    * - Drain
-     - For each run r, ``RECORD_READ`` of beats r and r + 1 gives the run and the end of its range
-       (the next run's boundary minus 1, or 0xffff for the last run). Every override run goes to
-       ``kl_root_drain``, which reads each direct entry of its range on the drain port, applies the
-       run and writes the entry back. Pass runs are skipped.
+     - ``RECORD_READ`` of one run at a time, from the second record for runs 256 to 511. A run is
+       passed on once the next run is read, whose boundary minus 1 ends its range (0xffff for the
+       last run). Every override run goes to ``kl_root_drain``, which reads each direct entry of its
+       range on the drain port, applies the run and writes the entry back. Pass runs are
+       skipped.
    * - Close
-     - ``RECORD_CLOSE``.
+     - ``RECORD_CLOSE`` of the open record.
    * - Rebuild
      - Every entry that the drain read uncorrectable is rebuilt from the shadow records and written
        again (see Direct entry rebuild below). Skipped when no entry was read uncorrectable.
@@ -1837,8 +1843,8 @@ tail. List entries ahead of the safe pointer can be allocated, and deferred FIFO
 are released into their pool.
 
 A change reserves its worst-case units before it takes its lock, and the reservation is checked as
-Node memory allocation describes. ``CAPACITY`` is returned only there, and by the root builder for a
-run list of more than 512 runs. A change answered wait holds nothing and offers its reservation
+Node memory allocation describes. ``CAPACITY`` is returned there, by the root builder for a run
+list of more than 512 runs, and by the publisher for a staged edit whose chain lacks room. A change answered wait holds nothing and offers its reservation
 again. Every answer checks ``CAPACITY`` again, so whether two changes that meet on a nearly full
 memory both succeed, or the later one fails, depends on their timing. A deferred free is presented
 no earlier than the edge that writes the flip which unlinked the unit. A unit that was never
@@ -1889,8 +1895,8 @@ the VRF's root kind, before then fails with ``BUSY``.
 
 No drain runs while the VRF has an open transaction, so every staged edit of a direct-root VRF stays
 in its overlay until the commit. An edit adds at most two runs, and a transaction begins with at most
-``DRAIN_THRESHOLD`` (128) runs, because a published edit that leaves more queues a drain that runs
-before the begin is taken. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
+``DRAIN_THRESHOLD`` (128) runs, because a published edit or a commit that leaves more queues a drain
+that runs before the begin is taken. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
 overlay would pass 512 runs or when the chain lacks room for the 97 units above, whichever comes
 first. Once the overlay is a fence node, each staged edit puts up to 33 replaced root lines on the
 chain, so at ``CHAIN_DEPTH`` 256 the chain is the limit that a transaction meets, and the run limit is
