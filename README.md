@@ -479,7 +479,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - The full-size defaults of `kl_lpm` do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs
   in the shape that `make capacity` builds (seed 1), so the target fails. The specification now
   shares each stage's run lines among every node size and allows compact roots of 512 runs, and the
-  model counts that, but the RTL still has the fixed classes, 256-run roots and the old sizes. At
+  model counts that. The RTL has compact roots and overlays of 512 runs under 32-entry root fence
+  lines, but it still has the fixed classes and the old sizes. At
   the RTL sizes stage 3 needs 5,431 leaf-backed lines (with its reserve and room) against 4,096,
   stage 5 9,672 pool lines against 8,192 and stage 6 8,680 against 8,192. With the proposed sizes
   (`make capacity CAPACITY_SIZES=proposed`) the clustered shape fits. With IPv4 placed at random
