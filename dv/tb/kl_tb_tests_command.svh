@@ -432,14 +432,14 @@ class kl_tb_test_cmd_route_basic extends kl_tb_command_test;
     // a compact root filled to its run limit: one child /16 in every other /16
     configure_vrf(202, ACTION_DROP);
     start_traffic('{200, 202}, 100, 100);
-    for (int unsigned i = 0; i < 130; i++) begin
-      if (i == 110) env.commands.wait_idle();
-      add(202, ipv4(20 + i / 128, (2 * i + 1) % 256, 5, 0), 24, RESULT_W'(1 + i), i >= 110);
+    for (int unsigned i = 0; i < 258; i++) begin
+      if (i == 238) env.commands.wait_idle();
+      add(202, ipv4(20 + i / 128, (2 * i + 1) % 256, 5, 0), 24, RESULT_W'(1 + i), i >= 238);
     end
     env.commands.wait_idle();
     remove(202, ipv4(20, 3, 5, 0), 24, 1);
-    add(202, ipv4(21, 7, 5, 0), 24, 77, 1);
-    probe(202, ipv4(21, 7, 5, 0), 24);
+    add(202, ipv4(22, 7, 5, 0), 24, 77, 1);
+    probe(202, ipv4(22, 7, 5, 0), 24);
     stop_traffic();
 
     env.read_ok(REG_FLIPS, value);
