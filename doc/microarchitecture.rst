@@ -1110,9 +1110,9 @@ the node port, writes the list back to the run-list record, writes the edited fa
 into the pending bank, and asks the scheduler for the flip. The flip, the report and the deferred
 free of the replaced root lines are then left to a waiter while the next job builds (see Group
 publication and overlap below). A staged edit writes the pending descriptor and reports done without
-a flip, and its replaced root lines go on the transaction's chain. Commit writes both pending
-descriptors, flips, rewrites both descriptors into the new pending bank, frees the chain deferred and
-then reports done.
+a flip, and its replaced root lines go on the transaction's chain. A commit writes both pending
+descriptors and hands its flip to a waiter in the same way, and the waiter frees the transaction's
+chain deferred after the flip, closes it and then reports done.
 
 .. list-table:: Steps of a run-list edit
    :header-rows: 1
@@ -1121,6 +1121,13 @@ then reports done.
      - Action
    * - Copy read
      - Both families' copy entries of the VRF, two cycles.
+   * - Reserve
+     - The units of the largest root the job can build, before anything is opened: a group adds at
+       most two runs per edit, so the bound is the run count (1 for the empty list) plus
+       2 x ``FOLD``, at most 256. One unit of every root class up to the bound's format is
+       reserved, because merged runs can leave the new root in any smaller format: a quarter, a
+       half above 4 runs, a line above 8, and above 16 one fence unit and one line unit per run
+       line. The allocator's wait answer is retried while the job holds nothing else.
    * - Open
      - ``RECORD_OPEN`` of record ``RUN_LIST_RECORD_BASE + {vrf, family}``, as a new record when the
        run count is 0.
@@ -1131,9 +1138,10 @@ then reports done.
        from the previous successful edit.
    * - Edit
      - ``kl_root_builder`` edit. More than 256 runs fails with ``CAPACITY`` and changes nothing.
-   * - Reserve and allocate
-     - The exact units of the new node in the root classes: one quarter, half or line unit, or one
-       fence unit and one line unit per run line. The allocator's wait answer is retried.
+   * - Allocate
+     - The units of the new node: one quarter, half or line unit, or one fence unit and one line
+       unit per run line. The rest of the bound goes back on the allocator's return port in the
+       same cycle as the allocation starts, and all of it when the job fails before then.
    * - Emit
      - Run lines and then the fence line on the node port (``SLOT_MEM_ROOT_RUN`` and
        ``SLOT_MEM_ROOT_FENCE``), each line's runs written to the record beside it.
@@ -1146,6 +1154,12 @@ then reports done.
    * - Retire
      - Replaced root units freed deferred by the waiter after ``i_flip_valid`` for the VRF, or
        pushed on the chain when staged.
+
+When the allocator refuses the bound with ``CAPACITY``, because the free and deferred units of one
+of those classes cannot cover it, the job goes on without a reservation and reserves the exact units
+of the new node after the edit. Only in that case can a wait answer find the job holding the record,
+the builder and its job slot, and a ``CAPACITY`` answer to the exact units ends the job with
+``CAPACITY``. A job that fails while it holds the bound gives all of it back in its report step.
 
 The copy is one ``kl_ram`` of 1,024 lines of two 73-bit words (the descriptor and a 9-bit run count),
 word f for family f. A valid bit per descriptor, held in flops and cleared by reset, marks the words
@@ -1181,9 +1195,9 @@ family is empty when its run count is 0 and it has no default route.
      - ``TXN_ORDER`` when the VRF has an open transaction, ``BUSY`` when four are open. Otherwise a
        chain is opened. No flip.
    * - Commit
-     - ``TXN_ORDER`` without an open transaction. Otherwise both pending descriptors are written,
-       the VRF flips, both are rewritten into the new pending bank, every chain unit is freed
-       deferred and the chain is closed.
+     - ``TXN_ORDER`` without an open transaction. Otherwise both pending descriptors are written
+       and the flip is handed to a waiter. After the flip both are rewritten into the new pending
+       bank, every chain unit is freed deferred, the chain is closed and the commit reports.
 
 A chain is a FIFO of ``CHAIN_DEPTH`` units (class and unit) in one ``kl_ram`` of ``CHAINS *
 CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain`` at any time
@@ -1221,7 +1235,7 @@ is set when the drain first writes its entries.
 Group publication and overlap
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Once the builder has applied an edit, and before the new lines are reserved, the publisher takes the
+Once the builder has applied an edit, and before the new lines are allocated, the publisher takes the
 edit waiting on its port when it is for the same VRF and family, is not staged and does not change
 the default route, and applies it on top of the first. Up to four edits (``FOLD``) share one
 rebuild, one record write-back and one flip. The write-back starts at the lowest first address of
@@ -1232,12 +1246,15 @@ more than one edit ends it with ``FATAL`` instead of loading the record again, b
 edits cannot be replayed. The edits of a group report one a cycle after the flip, in order of
 acceptance.
 
-Every job except a commit hands its publication to one of two waiters (``WAITERS``) at the edge at
-which the scheduler takes its flip request, and the sequencer goes on with the next job. A waiter
-holds the VRF, the contexts and statuses to report, the replaced root units and both descriptors
-from the copy. When the VRF's flip leaves the scheduler, the waiter reports and frees the replaced
-units deferred, and the sequencer writes both descriptors into the VRF's new pending bank before it
-takes another job. Up to two flips of different VRFs can therefore wait in the scheduler while a
+Every job that flips, a commit included, hands its publication to one of two waiters (``WAITERS``)
+at the edge at which the scheduler takes its flip request, and the sequencer goes on with the next
+job. A waiter holds the VRF, the contexts and statuses to report, the replaced root units (for a
+commit, the number of its transaction's chain) and both descriptors from the copy. When the VRF's
+flip leaves the scheduler, the waiter reports and frees the replaced units deferred, and the
+sequencer writes both descriptors into the VRF's new pending bank before it takes another job. A
+commit's waiter instead frees the chain's units deferred, one a cycle on the free port, closes the
+chain when it is empty and only then reports, so a later begin never finds the chain still
+open. Up to two flips of different VRFs can therefore wait in the scheduler while a
 third job builds, and a job that reaches its flip request with both waiters in use waits for the
 older one. Flips of different VRFs can then go out in consecutive write slots, provided each job
 has reached its flip request in time. The ordering rules are kept as follows.
@@ -1254,7 +1271,9 @@ has reached its flip request in time. The ordering rules are kept as follows.
   current at the flip or a later one.
 - Reports leave in order of acceptance. A job that reports without a flip of its own (a staged
   edit, a failure or a begin) waits until every waiter has reported.
-- A waiter's walk takes the free port only while the running job offers no free.
+- A waiter's walk takes the free port only while the running job offers no free. Only the oldest
+  waiter walks, so at most one chain is freed at a time, and pushes onto the chains wait while it
+  is.
 
 A drain job also waits until no waiter holds its VRF.
 
@@ -1289,7 +1308,9 @@ drain job runs before any other job is accepted.
      - ``RECORD_CLOSE``.
    * - Rebuild
      - Every entry that the drain read uncorrectable is rebuilt from the shadow records and written
-       again (see Direct entry rebuild below). Skipped when no entry was read uncorrectable.
+       again (see Direct entry rebuild below). Skipped when no entry was read uncorrectable. When
+       the rebuild list had no room for one of them, the job goes back to Open and drains again
+       from that entry.
    * - Publish
      - The copy entry takes run count 0 with no root, the VRF's descriptors are written and the VRF
        flips, as after an edit that empties the list.
@@ -1318,7 +1339,16 @@ lookups punt on it while the drain goes on. Its number and the run over it are a
 rebuild list of ``REBUILDS`` places (4), held in flops and emptied at the start of every drain job.
 After the run-list record is closed, and before any descriptor is written, the publisher rebuilds
 the listed entries one at a time in ``kl_root_rebuild`` and writes each one again with ``poison``
-clear. The shadow records hold everything an entry contains. For entry e with first byte b0 and
+clear.
+
+An entry read uncorrectable while the list is full is only written back poisoned, and the lowest
+such entry number of the pass is kept. Once the listed entries are rebuilt, the job opens the
+run-list record again and drains a further pass that starts at that entry: runs that end below it
+are skipped and the run over it starts there. The pass reads the entries it passed over poisoned,
+which decode uncorrectable, and lists them in turn, so every entry that the drain meets
+uncorrectable is rebuilt, ``REBUILDS`` per pass. Entries drained twice are unchanged by the second
+pass, because applying a run is idempotent, and the overlay is not published before the last pass
+ends. Each entry read poisoned again reports its ECC event again. The shadow records hold everything an entry contains. For entry e with first byte b0 and
 second byte b1 the words below are read.
 
 .. list-table:: Record words read to rebuild direct entry e
@@ -1351,11 +1381,10 @@ with the entry is then applied by the rule above, and the result is written on t
 The rebuild is a step of its own in the drain job (``STATE_REBUILD``), after the run-list record is
 closed and ``kl_root_drain`` has finished, and it takes the publisher's record port and drain port
 only for that step, so neither port is shared. A record response other than ``RECORD_OK`` ends the
-rebuild of that entry and leaves it poisoned, and the rebuild goes on with the next one. An entry
-read uncorrectable while the list is full also stays poisoned. The memory error is reported by the
-ECC event of the drain read in every case. The reads of one entry are issued one at a time, so four
-listed entries cost up to 8 opens and 72 reads, about 28,800 cycles at 400 cycles a record miss,
-during which no other publisher job runs.
+rebuild of that entry and leaves it poisoned, and the rebuild goes on with the next one. The memory
+error is reported by the ECC event of the drain read in every case. The reads of one entry are
+issued one at a time, so four listed entries cost up to 8 opens and 72 reads, about 28,800 cycles at
+400 cycles a record miss, during which no other publisher job runs.
 
 Applying the run makes the rebuild independent of how far the change contexts have written their
 records. Records are written only after the publisher has reported a change published (a new /8

@@ -676,7 +676,7 @@ permanent and not removed.
        pushed back to back. The bank-select flops are watched: no VRF flips while its changes are
        staged, each flips exactly once for its commit, and flips one write slot apart and flips
        while a recirculated lookup is in flight must occur. Prints the shortest spacing of two
-       flips. It fails on the current design, whose commit flips are at least 64 cycles apart
+       flips. It fails on the current design, because the dispatcher runs each commit alone
        (README, known issues).
    * - ``reserve_wait_alone``
      - Two compact VRFs with one /20 under each of 447 /16s, so that the 448 stage-1 quarter units

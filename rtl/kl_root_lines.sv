@@ -2,6 +2,7 @@ module kl_root_lines
   import kl_pkg::*;
   import kl_slot_pkg::*;
   import kl_update_pkg::*;
+  import kl_root_pkg::RUN_COUNT_W;
 #(
     parameter  int unsigned ROOT_RUN_LINES   = 16384,
     localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
@@ -9,10 +10,14 @@ module kl_root_lines
     input logic i_clk,
     input logic i_rst_n,
 
-    // reservation of the exact units of the next root
+    // reservation of the units of the largest root a job can build, or of the exact units
+    input  logic                                               i_reserve_bound,
+    input  logic         [     RUN_COUNT_W-1:0]                i_bound_runs,
     input  node_format_e                                       i_builder_format,
     input  logic         [RUN_LINE_COUNT_W-1:0]                i_builder_run_lines,
     output logic         [     NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    input  logic                                               i_return_all,
+    output logic         [     NUM_CLASSES-1:0][RESERVE_W-1:0] o_return_count,
 
     // allocation of the new root's units
     input  logic                                                 i_alloc_start,
@@ -49,6 +54,7 @@ module kl_root_lines
 );
 
   localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE);
+  localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / 4;
   localparam int unsigned ROOT_QUARTER_LINES = quarter_lines(ROOT_RUN_LINES, 0);
   localparam int unsigned ROOT_HALF_LINES = half_lines(ROOT_RUN_LINES, 0);
   localparam int unsigned ROOT_WHOLE_BASE = ROOT_QUARTER_LINES + ROOT_HALF_LINES;
@@ -69,6 +75,9 @@ module kl_root_lines
   slot_request_t node_req_r;
   logic node_take;
   logic descriptor_sent_r;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] bound_count;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] exact_count;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] used_count;
 
   function automatic logic [CLASS_W-1:0] node_class(node_format_e format);
     case (format)
@@ -88,14 +97,48 @@ module kl_root_lines
     endcase
   endfunction
 
-  // reservation
+  // Reservation. The bound holds one unit of every node size up to that of the largest root,
+  // because a group that merges runs can end in any smaller format.
   always_comb begin
-    o_reserve_count = '0;
+    bound_count = '0;
+    bound_count[CLASS_ROOT_QUARTER] = RESERVE_W'(1);
+    if (i_bound_runs > RUN_COUNT_W'(ENTRIES_PER_QUARTER)) begin
+      bound_count[CLASS_ROOT_HALF] = RESERVE_W'(1);
+    end
+    if (i_bound_runs > RUN_COUNT_W'(ENTRIES_PER_LINE)) begin
+      bound_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
+      bound_count[CLASS_ROOT_LINE] = RESERVE_W'((i_bound_runs + RUN_COUNT_W'(ENTRIES_PER_LINE - 1)) >>
+          WORD_INDEX_W);
+    end else if (i_bound_runs > RUN_COUNT_W'(2 * ENTRIES_PER_QUARTER)) begin
+      bound_count[CLASS_ROOT_LINE] = RESERVE_W'(1);
+    end
+  end
+
+  always_comb begin
+    exact_count = '0;
     if (i_builder_format == FORMAT_FENCE) begin
-      o_reserve_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
-      o_reserve_count[CLASS_ROOT_LINE]  = RESERVE_W'(i_builder_run_lines);
+      exact_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
+      exact_count[CLASS_ROOT_LINE]  = RESERVE_W'(i_builder_run_lines);
     end else begin
-      o_reserve_count[node_class(i_builder_format)] = RESERVE_W'(1);
+      exact_count[node_class(i_builder_format)] = RESERVE_W'(1);
+    end
+  end
+
+  assign o_reserve_count = i_reserve_bound ? bound_count : exact_count;
+
+  // what the bound holds beyond the new root's units goes back at allocation, all of it on failure
+  always_comb begin
+    used_count = '0;
+    if (!i_return_all) begin
+      if (i_new_format == FORMAT_FENCE) begin
+        used_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
+        used_count[CLASS_ROOT_LINE]  = RESERVE_W'(i_new_lines);
+      end else begin
+        used_count[node_class(i_new_format)] = RESERVE_W'(1);
+      end
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      o_return_count[c] = bound_count[c] - used_count[c];
     end
   end
 

@@ -16,6 +16,7 @@ module kl_root_list_port
     input logic i_open,
     input logic i_load,
     input logic i_drain,
+    input logic [ROOT_BITS-1:0] i_resume,
     input logic i_emit,
     input logic i_close,
 
@@ -334,8 +335,15 @@ module kl_root_list_port
   assign o_run_line = i_record_rsp_data[ROOT_ENTRY_W+:ROOT_LINE_W];
 
   // drain runs
-  assign o_drain_run_valid = i_drain && drain_run_held_r && (drain_run_r.kind == ROOT_OVERRIDE);
-  assign o_drain_run = drain_run_r;
+  // a later pass of the drain starts at the first entry the rebuild list had no room for
+  assign o_drain_run_valid = i_drain && drain_run_held_r && (drain_run_r.kind == ROOT_OVERRIDE) &&
+      (drain_end_r >= i_resume);
+
+  always_comb begin
+    o_drain_run = drain_run_r;
+    if (drain_run_r.boundary < i_resume) o_drain_run.boundary = i_resume;
+  end
+
   assign o_drain_end = drain_end_r;
   assign o_drain_runs_done = ((drain_index_r == i_runs) || !i_status_ok) && !drain_run_held_r &&
       record_free;

@@ -193,8 +193,6 @@ module kl_root_publisher
   logic [VRF_W+1:0] descriptor_addr;
   descriptor_t descriptor_data;
   logic descriptor_poison;
-  logic rewrite_own;
-  logic flip_seen;
 
   // flip waiters
   logic [VRF_W-1:0] drain_vrf;
@@ -214,6 +212,11 @@ module kl_root_publisher
   logic [FAMILIES-1:0] head_poison;
   logic walking;
 
+  // reservation bound
+  logic reserve_bound;
+  logic [RUN_COUNT_W-1:0] bound_runs;
+  logic return_all;
+
   // retire list and free port
   logic [RETIRE_W-1:0] retire_count;
   logic [RETIRE_W-1:0] main_retire_count;
@@ -228,6 +231,7 @@ module kl_root_publisher
   // chains
   logic chain_open;
   logic chain_close;
+  logic [CHAIN_INDEX_W-1:0] chain_drain_index;
   logic chain_full;
   logic chain_hit;
   logic [CHAIN_INDEX_W-1:0] chain_index;
@@ -240,6 +244,10 @@ module kl_root_publisher
   logic chain_drain_start;
   logic chain_unit_valid;
   logic chain_unit_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // the running job's retire list never frees a chain
+  logic main_chain_unit_ready;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CLASS_W-1:0] chain_unit_class;
   logic [UNIT_W-1:0] chain_unit;
   logic chain_unit_error;
@@ -269,6 +277,11 @@ module kl_root_publisher
   logic [ROOT_BITS-1:0] rebuild_push_entry;
   root_entry_t rebuild_push_run;
   logic rebuild_busy;
+  logic rebuild_full;
+  logic rebuild_overflow;
+  logic drain_again_r;
+  logic [ROOT_BITS-1:0] resume_r;
+  logic [ROOT_BITS-1:0] resume_next_r;
   logic rebuild_drain_valid;
   slot_request_t rebuild_drain_req;
 
@@ -338,7 +351,6 @@ module kl_root_publisher
       .i_current_error    (current_error),
       .o_updated          (updated),
       .o_descriptor_family(descriptor_family),
-      .o_rewrite_own      (rewrite_own),
       .i_node_take        (node_take),
       .i_record_end       (record_end),
       .i_record_error     (record_error),
@@ -374,11 +386,13 @@ module kl_root_publisher
       .i_reserve_granted  (i_reserve_granted),
       .i_reserve_wait     (i_reserve_wait),
       .i_reserve_capacity (i_reserve_capacity),
+      .o_reserve_bound    (reserve_bound),
+      .o_bound_runs       (bound_runs),
+      .o_return_valid     (o_return_valid),
+      .o_return_all       (return_all),
       .o_flip_req_valid   (o_flip_req_valid),
       .i_flip_req_ready   (i_flip_req_ready),
-      .o_flip_seen        (flip_seen),
       .i_flip_valid       (i_flip_valid),
-      .i_flip_vrf         (i_flip_vrf),
       .i_epoch            (i_epoch),
       .i_drain_epoch_valid(i_drain_epoch_valid),
       .i_drain_epoch      (i_drain_epoch),
@@ -388,17 +402,16 @@ module kl_root_publisher
       .i_chain_level      (chain_level),
       .o_chain_index      (job_chain_index),
       .o_chain_open       (chain_open),
-      .o_chain_close      (chain_close),
-      .o_chain_drain_start(chain_drain_start),
-      .i_chain_drain_done (chain_drain_done),
       .i_drain_runs_done  (drain_runs_done),
       .i_drain_busy       (drain_busy),
-      .i_rebuild_busy     (rebuild_busy)
+      .i_rebuild_busy     (rebuild_busy),
+      .i_drain_again      (drain_again_r)
   );
 
   // flip waiters and reports
   kl_root_waiters #(
-      .ROOT_RUN_LINES(ROOT_RUN_LINES)
+      .ROOT_RUN_LINES(ROOT_RUN_LINES),
+      .CHAINS        (CHAINS)
   ) u_waiters (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -426,11 +439,12 @@ module kl_root_publisher
       .i_old_run_line(old_run_line),
       .i_new_root(new_root),
       .i_new_run_line(new_run_line),
+      .i_chain_index(job_chain_index),
       .i_flip_valid(i_flip_valid),
       .i_flip_vrf(i_flip_vrf),
       .o_flip(waiter_flip),
       .o_rewrite_due(rewrite_due),
-      .i_rewritten((state == STATE_REWRITE) && !rewrite_own && node_take && descriptor_family),
+      .i_rewritten((state == STATE_REWRITE) && node_take && descriptor_family),
       .o_head_bank(head_bank),
       .o_head_vrf(head_vrf),
       .o_head_descriptor(head_descriptor),
@@ -453,7 +467,16 @@ module kl_root_publisher
       .o_free_class(o_free_class),
       .o_free_unit(o_free_unit),
       .o_free_deferred(o_free_deferred),
-      .o_walking(walking)
+      .o_walking(walking),
+      .o_chain_drain_start(chain_drain_start),
+      .o_chain_index(chain_drain_index),
+      .i_chain_unit_valid(chain_unit_valid),
+      .o_chain_unit_ready(chain_unit_ready),
+      .i_chain_unit_class(chain_unit_class),
+      .i_chain_unit(chain_unit),
+      .i_chain_unit_error(chain_unit_error),
+      .i_chain_drain_done(chain_drain_done),
+      .o_chain_close(chain_close)
   );
 
   assign o_control_status = o_edit_status;
@@ -497,12 +520,12 @@ module kl_root_publisher
       .i_push_ready      (chain_push_ready),
       .o_push_class      (chain_push_class),
       .o_push_unit       (chain_push_unit),
-      .i_chain_free      (state == STATE_CHAIN_FREE),
-      .i_chain_unit_valid(chain_unit_valid),
-      .o_chain_unit_ready(chain_unit_ready),
-      .i_chain_unit_class(chain_unit_class),
-      .i_chain_unit      (chain_unit),
-      .i_chain_unit_error(chain_unit_error),
+      .i_chain_free      (1'b0),
+      .i_chain_unit_valid(1'b0),
+      .o_chain_unit_ready(main_chain_unit_ready),
+      .i_chain_unit_class('0),
+      .i_chain_unit      ('0),
+      .i_chain_unit_error(1'b0),
       .i_free_now        ((state == STATE_EMIT) && free_now),
       .o_free_valid      (main_free_valid),
       .i_free_ready      (main_free_ready),
@@ -520,7 +543,7 @@ module kl_root_publisher
       .i_open             (chain_open),
       .i_open_vrf         (vrf),
       .i_close            (chain_close),
-      .i_close_index      (job_chain_index),
+      .i_close_index      (chain_drain_index),
       .o_full             (chain_full),
       .i_lookup_vrf       (vrf),
       .o_lookup_hit       (chain_hit),
@@ -535,7 +558,7 @@ module kl_root_publisher
       .i_push_class       (chain_push_class),
       .i_push_unit        (chain_push_unit),
       .i_drain_start      (chain_drain_start),
-      .i_drain_index      (job_chain_index),
+      .i_drain_index      (chain_drain_index),
       .o_unit_valid       (chain_unit_valid),
       .i_unit_ready       (chain_unit_ready),
       .o_unit_class       (chain_unit_class),
@@ -550,10 +573,11 @@ module kl_root_publisher
   kl_root_list_port u_list_port (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_idle             (state == STATE_IDLE),
+      .i_idle             ((state == STATE_IDLE) || (state == STATE_REBUILD)),
       .i_open             (state == STATE_OPEN),
       .i_load             (state == STATE_LOAD),
       .i_drain            (state == STATE_DRAIN),
+      .i_resume           (resume_r),
       .i_emit             (state == STATE_EMIT),
       .i_close            (state == STATE_CLOSE),
       .i_vrf              (vrf),
@@ -669,7 +693,7 @@ module kl_root_publisher
     descriptor_addr   = {pending_bank, vrf, descriptor_family};
     descriptor_data   = current[descriptor_family].descriptor;
     descriptor_poison = current_error[descriptor_family];
-    if ((state == STATE_REWRITE) && !rewrite_own) begin
+    if (state == STATE_REWRITE) begin
       descriptor_addr   = {head_bank, head_vrf, descriptor_family};
       descriptor_data   = head_descriptor[descriptor_family];
       descriptor_poison = head_poison[descriptor_family];
@@ -678,17 +702,19 @@ module kl_root_publisher
 
   // root lines and node port
   assign line_write = (state == STATE_EMIT) && line_valid && line_ready && !drop_line;
-  assign o_return_valid = 1'b0;
-  assign o_return_count = '0;
 
   kl_root_lines #(
       .ROOT_RUN_LINES(ROOT_RUN_LINES)
   ) u_lines (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
+      .i_reserve_bound    (reserve_bound),
+      .i_bound_runs       (bound_runs),
       .i_builder_format   (builder_format),
       .i_builder_run_lines(builder_run_lines),
       .o_reserve_count    (o_reserve_count),
+      .i_return_all       (return_all),
+      .o_return_count     (o_return_count),
       .i_alloc_start      (state == STATE_RESERVE_WAIT),
       .i_alloc            (state == STATE_ALLOC),
       .i_new_format       (new_format),
@@ -759,6 +785,26 @@ module kl_root_publisher
 
   assign drain_empties = (job == JOB_DRAIN) && (state == STATE_COPY_WRITE);
 
+  // An entry read uncorrectable while the rebuild list is full stays poisoned for now, and the
+  // drain runs again from the first such entry once the listed ones are rebuilt. The pass reads
+  // its own poisoned writes back uncorrectable, so every entry is listed in some pass.
+  assign rebuild_overflow = rebuild_push_valid && (stale_r == '0) && rebuild_full;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state == STATE_IDLE)) begin
+      drain_again_r <= 1'b0;
+      resume_r <= '0;
+    end else if ((state == STATE_REBUILD) && !rebuild_busy) begin
+      drain_again_r <= 1'b0;
+      if (drain_again_r) resume_r <= resume_next_r;
+    end else if (rebuild_overflow) begin
+      drain_again_r <= 1'b1;
+      if (!drain_again_r || (rebuild_push_entry < resume_next_r)) begin
+        resume_next_r <= rebuild_push_entry;
+      end
+    end
+  end
+
   kl_root_rebuild u_rebuild (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -768,6 +814,7 @@ module kl_root_publisher
       .i_push_run         (rebuild_push_run),
       .i_start            (rebuild_active),
       .o_busy             (rebuild_busy),
+      .o_full             (rebuild_full),
       .i_vrf              (vrf),
       .i_family           (family),
       .i_root             (current[family].descriptor.direct_index),
@@ -839,7 +886,7 @@ module kl_root_publisher
       ecc_r.corrected <= chain_ecc_corrected;
       ecc_r.uncorrectable <= chain_ecc_uncorrectable;
       ecc_r.memory <= MEM_PUBLISHER_CHAIN;
-      ecc_r.line <= 24'(job_chain_index);
+      ecc_r.line <= 24'(chain_drain_index);
     end
     if (!i_rst_n) ecc_r <= '0;
   end
@@ -866,8 +913,8 @@ module kl_root_publisher
 
   a_free_after_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_free_valid && o_free_deferred && !walking && (state != STATE_EMIT) &&
-      (status == STATUS_OK) |-> flip_seen);
+      o_free_valid && o_free_deferred && !walking && (state != STATE_EMIT) |->
+      (status != STATUS_OK));
 
   a_reserve_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -889,20 +936,17 @@ module kl_root_publisher
 
   a_runs_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state == STATE_RESERVE) |-> (builder_runs == new_runs));
+      (state == STATE_RESERVE) && !reserve_bound |-> (builder_runs == new_runs));
 
   a_flip_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_flip_valid |-> ((state == STATE_FLIP_WAIT) && (i_flip_vrf == vrf)) || (waiter_flip != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_valid |-> (waiter_flip != '0));
 
   a_rebuild_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rebuild_active |-> !drain_busy && !drain_valid && (job == JOB_DRAIN));
 
   a_flip_one_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {waiter_flip, (state == STATE_FLIP_WAIT) && i_flip_valid && (i_flip_vrf == vrf)}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(waiter_flip));
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ module kl_root_rebuild
     input  root_entry_t                     i_push_run,
     input  logic                            i_start,
     output logic                            o_busy,
+    output logic                            o_full,
     input  logic        [        VRF_W-1:0] i_vrf,
     input  logic                            i_family,
     input  logic        [DIRECT_ROOT_W-1:0] i_root,
@@ -175,6 +176,7 @@ module kl_root_rebuild
   assign o_drain_valid = i_rst_n && (step_r == STEP_WRITE);
   assign drain_take = o_drain_valid && i_drain_ready;
   assign o_busy = (count_r != '0) || (step_r != STEP_IDLE);
+  assign o_full = count_r == COUNT_W'(REBUILDS);
 
   // one entry at a time, top record first
   always_ff @(posedge i_clk) begin

@@ -55,7 +55,6 @@ module kl_root_sequencer
     input  logic             [FAMILIES-1:0] i_current_error,
     output root_copy_entry_t                o_updated,
     output logic                            o_descriptor_family,
-    output logic                            o_rewrite_own,
     input  logic                            i_node_take,
 
     // run-list record
@@ -94,21 +93,23 @@ module kl_root_sequencer
     input  logic                                              i_retire_done,
 
     // allocator
-    output logic o_reserve_valid,
-    input  logic i_reserve_ready,
-    input  logic i_reserve_granted,
-    input  logic i_reserve_wait,
-    input  logic i_reserve_capacity,
+    output logic                   o_reserve_valid,
+    input  logic                   i_reserve_ready,
+    input  logic                   i_reserve_granted,
+    input  logic                   i_reserve_wait,
+    input  logic                   i_reserve_capacity,
+    output logic                   o_reserve_bound,
+    output logic [RUN_COUNT_W-1:0] o_bound_runs,
+    output logic                   o_return_valid,
+    output logic                   o_return_all,
 
     // flips and grace periods
-    output logic               o_flip_req_valid,
-    input  logic               i_flip_req_ready,
-    output logic               o_flip_seen,
-    input  logic               i_flip_valid,
-    input  logic   [VRF_W-1:0] i_flip_vrf,
-    input  epoch_t             i_epoch,
-    input  logic               i_drain_epoch_valid,
-    input  epoch_t             i_drain_epoch,
+    output logic   o_flip_req_valid,
+    input  logic   i_flip_req_ready,
+    input  logic   i_flip_valid,
+    input  epoch_t i_epoch,
+    input  logic   i_drain_epoch_valid,
+    input  epoch_t i_drain_epoch,
 
     // transaction chains
     input  logic                     i_chain_hit,
@@ -117,14 +118,12 @@ module kl_root_sequencer
     input  logic [CHAIN_LEVEL_W-1:0] i_chain_level,
     output logic [CHAIN_INDEX_W-1:0] o_chain_index,
     output logic                     o_chain_open,
-    output logic                     o_chain_close,
-    output logic                     o_chain_drain_start,
-    input  logic                     i_chain_drain_done,
 
     // overlay drain
     input logic i_drain_runs_done,
     input logic i_drain_busy,
-    input logic i_rebuild_busy
+    input logic i_rebuild_busy,
+    input logic i_drain_again
 );
 
   localparam logic [ROOT_BITS-1:0] FULL_RANGE = '1;
@@ -203,12 +202,13 @@ module kl_root_sequencer
   // descriptors and flips
   logic descriptor_family_r;
   logic descriptor_both_r;
-  logic rewrite_own_r;
   logic rewrite_back_r;
   logic reserve_valid_r;
+  logic bound_r;
+  logic held_r;
+  logic [RUN_COUNT_W-1:0] bound_runs_r;
+  logic [RUN_COUNT_W+FOLD_W:0] bound_sum;
   logic flip_valid_r;
-  logic flip_seen_r;
-  logic flip_mine;
 
   // retire list
   logic [RETIRE_W-1:0] retire_count;
@@ -273,8 +273,6 @@ module kl_root_sequencer
     end
   end
 
-  assign flip_mine = i_flip_valid && (i_flip_vrf == vrf_r);
-
   // configuration rules
   assign kind_change = (current[family_r].descriptor.direct != control_r.direct) ||
       (control_r.direct && (current[family_r].descriptor.direct_index != control_r.direct_index));
@@ -320,8 +318,9 @@ module kl_root_sequencer
       retried_r <= 1'b0;
       issued_r <= 1'b0;
       reserve_valid_r <= 1'b0;
+      bound_r <= 1'b0;
+      held_r <= 1'b0;
       flip_valid_r <= 1'b0;
-      flip_seen_r <= 1'b0;
       new_empty_r <= 1'b0;
       allocated_r <= 1'b0;
       descriptor_family_r <= 1'b0;
@@ -331,7 +330,6 @@ module kl_root_sequencer
       handed_r <= 1'b0;
       group_last_r <= '0;
       group_refused_r <= '0;
-      rewrite_own_r <= 1'b0;
       rewrite_back_r <= 1'b0;
     end else begin
       case (state_r)
@@ -339,7 +337,6 @@ module kl_root_sequencer
           status_r <= STATUS_OK;
           retried_r <= 1'b0;
           issued_r <= 1'b0;
-          flip_seen_r <= 1'b0;
           new_empty_r <= 1'b0;
           staged_r <= 1'b0;
           allocated_r <= 1'b0;
@@ -348,7 +345,6 @@ module kl_root_sequencer
           group_refused_r <= '0;
           group_context_r[0] <= i_edit.context_index;
           if (i_rewrite_due) begin
-            rewrite_own_r <= 1'b0;
             rewrite_back_r <= 1'b0;
             descriptor_family_r <= 1'b0;
             state_r <= STATE_REWRITE;
@@ -435,7 +431,10 @@ module kl_root_sequencer
                 status_r <= STATUS_CAPACITY;
                 state_r  <= STATE_REPORT;
               end else begin
-                state_r <= STATE_OPEN;
+                bound_r <= 1'b1;
+                bound_runs_r <= (bound_sum > (RUN_COUNT_W + FOLD_W + 1)'(MAX_RUNS)) ?
+                    RUN_COUNT_W'(MAX_RUNS) : RUN_COUNT_W'(bound_sum);
+                state_r <= STATE_RESERVE;
               end
             end
           endcase
@@ -471,7 +470,7 @@ module kl_root_sequencer
 
         // entries read uncorrectable are rebuilt from the records before the flip
         STATE_REBUILD: begin
-          if (!i_rebuild_busy) state_r <= STATE_COPY_WRITE;
+          if (!i_rebuild_busy) state_r <= i_drain_again ? STATE_OPEN : STATE_COPY_WRITE;
         end
 
         STATE_LOAD: begin
@@ -521,22 +520,39 @@ module kl_root_sequencer
           end
         end
 
+        // Units for the largest node the job can build are reserved before the record is
+        // opened, so a wait holds nothing. When that bound is refused for capacity the exact
+        // units are reserved once the edit is applied.
         STATE_RESERVE: begin
           new_format_r <= i_builder_format;
-          new_lines_r <= i_builder_run_lines;
-          reserve_valid_r <= 1'b1;
-          if (reserve_valid_r && i_reserve_ready) begin
-            reserve_valid_r <= 1'b0;
+          new_lines_r  <= i_builder_run_lines;
+          if (held_r) begin
             state_r <= STATE_RESERVE_WAIT;
+          end else begin
+            reserve_valid_r <= 1'b1;
+            if (reserve_valid_r && i_reserve_ready) begin
+              reserve_valid_r <= 1'b0;
+              state_r <= STATE_RESERVE_WAIT;
+            end
           end
         end
 
         STATE_RESERVE_WAIT: begin
-          if (i_reserve_granted) begin
+          if (held_r) begin
+            held_r  <= 1'b0;
             state_r <= STATE_ALLOC;
+          end else if (i_reserve_granted) begin
+            bound_r <= 1'b0;
+            held_r  <= bound_r;
+            state_r <= bound_r ? STATE_OPEN : STATE_ALLOC;
           end else if (i_reserve_capacity) begin
-            status_r <= STATUS_CAPACITY;
-            state_r  <= STATE_CLOSE;
+            bound_r <= 1'b0;
+            if (bound_r) begin
+              state_r <= STATE_OPEN;
+            end else begin
+              status_r <= STATUS_CAPACITY;
+              state_r  <= STATE_CLOSE;
+            end
           end else if (i_reserve_wait) begin
             state_r <= STATE_RESERVE;
           end
@@ -591,33 +607,18 @@ module kl_root_sequencer
           end
         end
 
-        // a commit waits for its own flip, any other job hands its flip to a waiter
+        // every job hands its flip to a waiter, a commit with its chain
         STATE_FLIP: begin
           if (flip_valid_r) begin
             if (i_flip_req_ready) begin
               flip_valid_r <= 1'b0;
-              if (job_r == JOB_COMMIT) begin
-                state_r <= STATE_FLIP_WAIT;
-              end else begin
-                handed_r <= 1'b1;
-                state_r  <= STATE_REPORT;
-              end
+              handed_r <= 1'b1;
+              state_r <= STATE_REPORT;
             end
-          end else if ((job_r == JOB_COMMIT) || i_waiter_free) begin
+          end else if (i_waiter_free) begin
             flip_valid_r <= 1'b1;
           end else if (i_rewrite_due) begin
-            rewrite_own_r <= 1'b0;
             rewrite_back_r <= 1'b1;
-            descriptor_family_r <= 1'b0;
-            state_r <= STATE_REWRITE;
-          end
-        end
-
-        STATE_FLIP_WAIT: begin
-          if (flip_mine) begin
-            flip_seen_r <= 1'b1;
-            rewrite_own_r <= 1'b1;
-            rewrite_back_r <= 1'b0;
             descriptor_family_r <= 1'b0;
             state_r <= STATE_REWRITE;
           end
@@ -628,23 +629,15 @@ module kl_root_sequencer
           if (i_node_take) begin
             descriptor_family_r <= 1'b1;
             if (descriptor_family_r) begin
-              if (rewrite_own_r) state_r <= STATE_CHAIN_FREE;
-              else if (rewrite_back_r) state_r <= STATE_FLIP;
+              if (rewrite_back_r) state_r <= STATE_FLIP;
               else state_r <= STATE_IDLE;
             end
           end
         end
 
-        STATE_CHAIN_FREE: begin
-          issued_r <= 1'b1;
-          if (i_chain_drain_done) begin
-            issued_r <= 1'b0;
-            state_r  <= STATE_REPORT;
-          end
-        end
-
         // a job without a waiter reports once every earlier publication has
         STATE_REPORT: begin
+          held_r <= 1'b0;
           if (report_go) begin
             if ((job_r == JOB_EDIT) && (edit_r.kind != EDIT_DEFAULT) && (status_r == STATUS_OK) &&
                 !staged_r && !new_empty_r && current[family_r].descriptor.direct &&
@@ -707,14 +700,20 @@ module kl_root_sequencer
   // chains
   assign o_chain_open = (state_r == STATE_DECIDE) && (job_r == JOB_BEGIN) && !i_chain_hit &&
       !i_chain_full;
-  assign o_chain_close = report_go && (job_r == JOB_COMMIT) && (status_r == STATUS_OK);
-  assign o_chain_drain_start = (state_r == STATE_CHAIN_FREE) && !issued_r;
 
   // flips
   assign o_reserve_valid = reserve_valid_r && i_rst_n;
+
+  // the bound covers every edit of a group, each of which adds at most two runs
+  assign bound_sum = (RUN_COUNT_W + FOLD_W + 1)'((current[family_r].runs == '0) ? RUN_COUNT_W'(1) :
+      current[family_r].runs) + (RUN_COUNT_W + FOLD_W + 1)'(2 * FOLD);
+  assign o_reserve_bound = bound_r;
+  assign o_bound_runs = bound_runs_r;
+  assign o_return_valid = held_r && i_rst_n &&
+      ((state_r == STATE_RESERVE_WAIT) || (state_r == STATE_REPORT));
+  assign o_return_all = state_r == STATE_REPORT;
   assign o_flip_req_valid = flip_valid_r && i_rst_n;
-  assign o_handoff = (state_r == STATE_FLIP) && flip_valid_r && i_flip_req_ready &&
-      (job_r != JOB_COMMIT);
+  assign o_handoff = (state_r == STATE_FLIP) && flip_valid_r && i_flip_req_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) flip_drained_r <= 1'b1;
@@ -744,7 +743,6 @@ module kl_root_sequencer
   assign o_drain_vrf = drain_vrf_r;
   assign o_updated = updated_r;
   assign o_descriptor_family = descriptor_family_r;
-  assign o_rewrite_own = rewrite_own_r;
   assign o_new_runs = new_runs_r;
   assign o_new_format = new_format_r;
   assign o_new_lines = new_lines_r;
@@ -752,7 +750,6 @@ module kl_root_sequencer
   assign o_old_run_line = old_run_line_r;
   assign o_retire_count = retire_count;
   assign o_retire_deferred = retire_deferred;
-  assign o_flip_seen = flip_seen_r;
   assign o_chain_index = chain_index_r;
 
   // assertions
@@ -761,15 +758,14 @@ module kl_root_sequencer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(edit_take && control_take));
 
   a_flip_with_waiter :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_flip_req_valid |-> (job_r == JOB_COMMIT) || i_waiter_free);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip_req_valid |-> i_waiter_free);
 
   a_waiter_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_handoff |-> i_waiter_free);
 
   a_rewrite_after_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == STATE_REWRITE) && !rewrite_own_r |-> i_rewrite_due);
+      (state_r == STATE_REWRITE) |-> i_rewrite_due);
 
   a_job_vrf_not_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,9 @@ module kl_root_waiters
   import kl_update_pkg::*;
   import kl_root_pkg::*;
 #(
-    parameter int unsigned ROOT_RUN_LINES = 16384
+    parameter int unsigned ROOT_RUN_LINES = 16384,
+    parameter int unsigned CHAINS = 4,
+    localparam int unsigned CHAIN_INDEX_W = (CHAINS > 1) ? $clog2(CHAINS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,6 +37,7 @@ module kl_root_waiters
     input logic        [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_old_run_line,
     input node_ptr_t                                           i_new_root,
     input logic        [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] i_new_run_line,
+    input logic        [   CHAIN_INDEX_W-1:0]                  i_chain_index,
 
     // flips and the rewrite of the oldest waiter's descriptors
     input  logic                       i_flip_valid,
@@ -68,7 +71,18 @@ module kl_root_waiters
     output logic [CLASS_W-1:0] o_free_class,
     output logic [ UNIT_W-1:0] o_free_unit,
     output logic               o_free_deferred,
-    output logic               o_walking
+    output logic               o_walking,
+
+    // a commit's chain, freed by its waiter after the flip and then closed
+    output logic                     o_chain_drain_start,
+    output logic [CHAIN_INDEX_W-1:0] o_chain_index,
+    input  logic                     i_chain_unit_valid,
+    output logic                     o_chain_unit_ready,
+    input  logic [      CLASS_W-1:0] i_chain_unit_class,
+    input  logic [       UNIT_W-1:0] i_chain_unit,
+    input  logic                     i_chain_unit_error,
+    input  logic                     i_chain_drain_done,
+    output logic                     o_chain_close
 );
 
   typedef enum logic [1:0] {
@@ -80,6 +94,9 @@ module kl_root_waiters
   // publications waiting for their flips, oldest at the head
   logic [WAITERS-1:0] waiter_valid_r;
   logic [WAITERS-1:0][VRF_W-1:0] waiter_vrf_r;
+  logic [WAITERS-1:0] waiter_commit_r;
+  logic [WAITERS-1:0][CHAIN_INDEX_W-1:0] waiter_chain_r;
+  logic [WAITERS-1:0] waiter_done;
   notice_e waiter_notice_r[WAITERS];
   logic [WAITERS-1:0][FOLD_W-1:0] waiter_last_r;
   logic [WAITERS-1:0][FOLD-1:0][CONTEXT_W-1:0] waiter_context_r;
@@ -99,7 +116,10 @@ module kl_root_waiters
   logic waiter_report;
   logic [WAITER_W-1:0] waiter_report_index;
   logic walking_r;
+  logic walk_start;
+  logic head_commit;
   logic [WAITERS-1:0] waiter_walk_done;
+  logic [WAITERS-1:0] waiter_chain_unit_ready;
   logic [WAITERS-1:0] waiter_free_valid;
   logic [WAITERS-1:0][CLASS_W-1:0] waiter_free_class;
   logic [WAITERS-1:0][UNIT_W-1:0] waiter_free_unit;
@@ -109,7 +129,6 @@ module kl_root_waiters
   logic [WAITERS-1:0] waiter_push_valid;
   logic [WAITERS-1:0][CLASS_W-1:0] waiter_push_class;
   logic [WAITERS-1:0][UNIT_W-1:0] waiter_push_unit;
-  logic [WAITERS-1:0] waiter_chain_unit_ready;
   // verilator lint_on UNUSEDSIGNAL
 
   // reports
@@ -147,10 +166,13 @@ module kl_root_waiters
       waiter_rewritten_r[waiter_head_r];
   assign o_report_waiting = (waiter_valid_r & ~waiter_reported_r) != '0;
 
+  // A commit reports only once its chain is freed and closed, so a later begin never finds the
+  // chain still open.
   always_comb begin
     for (int unsigned w = 0; w < WAITERS; w++) begin
       waiter_flip[w] = i_flip_valid && waiter_valid_r[w] && !waiter_seen_r[w] &&
           (waiter_vrf_r[w] == i_flip_vrf);
+      waiter_done[w] = waiter_seen_r[w] && (!waiter_commit_r[w] || waiter_walked_r[w]);
     end
   end
 
@@ -159,9 +181,9 @@ module kl_root_waiters
     waiter_report = 1'b0;
     waiter_report_index = waiter_head_r;
     if (waiter_valid_r[waiter_head_r] && !waiter_reported_r[waiter_head_r]) begin
-      waiter_report = waiter_seen_r[waiter_head_r];
+      waiter_report = waiter_done[waiter_head_r];
     end else if (waiter_valid_r[waiter_next] && !waiter_reported_r[waiter_next]) begin
-      waiter_report = waiter_seen_r[waiter_next];
+      waiter_report = waiter_done[waiter_next];
       waiter_report_index = waiter_next;
     end
   end
@@ -182,12 +204,11 @@ module kl_root_waiters
 
       // the walk takes the free port only between frees of the job
       if (walking_r) begin
-        if (waiter_walk_done[waiter_head_r]) begin
+        if (head_commit ? i_chain_drain_done : waiter_walk_done[waiter_head_r]) begin
           walking_r <= 1'b0;
           waiter_walked_r[waiter_head_r] <= 1'b1;
         end
-      end else if (waiter_valid_r[waiter_head_r] && waiter_seen_r[waiter_head_r] &&
-                   !waiter_walked_r[waiter_head_r] && !i_main_free_valid) begin
+      end else if (walk_start) begin
         walking_r <= 1'b1;
       end
 
@@ -211,9 +232,14 @@ module kl_root_waiters
     end
   end
 
+  assign walk_start = !walking_r && waiter_valid_r[waiter_head_r] &&
+      waiter_seen_r[waiter_head_r] && !waiter_walked_r[waiter_head_r] && !i_main_free_valid;
+
   always_ff @(posedge i_clk) begin
     if (i_handoff) begin
       waiter_vrf_r[waiter_tail_r] <= i_vrf;
+      waiter_commit_r[waiter_tail_r] <= i_job == JOB_COMMIT;
+      waiter_chain_r[waiter_tail_r] <= i_chain_index;
       waiter_last_r[waiter_tail_r] <= i_group_last;
       waiter_context_r[waiter_tail_r] <= i_group_context;
       waiter_refused_r[waiter_tail_r] <= i_group_refused;
@@ -242,18 +268,18 @@ module kl_root_waiters
         .i_old_run_line    (i_old_run_line),
         .i_new_root        (i_new_root),
         .i_new_run_line    (i_new_run_line),
-        .i_walk            (walking_r && (waiter_head_r == WAITER_W'(w))),
+        .i_walk            (walking_r && (waiter_head_r == WAITER_W'(w)) && !waiter_commit_r[w]),
         .o_done            (waiter_walk_done[w]),
         .o_push_valid      (waiter_push_valid[w]),
         .i_push_ready      (1'b0),
         .o_push_class      (waiter_push_class[w]),
         .o_push_unit       (waiter_push_unit[w]),
-        .i_chain_free      (1'b0),
-        .i_chain_unit_valid(1'b0),
+        .i_chain_free      (walking_r && (waiter_head_r == WAITER_W'(w)) && waiter_commit_r[w]),
+        .i_chain_unit_valid(i_chain_unit_valid),
         .o_chain_unit_ready(waiter_chain_unit_ready[w]),
-        .i_chain_unit_class('0),
-        .i_chain_unit      ('0),
-        .i_chain_unit_error(1'b0),
+        .i_chain_unit_class(i_chain_unit_class),
+        .i_chain_unit      (i_chain_unit),
+        .i_chain_unit_error(i_chain_unit_error),
         .i_free_now        (1'b0),
         .o_free_valid      (waiter_free_valid[w]),
         .i_free_ready      (i_free_ready && walking_r && (waiter_head_r == WAITER_W'(w))),
@@ -270,6 +296,13 @@ module kl_root_waiters
   assign o_free_unit = walking_r ? waiter_free_unit[waiter_head_r] : i_main_free_unit;
   assign o_free_deferred = walking_r ? waiter_free_deferred[waiter_head_r] : i_main_free_deferred;
   assign o_walking = walking_r;
+
+  // a commit's walk is the free of its chain
+  assign head_commit = waiter_commit_r[waiter_head_r];
+  assign o_chain_drain_start = walk_start && head_commit;
+  assign o_chain_index = waiter_chain_r[waiter_head_r];
+  assign o_chain_unit_ready = walking_r && head_commit && waiter_chain_unit_ready[waiter_head_r];
+  assign o_chain_close = walking_r && head_commit && i_chain_drain_done;
 
   // oldest waiter, for the rewrite of its descriptors
   assign o_head_bank = waiter_bank_r[waiter_head_r];

@@ -81,4 +81,7 @@ interface kl_root_publisher_if (
 
   ecc_event_t ecc;
 
+  // contexts holding a change whose records may lag
+  logic [CONTEXTS-1:0] context_held;
+
 endinterface

@@ -63,7 +63,7 @@ module kl_root_publisher_tb;
       .o_flip_req_vrf     (vif.flip_req_vrf),
       .i_flip_valid       (vif.flip_valid),
       .i_flip_vrf         (vif.flip_vrf),
-      .i_context_held     ('0),
+      .i_context_held     (vif.context_held),
       .i_epoch            (vif.epoch),
       .i_drain_epoch_valid(vif.drain_epoch_valid),
       .i_drain_epoch      (vif.drain_epoch),

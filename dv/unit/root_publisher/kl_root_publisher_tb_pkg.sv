@@ -222,6 +222,12 @@ package kl_root_publisher_tb_pkg;
     bit answer_granted;
     bit answer_wait;
     bit answer_capacity;
+    bit bound_refused;
+    int unsigned reserve_waits;
+    int unsigned wait_percent;
+    int unsigned refuse_percent;
+    int unsigned bounds_refused;
+    int unsigned returned_units;
     int unsigned deferred_frees;
     int unsigned immediate_frees;
 
@@ -241,6 +247,10 @@ package kl_root_publisher_tb_pkg;
     control_t control_item;
     bit control_finished;
     status_e control_result;
+    control_t control_queue[$];
+    control_t control_taken[$];
+    status_e queued_control_result[$];
+    int unsigned queued_control_flips[$];
     chain_entry_t chain_items[$];
 
     // direct roots on the drain port, with uncorrectable reads injected by entry
@@ -252,6 +262,7 @@ package kl_root_publisher_tb_pkg;
     int unsigned drain_reads;
     int unsigned drain_writes;
     bit rebuild_record[int unsigned];
+    bit [CONTEXTS-1:0] context_held;
     // readiness percentages
     int unsigned node_ready_percent;
     int unsigned record_ready_percent;
@@ -264,6 +275,8 @@ package kl_root_publisher_tb_pkg;
       flip_delay_min = 2;
       flip_delay_max = 24;
       record_ready_percent = 70;
+      wait_percent = 10;
+      refuse_percent = 5;
       clear(0);
     endfunction
 
@@ -297,11 +310,15 @@ package kl_root_publisher_tb_pkg;
       answer_granted = 0;
       answer_wait = 0;
       answer_capacity = 0;
+      bound_refused = 0;
       edit_pending = 0;
       edit_queue.delete();
       queued_vrf.delete();
       control_pending = 0;
+      control_queue.delete();
+      control_taken.delete();
       chain_items.delete();
+      context_held = '0;
       for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
         int unsigned unit_list[$];
         free_list[c].delete();
@@ -563,8 +580,10 @@ package kl_root_publisher_tb_pkg;
       // stimulus
       vif.edit_valid = running && (edit_pending || (edit_queue.size() != 0));
       vif.edit = (!edit_pending && (edit_queue.size() != 0)) ? edit_queue[0] : edit_item;
-      vif.control_valid = running && control_pending;
-      vif.control = control_item;
+      vif.control_valid = running && (control_pending || (control_queue.size() != 0));
+      vif.control = (!control_pending && (control_queue.size() != 0)) ? control_queue[0] :
+          control_item;
+      vif.context_held = context_held;
       vif.chain_valid = running && (chain_items.size() != 0);
       vif.chain = (chain_items.size() != 0) ? chain_items[0] : '0;
     endtask
@@ -590,7 +609,10 @@ package kl_root_publisher_tb_pkg;
           queued_vrf[taken.context_index] = taken.vrf;
         end
       end
-      if (vif.control_valid && vif.control_ready) control_pending = 0;
+      if (vif.control_valid && vif.control_ready) begin
+        if (control_pending) control_pending = 0;
+        else control_taken.push_back(control_queue.pop_front());
+      end
       if (vif.chain_valid && vif.chain_ready) void'(chain_items.pop_front());
       if (vif.edit_done && queued_vrf.exists(vif.edit_context)) begin
         queued_result[vif.edit_context] = vif.edit_status;
@@ -601,7 +623,12 @@ package kl_root_publisher_tb_pkg;
         edit_finished = 1;
         edit_result   = vif.edit_status;
       end
-      if (vif.control_done) begin
+      if (vif.control_done && (control_taken.size() != 0)) begin
+        control_t done_item;
+        done_item = control_taken.pop_front();
+        queued_control_result.push_back(vif.control_status);
+        queued_control_flips.push_back(flips_of(done_item.vrf));
+      end else if (vif.control_done) begin
         control_finished = 1;
         control_result   = vif.control_status;
       end
@@ -691,6 +718,7 @@ package kl_root_publisher_tb_pkg;
         default: begin
           record_reply_t reply;
           open_count[record]--;
+          bound_refused = 0;
           reply = '{RECORD_OK, 0, 0, '0, 1, now + $urandom_range(2, 6)};
           replies.push_back(reply);
         end
@@ -815,12 +843,21 @@ package kl_root_publisher_tb_pkg;
     function void sample_allocator();
       bit reach[ROOT_CLASSES][int unsigned];
 
-      // reservations, answered in the next cycle
+      // Reservations, answered in the next cycle. A run-list record is open at a reservation
+      // only when the bound was refused for capacity since the last close.
       if (vif.reserve_valid && vif.reserve_ready) begin
         bit fits;
         bit covers;
-        fits   = 1;
+        bit list_open;
+        fits = 1;
         covers = 1;
+        list_open = 0;
+        foreach (open_count[r]) begin
+          if ((open_count[r] != 0) && !rebuild_record.exists(r)) begin
+            list_open = 1;
+            if (!bound_refused) fail($sformatf("reservation while run-list record %0d is open", r));
+          end
+        end
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           int unsigned count;
           count = vif.reserve_count[c];
@@ -836,6 +873,14 @@ package kl_root_publisher_tb_pkg;
             if (count > spare + later) covers = 0;
           end
         end
+        // An allocator that serves another requester first answers wait now and then, and a
+        // bound is sometimes refused as if one of its classes were exhausted.
+        if (fits && chance(wait_percent)) fits = 0;
+        if (!list_open && chance(refuse_percent)) begin
+          fits   = 0;
+          covers = 0;
+          bounds_refused++;
+        end
         if (fits) begin
           for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
             reserved[c] += vif.reserve_count[ROOT_CLASS_BASE+c];
@@ -844,6 +889,29 @@ package kl_root_publisher_tb_pkg;
         answer_granted = fits;
         answer_wait = !fits && covers;
         answer_capacity = !covers;
+        if (!covers) bound_refused = 1;
+        if (!fits && covers) reserve_waits++;
+      end
+
+      // units of a reservation given back
+      if (vif.return_valid) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          int unsigned count;
+          count = vif.return_count[c];
+          if ((c < ROOT_CLASS_BASE) || (c >= ROOT_CLASS_BASE + ROOT_CLASSES)) begin
+            if (count != 0) fail($sformatf("return of class %0d", c));
+          end else if (count > reserved[c-ROOT_CLASS_BASE]) begin
+            fail($sformatf(
+                 "return of %0d units of class %0d, %0d reserved",
+                 count,
+                 c,
+                 reserved[c-ROOT_CLASS_BASE]
+                 ));
+          end else begin
+            reserved[c-ROOT_CLASS_BASE] -= count;
+            returned_units += count;
+          end
+        end
       end
 
       // allocation
@@ -969,6 +1037,7 @@ package kl_root_publisher_tb_pkg;
     kl_rp_table published[int unsigned];
     bit txn_open[int unsigned];
     int unsigned checks;
+    int unsigned stale_kept;
     int unsigned edits_ok;
     int unsigned capacity_seen;
     bit capacity_257;
@@ -1158,7 +1227,7 @@ package kl_root_publisher_tb_pkg;
     endfunction
 
     task automatic configure(int unsigned vrf, bit family, bit enable, bit direct, action_e miss,
-                             status_e want);
+                             status_e want, int unsigned direct_index = 0);
       control_t item;
       status_e  status;
       item = '0;
@@ -1167,6 +1236,7 @@ package kl_root_publisher_tb_pkg;
       item.family = family;
       item.enable = enable;
       item.direct = direct;
+      item.direct_index = DIRECT_ROOT_W'(direct_index);
       item.miss_action = miss;
       control(item, status);
       expect_status(status, want, $sformatf("configure vrf %0d family %0d", vrf, family));
@@ -1487,6 +1557,85 @@ package kl_root_publisher_tb_pkg;
       env.check_conservation();
     endtask
 
+    // Commits of two vrfs queued together, each with staged edits and engine units on its chain.
+    // The second commit must reach its flip request while the first flip is held in the
+    // scheduler, and both chains must be freed after their own flips.
+    task automatic queued_commits(int unsigned vrf, int unsigned other);
+      int unsigned vrf_pair[2];
+      int unsigned flips_before[2];
+      int unsigned overlapped_before;
+      int unsigned waited;
+      vrf_pair = '{vrf, other};
+      foreach (vrf_pair[i]) begin
+        configure(vrf_pair[i], 0, 1, 0, ACTION_DROP, STATUS_OK);
+        configure(vrf_pair[i], 1, 1, 0, ACTION_PUNT, STATUS_OK);
+        transaction(CONTROL_BEGIN, vrf_pair[i], STATUS_OK);
+        for (int unsigned n = 0; n < 6; n++) begin
+          random_edit(vrf_pair[i], chance(40));
+          if (chance(60)) begin
+            unit_ref_t unit;
+            chain_entry_t entry;
+            unit = env.engine_unit(vrf_pair[i]);
+            entry.vrf = VRF_W'(vrf_pair[i]);
+            entry.unit_class = CLASS_W'(ROOT_CLASS_BASE + unit.class_index);
+            entry.unit = UNIT_W'(unit.unit);
+            env.chain_items.push_back(entry);
+          end
+        end
+      end
+      settle();
+
+      env.flip_delay_min = 400;
+      env.flip_delay_max = 400;
+      overlapped_before  = env.overlapped_flips;
+      env.queued_control_result.delete();
+      env.queued_control_flips.delete();
+      foreach (vrf_pair[i]) begin
+        control_t item;
+        item = '0;
+        item.op = CONTROL_COMMIT;
+        item.vrf = VRF_W'(vrf_pair[i]);
+        flips_before[i] = env.flips_of(vrf_pair[i]);
+        env.flip_allowed[vrf_pair[i]] = 1;
+        env.control_queue.push_back(item);
+      end
+      waited = 0;
+      while ((env.queued_control_result.size() < 2) && (waited < WAIT_LIMIT)) begin
+        env.cycle();
+        waited++;
+      end
+      env.flip_delay_min = 2;
+      env.flip_delay_max = 24;
+      if (env.queued_control_result.size() != 2) begin
+        env.fail($sformatf("%0d of two queued commits done", env.queued_control_result.size()));
+        return;
+      end
+      foreach (vrf_pair[i]) begin
+        expect_status(env.queued_control_result[i], STATUS_OK, "queued commit");
+        if (env.queued_control_flips[i] != flips_before[i] + 1)
+          env.fail($sformatf(
+                   "queued commit of vrf %0d done after %0d flips",
+                   vrf_pair[i],
+                   env.queued_control_flips[i] - flips_before[i]
+                   ));
+        txn_open[vrf_pair[i]] = 0;
+        for (int unsigned f = 0; f < 2; f++) begin
+          published[vrf_pair[i]*2+f] = table_of(1, vrf_pair[i] * 2 + f).copy();
+        end
+        check_active(vrf_pair[i], "queued commit");
+      end
+      if (env.overlapped_flips == overlapped_before)
+        env.fail("the second commit's flip was requested only after the first flip");
+      settle();
+      if (env.engine_owner.num() != 0)
+        env.fail($sformatf("%0d chain units never freed", env.engine_owner.num()));
+      env.check_conservation();
+      foreach (vrf_pair[i]) transaction(CONTROL_BEGIN, vrf_pair[i], STATUS_OK);
+      foreach (vrf_pair[i]) transaction(CONTROL_COMMIT, vrf_pair[i], STATUS_OK);
+      settle();
+      env.check_conservation();
+    endtask
+
     // one word of a route record, laid out as the change contexts write it
     function void record_word(int unsigned record, int unsigned word, bit [31:0] value);
       bit [BEAT_DATA_W-1:0] data;
@@ -1560,13 +1709,14 @@ package kl_root_publisher_tb_pkg;
       return entry;
     endfunction
 
-    // A direct overlay grows past the drain threshold with errors injected into two entries of
-    // its drain, one under a /8 only and one under a /16 with a stage-1 pointer. Both must come
-    // back rebuilt from the records and unpoisoned, and every drained entry must match the model.
+    // A direct overlay grows past the drain threshold with errors injected into seven entries of
+    // its drain, among them one under a /8 only and one under a /16 with a stage-1 pointer. All
+    // must come back rebuilt from the records and unpoisoned, and every drained entry must match
+    // the model.
     task automatic drain_rebuild();
       int unsigned vrf;
       int unsigned root_key;
-      int unsigned inject_keys[2];
+      int unsigned inject_keys[$];
       kl_rp_table m;
       root_edit_t items[$];
       status_e status;
@@ -1574,7 +1724,8 @@ package kl_root_publisher_tb_pkg;
       int unsigned key;
       int unsigned rebuilt;
       vrf = 50;
-      inject_keys = '{16'h2042, 16'h4000};
+      // more entries than the rebuild list holds, so the drain takes a second pass
+      inject_keys = '{16'h2042, 16'h4000, 16'h2001, 16'h20fe, 16'h4005, 16'h2850, 16'h500a};
       configure(vrf, 0, 1, 1, ACTION_DROP, STATUS_OK);
       m = new();
       m.enabled = 1;
@@ -1646,6 +1797,96 @@ package kl_root_publisher_tb_pkg;
       env.check_conservation();
       $display("root publisher: drain of %0d entries, %0d written, %0d rebuilt from the records",
                env.drain_reads, env.drain_writes, rebuilt);
+    endtask
+
+    // /16 edits of one direct table, one at a time, until its overlay drains
+    task automatic edit_until_drain(int unsigned vrf, kl_rp_table m, int unsigned first,
+                                    ref int unsigned next, input string what);
+      int unsigned reads_before;
+      status_e status;
+      reads_before = env.drain_reads;
+      while ((env.drain_reads == reads_before) && (next < first + 400)) begin
+        root_edit_t item;
+        item = prefix_edit(m, m, 16, next, 0, random_result());
+        item.vrf = VRF_W'(vrf);
+        item.family = 1'b0;
+        item.context_index = CONTEXT_W'(1 + $urandom_range(0, CONTEXTS - 2));
+        item.staged = 1'b0;
+        edit(item, status);
+        expect_status(status, STATUS_OK, what);
+        m.prefix[16][next] = item.leaf_result;
+        write_records(vrf, 0, m);
+        next += 2;
+        idle_cycles(8);
+        settle();
+      end
+      if (env.drain_reads == reads_before)
+        env.fail($sformatf("%s: the overlay never drained", what));
+    endtask
+
+    // A change held in flight across two drains. The first drain empties the overlay while
+    // context 0 is held, so the entry that the second drain reads uncorrectable must stay
+    // poisoned. Once the context is done, a third drain rebuilds it from the records.
+    task automatic drain_stale();
+      int unsigned vrf;
+      int unsigned key;
+      int unsigned next;
+      kl_rp_table m;
+      root_edit_t item;
+      status_e status;
+      vrf = 52;
+      configure(vrf, 0, 1, 1, ACTION_PUNT, STATUS_OK, 1);
+      m = new();
+      m.enabled = 1;
+      m.direct = 1;
+      m.miss = ACTION_PUNT;
+      env.context_held = CONTEXTS'(1);
+      next = 16'h7000;
+      edit_until_drain(vrf, m, 16'h7000, next, "first drain");
+
+      // the second drain meets an injected entry under its runs
+      key = next;
+      env.drain_inject[(1<<ROOT_BITS)|key] = 1;
+      edit_until_drain(vrf, m, 16'h7000, next, "second drain");
+      if (env.drain_inject.num() != 0) env.fail("the injected entry was never drained");
+      if (!(env.direct_poison.exists(
+              (1 << ROOT_BITS) | key
+          ) && env.direct_poison[(1<<ROOT_BITS)|key])) begin
+        env.fail($sformatf(
+                 "entry %04x rebuilt while a change held across a drain was in flight", key));
+      end else begin
+        stale_kept++;
+      end
+
+      // a /8 over the entry puts it under a run of the third drain
+      env.context_held = '0;
+      item = prefix_edit(m, m, 8, key >> 8, 0, random_result());
+      item.vrf = VRF_W'(vrf);
+      item.family = 1'b0;
+      item.context_index = CONTEXT_W'(1);
+      item.staged = 1'b0;
+      edit(item, status);
+      expect_status(status, STATUS_OK, "/8 over the poisoned entry");
+      m.prefix[8][key>>8] = item.leaf_result;
+      write_records(vrf, 0, m);
+      edit_until_drain(vrf, m, 16'h7000, next, "third drain");
+      if (env.direct_poison[(1<<ROOT_BITS)|key]) begin
+        env.fail($sformatf("entry %04x still poisoned after the held change was done", key));
+      end else if (direct_entry_t'(env.direct_mem[(1<<ROOT_BITS)|key]) != expected_entry(
+              m, key
+          )) begin
+        env.fail($sformatf(
+                 "entry %04x rebuilt as %p, expected %p",
+                 key,
+                 direct_entry_t'(env.direct_mem[(1<<ROOT_BITS)|key]),
+                 expected_entry(
+                     m, key
+                 )
+                 ));
+      end
+      if (env.ecc_expected.num() != 0) env.fail("an injected error was never reported");
+      env.check_conservation();
+      $display("root publisher: entry %04x kept poisoned across two drains, then rebuilt", key);
     endtask
 
     task automatic settle();
@@ -1768,6 +2009,7 @@ package kl_root_publisher_tb_pkg;
 
       // folded and overlapped publications
       grouped_edits(40, 41);
+      queued_commits(42, 43);
 
       // emptied tables drop their roots, and direct root 0 is still held by vrf 5
       clear_table(20, 0);
@@ -1830,12 +2072,16 @@ package kl_root_publisher_tb_pkg;
         env.check_conservation();
       end
 
-      // an overlay drain that meets uncorrectable entries
+      // an overlay drain that meets uncorrectable entries, and a change in flight across drains
       drain_rebuild();
+      drain_stale();
 
       $display("root publisher: %0d edits applied, %0d staged, %0d capacity refusals, %0d checks",
                edits_ok, staged_edits, capacity_seen, checks);
       $display("root publisher: %0d cycles checked in and after reset", env.reset_checks);
+      $display(
+          "root publisher: %0d reservation waits, %0d bounds refused, %0d reserved units given back",
+          env.reserve_waits, env.bounds_refused, env.returned_units);
       $display(
           "root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
           env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,

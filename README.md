@@ -411,20 +411,25 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   reaching that modify, because its stimulus follows the design's timing. `reserve_wait_alone`
   now covers a reservation that waits with no other command queued and passes on seeds 1 and 2.
 - An uncorrectable direct entry under an overlay drain is rebuilt from the records in the root
-  publisher's unit testbench (two entries of one drain) and in `ecc_drain` (one entry, seeds 1 and
-  2). No test holds a change in flight across two drains, so the mark that keeps such an entry
-  poisoned (see the drain section of the microarchitecture) is not exercised, and a context held
-  when any drain empties its overlay holds back the rebuilds of every VRF until it is done.
+  publisher's unit testbench (seven entries of one drain, which takes a second pass because the
+  rebuild list holds four) and in `ecc_drain` (one entry, seeds 1 and 2). The mark that keeps such
+  an entry poisoned while a change is held across two drains (see the drain section of the
+  microarchitecture) is exercised only in the unit testbench, which drives the held contexts
+  itself. No top-level test holds a change in flight across two drains. A context held when any
+  drain empties its overlay holds back the rebuilds of every VRF until it is done.
 - A change context told to wait for its reservation is the only one offered to the allocator until
   it is granted or refused, so for that time (up to two grace periods, or the rest of the run of a
   change that holds the units it needs) every other context's new reservation waits too, even in
   classes with room. Near a full class this can bring changes close to one at a time. Holding back
   only reservations that touch a class in which the waiting change is short would remove it. No
   test fills a class to measure it.
-- The root publisher reserves its root units only after it has opened and loaded the run-list
-  record and applied the edit, so while it waits for units to pass their grace period it holds the
-  record's cache slot, the builder and its job slot, and stage-1 pointer updates of every context
-  wait behind it. No test covers it.
+- The root publisher reserves, before it opens the run-list record, one unit of every root class
+  up to the format of the largest root the job can build, and gives back the rest once the edit is
+  applied. When one of those classes has neither free nor deferred units, the allocator refuses
+  the bound, and the job reserves the exact units after the edit, holding the record's cache slot,
+  the builder and its job slot while it waits as before. So near a full root class an edit can
+  still wait while holding them. The unit testbench answers wait and refuses bounds at random; no
+  top-level test fills a root class.
 - The top-level scoreboard accepts either a correct answer or an ECC punt for a lookup whose walk at
   admission and at response disagree on whether it meets an uncorrectable word, because it does not
   use the read offsets of the pipeline. A design that ignored an error injected just before its
@@ -451,16 +456,19 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   68 to 95 cycles) never flip one write slot apart. Every one of the 64 commits flips its VRF
   exactly once, no VRF flips while its changes are staged, and every lookup (303,863 on seed 1,
   22,627 of them recirculated) answers by the model, but the shortest spacing of two commit flips
-  is 64 cycles and the four commits of a round complete 290 to 399 cycles after the first push. A
-  commit is the one publisher job that keeps the sequencer until its flip and the rewrite of both
-  pending descriptors, instead of handing its flip to a waiter, so commits of different VRFs
-  cannot flip in consecutive write slots as the review of the plan asks.
+  is 64 cycles and the four commits of a round complete 290 to 399 cycles after the first push.
+  Those figures are from before a commit handed its flip to a waiter like any other publisher job,
+  and the test has not been run since. The publisher change alone cannot make it pass: the
+  dispatcher runs each commit alone, sending it only while `i_publisher_idle` is high and deciding
+  no later command before its completion, so commits of different VRFs still reach the publisher
+  one at a time. The root publisher's unit testbench, which queues two commits itself, shows the
+  second commit's flip requested while the first is still held in the scheduler.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
   the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
-  VRF wait behind it. A direct entry that the drain reads uncorrectable is rebuilt from the records
-  only while the rebuild list has room (four entries per drain job), and any further one stays
-  poisoned, so its /16 keeps punting. A direct root whose entries were drained is never given up
-  by its VRF before reset, because the entries are not cleared.
+  VRF wait behind it. A drain that meets more uncorrectable entries than its rebuild list holds
+  drains again from the first one it could not list, so each further four entries cost another
+  partial pass. A direct root whose entries were drained is never given up by its VRF before
+  reset, because the entries are not cleared.
 - A change context ignores the status of its record writes. The record agent no longer fails a
   write on a host error (it retries the beat's read and goes fatal after eight failures), so a
   write can fail only once the agent has stopped, but the context does not act on that either.
