@@ -1200,8 +1200,8 @@ chain deferred after the flip, closes it and then reports done.
    * - Load
      - ``RECORD_READ`` of beats 0 to runs - 1 into the builder, one read per record. A run count of
        0 loads the empty list instead: one override run of scope 16 with no leaf and child mode
-       clear for a compact root, or one pass run for an overlay. The load is skipped when the builder still holds this list
-       from the previous successful edit.
+       clear for a compact root, or one pass run for an overlay. The load is skipped when the
+       builder still holds this list from the previous successful edit.
    * - Edit
      - ``kl_root_builder`` edit. More than 512 runs (``MAX_RUNS``) fails with ``CAPACITY`` and
        changes nothing.
