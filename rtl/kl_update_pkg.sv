@@ -83,7 +83,7 @@ package kl_update_pkg;
     int unsigned quarters;
     int unsigned halves;
     quarters = quarter_lines(run_lines, leaf_lines);
-    halves   = half_lines(run_lines, leaf_lines);
+    halves = half_lines(run_lines, leaf_lines);
     case (kind)
       CLASS_QUARTER: return 4 * quarters;
       CLASS_HALF: return 2 * halves;
@@ -95,7 +95,7 @@ package kl_update_pkg;
 
   function automatic node_ptr_t unit_node(int unsigned run_lines, int unsigned leaf_lines,
                                           int unsigned kind, logic [UNIT_W-1:0] unit);
-    node_ptr_t   node;
+    node_ptr_t node;
     int unsigned quarters;
     int unsigned halves;
     quarters = quarter_lines(run_lines, leaf_lines);
@@ -114,11 +114,11 @@ package kl_update_pkg;
       end
       CLASS_LINE: begin
         node.format = FORMAT_LINE;
-        node.line   = LINE_W'(leaf_lines + quarters + halves + 32'(unit));
+        node.line = LINE_W'(leaf_lines + quarters + halves + 32'(unit));
       end
       default: begin
         node.format = FORMAT_FENCE;
-        node.line   = LINE_W'(unit);
+        node.line = LINE_W'(unit);
       end
     endcase
     return node;
@@ -180,9 +180,9 @@ package kl_update_pkg;
 
   // unit freed when a transaction commits
   typedef struct packed {
-    logic [VRF_W-1:0]   vrf;
+    logic [VRF_W-1:0] vrf;
     logic [CLASS_W-1:0] unit_class;
-    logic [UNIT_W-1:0]  unit;
+    logic [UNIT_W-1:0] unit;
   } chain_entry_t;
 
   // results, from the dispatcher to the result writer
