@@ -124,7 +124,7 @@ module kl_slot_scheduler_tb;
       .o_root_fence_slot_wmask     (root_fence_wmask),
       .o_root_fence_slot_poison    (root_fence_poison),
       .i_root_fence_slot_rvalid    (vif.mem_rvalid[SLOT_MEM_ROOT_FENCE]),
-      .i_root_fence_slot_rdata     (vif.mem_rdata[SLOT_MEM_ROOT_FENCE][FENCE_LINE_W-1:0]),
+      .i_root_fence_slot_rdata     (vif.mem_rdata[SLOT_MEM_ROOT_FENCE][ROOT_FENCE_LINE_W-1:0]),
       .i_root_fence_slot_rerror    (vif.mem_rerror[SLOT_MEM_ROOT_FENCE][NODE_WORDS-1:0]),
       .i_root_fence_slot_rcorrected(vif.mem_rcorrected[SLOT_MEM_ROOT_FENCE][NODE_WORDS-1:0]),
       .o_root_run_slot_valid       (root_run_valid),

@@ -112,7 +112,7 @@ package kl_slot_scheduler_tb_pkg;
 
   function automatic int unsigned word_lsb(int unsigned memory, int unsigned word);
     case (memory)
-      M_ROOT_RUN: return 320 * word;
+      M_ROOT_RUN, M_ROOT_FENCE: return 320 * word;
       M_ECMP: return (word < 64) ? 512 + 16 * word : 64 * (word - 64);
       default: return is_leaf(memory) ? LEAF_WORD_W * word : 128 * word;
     endcase
@@ -123,7 +123,7 @@ package kl_slot_scheduler_tb_pkg;
       M_DESCRIPTOR: return 64;
       M_DIRECT: return 48;
       M_NEXT_HOP: return 4;
-      M_ROOT_RUN: return 320;
+      M_ROOT_RUN, M_ROOT_FENCE: return 320;
       M_ECMP: return (word < 64) ? 16 : 64;
       default: return is_leaf(memory) ? LEAF_WORD_W : 128;
     endcase
@@ -156,8 +156,7 @@ package kl_slot_scheduler_tb_pkg;
   // lanes share a payload ram and an output register, so their members have distinct slots
   function automatic int unsigned lane_of(int unsigned memory);
     case (memory)
-      M_DESCRIPTOR, M_ROOT_RUN, M_ECMP, M_NEXT_HOP: return 4;
-      M_ROOT_FENCE: return 2;
+      M_DESCRIPTOR, M_ROOT_RUN, M_ECMP, M_NEXT_HOP, M_ROOT_FENCE: return 4;
       M_DIRECT: return 3;
       default:
       return ((is_fence(memory) || is_leaf(memory)) ? 0 : 2) + ((stage_of(memory) > 4) ? 1 : 0);
@@ -184,8 +183,9 @@ package kl_slot_scheduler_tb_pkg;
   endfunction
 
   function automatic int unsigned lane_members(int unsigned lane);
-    if (lane == 4) return 4;
-    return (lane == 2 || lane == 3) ? 5 : 8;
+    if (lane == 4) return 5;
+    if (lane == 2) return 4;
+    return (lane == 3) ? 5 : 8;
   endfunction
 
   // secded codeword of one payload word: data, then check bits
