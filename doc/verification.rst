@@ -152,8 +152,7 @@ queue order, from the interface specification.
        ECMP group of 4,096 or above, or a VRF and family that are not enabled. Otherwise
        ``EXISTS`` for an add of a present prefix and ``NOT_FOUND`` for a modify or delete of a
        missing one. Otherwise ``CAPACITY`` when the change would raise the compact IPv4 root of the
-       VRF above its run limit, and ``OK``. The limit is 256 runs, or 512 in ``root_512_runs``,
-       which checks the compact root of 512 runs.
+       VRF above its run limit of 512 runs, and ``OK``.
    * - ``VRF_CONFIGURE``
      - ``BAD_COMMAND`` for a reserved operand bit or a miss action other than drop or punt.
        ``BUSY`` for a change of root kind while the VRF holds routes, or a direct root held by

@@ -495,13 +495,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   context busy. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran 0.50 at once
   with one context busy, while sixteen /32 adds under sixteen /16s ran 2.40 at once with all eight
   contexts busy. The dispatcher locks a change's whole /16 instead of the clusters on its path.
-- `root_512_runs` fails: the compact root refuses a change past 256 runs. On seed 1 the 255th
-  adjacent /16 add (257 runs) completes with `CAPACITY` where the model, set to 512 runs, expects
-  `OK`.
-- `direct_txn_overlay_limit` fails: inside a transaction on an empty direct-root VRF the 45th
-  spaced /16 add (an overlay of 91 runs) and every later change of the transaction, the modify of
-  an existing route included, complete with `CAPACITY`, where up to 512 runs must be accepted.
-  The commit then succeeds with the first 44 adds. Why the limit falls at 89 runs was not probed.
+- `direct_txn_overlay_limit` fails because it expects more than the specification allows. It
+  expects every staged edit of one transaction on an empty direct-root VRF to be accepted up to an
+  overlay of 512 runs, but a staged edit is refused with `CAPACITY` once its transaction's chain
+  lacks room for 97 units, and at the chain depth of 256 that comes first. On seed 1 the 43rd
+  spaced /16 add (an overlay of 87 runs) completes with `CAPACITY`. Counting the fence line and run
+  lines that each earlier edit replaced gives about 165 units on the chain at that point, which
+  matches the rule. The verification plan's case, a refusal at the chain's limit and then 512 runs
+  with a deeper chain, needs the chain in the command model and a build with a deeper chain.
 - `pool_quarters_then_lines` fails: stage 2 refuses the 449th single-route cluster with
   `CAPACITY` (seed 1, edge 786,438) while its other classes hold free run lines, because quarter
   nodes still have a fixed class of 448 at the testbench's sizes. The test's later steps (three
