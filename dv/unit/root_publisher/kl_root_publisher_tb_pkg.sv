@@ -20,7 +20,7 @@ package kl_root_publisher_tb_pkg;
       TB_FENCE_LINES
   };
   localparam int unsigned VALUES = 1 << ROOT_BITS;
-  localparam int unsigned RUN_LIMIT = 256;
+  localparam int unsigned RUN_LIMIT = ROOT_MAX_RUNS;
   localparam int unsigned WAIT_LIMIT = 40000;
 
   // what a lookup takes from the root for one 16-bit value
@@ -201,7 +201,7 @@ package kl_root_publisher_tb_pkg;
     // scheduler
     descriptor_t descriptor_mem[int unsigned];
     bit [ROOT_RUN_LINE_W-1:0] run_mem[int unsigned];
-    bit [FENCE_LINE_W-1:0] fence_mem[int unsigned];
+    bit [ROOT_FENCE_LINE_W-1:0] fence_mem[int unsigned];
     bit [3:0] run_written[int unsigned];
     bit fence_written[int unsigned];
     bit bank[int unsigned];
@@ -389,7 +389,7 @@ package kl_root_publisher_tb_pkg;
           unit.unit = root.line;
           unit_list.push_back(unit);
           fence = fence_mem.exists(root.line) ? root_fence_line_t'(fence_mem[root.line]) : '0;
-          for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+          for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
             if (fence.entry[j].valid) begin
               unit.class_index = 2;
               unit.unit = fence.entry[j].line - WHOLE_BASE;
@@ -413,7 +413,7 @@ package kl_root_publisher_tb_pkg;
           root_fence_line_t fence;
           if (!(fence_written.exists(root.line) && fence_written[root.line])) return 0;
           fence = root_fence_line_t'(fence_mem[root.line]);
-          for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+          for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
             if (fence.entry[j].valid && !(run_written.exists(
                     fence.entry[j].line
                 ) && (run_written[fence.entry[j].line] == 4'hf))) begin
@@ -475,7 +475,7 @@ package kl_root_publisher_tb_pkg;
             return 0;
           end
           fence = root_fence_line_t'(fence_mem[root.line]);
-          for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+          for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
             if (fence.entry[j].valid) lines.push_back(fence.entry[j].line);
           end
         end
@@ -794,7 +794,7 @@ package kl_root_publisher_tb_pkg;
             line = int'(request.addr);
             if (line >= TB_FENCE_LINES) fail($sformatf("root fence line %0d out of range", line));
             if (request.wmask[3:0] != 4'hf) fail("partial root fence write");
-            fence_mem[line] = request.wdata[FENCE_LINE_W-1:0];
+            fence_mem[line] = request.wdata[ROOT_FENCE_LINE_W-1:0];
             fence_written[line] = 1'b1;
           end
           default: fail($sformatf("node write to memory %s", request.memory.name()));
@@ -1040,8 +1040,8 @@ package kl_root_publisher_tb_pkg;
     int unsigned stale_kept;
     int unsigned edits_ok;
     int unsigned capacity_seen;
-    bit capacity_257;
-    bit boundary_256;
+    bit capacity_past_limit;
+    bit boundary_at_limit;
     int unsigned staged_edits;
 
     function new(virtual kl_root_publisher_if vif);
@@ -1327,11 +1327,11 @@ package kl_root_publisher_tb_pkg;
                     "%s on vrf %0d family %0d (%0d runs)", what, vrf, family, runs));
       if (status == STATUS_CAPACITY) begin
         capacity_seen++;
-        if (runs == RUN_LIMIT + 1) capacity_257 = 1;
+        if (runs == RUN_LIMIT + 1) capacity_past_limit = 1;
       end
       if (status == STATUS_OK) begin
         edits_ok++;
-        if (runs == RUN_LIMIT) boundary_256 = 1;
+        if (runs == RUN_LIMIT) boundary_at_limit = 1;
         pending[vrf*2+family] = changed;
         if (item.staged) begin
           staged_edits++;
@@ -1398,7 +1398,7 @@ package kl_root_publisher_tb_pkg;
       int unsigned value;
       value = 1;
       runs  = 1;
-      // isolated /16 routes, each adding two runs, up to 255 runs
+      // isolated /16 routes, each adding two runs, up to one run below the limit
       while (runs + 2 <= RUN_LIMIT - 1) begin
         kl_rp_table changed;
         root_edit_t item;
@@ -1409,7 +1409,7 @@ package kl_root_publisher_tb_pkg;
         value += 3;
         runs = table_of(1, vrf * 2).run_count();
       end
-      // a route beside an existing one adds a single run: 256 runs, then 257 is refused
+      // a route beside an existing one adds a single run: the limit, then one past it is refused
       for (int unsigned step = 0; step < 2; step++) begin
         kl_rp_table changed;
         root_edit_t item;
@@ -1419,8 +1419,8 @@ package kl_root_publisher_tb_pkg;
         item = prefix_edit(t, changed, 16, value, 0, random_result());
         apply(vrf, 0, item, changed, "edge of the run limit");
       end
-      if (!capacity_257) env.fail("the 257th run was not refused");
-      if (!boundary_256) env.fail("the 256th run was not accepted");
+      if (!capacity_past_limit) env.fail("the run past the limit was not refused");
+      if (!boundary_at_limit) env.fail("the run at the limit was not accepted");
     endtask
 
     // delete every route of one table, which must leave it without a root
