@@ -89,6 +89,19 @@ module kl_root_lines
     endcase
   endfunction
 
+  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] root_units(
+      node_format_e format, logic [RUN_LINE_COUNT_W-1:0] lines);
+    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] count;
+    count = '0;
+    if (format == FORMAT_FENCE) begin
+      count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
+      count[CLASS_ROOT_LINE]  = RESERVE_W'(lines);
+    end else begin
+      count[node_class(format)] = RESERVE_W'(1);
+    end
+    return count;
+  endfunction
+
   function automatic int unsigned format_kind(node_format_e format);
     case (format)
       FORMAT_QUARTER: return CLASS_QUARTER;
@@ -115,29 +128,13 @@ module kl_root_lines
     end
   end
 
-  always_comb begin
-    exact_count = '0;
-    if (i_builder_format == FORMAT_FENCE) begin
-      exact_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
-      exact_count[CLASS_ROOT_LINE]  = RESERVE_W'(i_builder_run_lines);
-    end else begin
-      exact_count[node_class(i_builder_format)] = RESERVE_W'(1);
-    end
-  end
+  assign exact_count = root_units(i_builder_format, i_builder_run_lines);
 
   assign o_reserve_count = i_reserve_bound ? bound_count : exact_count;
 
   // what the bound holds beyond the new root's units goes back at allocation, all of it on failure
   always_comb begin
-    used_count = '0;
-    if (!i_return_all) begin
-      if (i_new_format == FORMAT_FENCE) begin
-        used_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
-        used_count[CLASS_ROOT_LINE]  = RESERVE_W'(i_new_lines);
-      end else begin
-        used_count[node_class(i_new_format)] = RESERVE_W'(1);
-      end
-    end
+    used_count = i_return_all ? '0 : root_units(i_new_format, i_new_lines);
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       o_return_count[c] = bound_count[c] - used_count[c];
     end
