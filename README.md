@@ -473,17 +473,17 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   one write slot apart only when queued writes of its group hold the first flip in the scheduler
   for most of the next job, which needs another VRF's edit ready at the publisher by then. Commits
   and configurations run alone and cannot do it.
-- `txn_flip_every_slot` fails on seeds 1 and 2: commits of four VRFs pushed back to back (within
-  68 to 95 cycles) never flip one write slot apart. Every one of the 64 commits flips its VRF
-  exactly once, no VRF flips while its changes are staged, and every lookup (303,863 on seed 1,
-  22,627 of them recirculated) answers by the model, but the shortest spacing of two commit flips
-  is 64 cycles and the four commits of a round complete 290 to 399 cycles after the first push.
-  Those figures are from before a commit handed its flip to a waiter like any other publisher job,
-  and the test has not been run since. The publisher change alone cannot make it pass: the
-  dispatcher runs each commit alone, sending it only while `i_publisher_idle` is high and deciding
-  no later command before its completion, so commits of different VRFs still reach the publisher
-  one at a time. The root publisher's unit testbench, which queues two commits itself, shows the
-  second commit's flip requested while the first is still held in the scheduler.
+- `txn_flip_every_slot` fails: commits of four VRFs pushed back to back never flip one write slot
+  apart. On seed 1, with a commit handing its flip to a waiter like any other publisher job, the
+  four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
+  its VRF once and every lookup (273,590, 8,614 of them recirculated) answered by the model, but
+  the shortest spacing of two commit flips was 64 cycles and the last commit of a round completed
+  297 to 376 cycles after the first push. Seed 2 was not run on this design. The cause is in the
+  dispatcher, which sends a commit only when every change context is idle and
+  `i_publisher_idle` is high and decides no later command before the commit completes, so commits
+  of different VRFs reach the publisher one at a time. Treating a commit as a fence of its own VRF
+  only would remove it. The root publisher's unit testbench, which queues two commits itself,
+  shows the second commit's flip requested while the first is still held in the scheduler.
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
   which the specification orders with the changes of the child below it. It therefore accepts such
