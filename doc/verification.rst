@@ -689,7 +689,7 @@ permanent and not removed.
        ``EXISTS``, ``NOT_FOUND`` for modify and delete, ``BAD_COMMAND`` for length 33, an address
        bit beyond the length, group 4096, a reserved bit in words 0 and 1, opcode 0xF, next-hop
        action 3 and miss action 3. Deletes from /32 down to /0. A second VRF with one child /16 in
-       every other /16 up to the 257th root run, which fails with ``CAPACITY``, then a delete and an
+       every other /16 up to the 513th root run, which fails with ``CAPACITY``, then a delete and an
        add that fits again. ``FLIPS`` above zero.
    * - ``cmd_route_churn``
      - 1,500 random adds, modifies and deletes (the reference paper's length mix, some of 16 or
