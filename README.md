@@ -478,11 +478,15 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
   its VRF once and every lookup (273,590, 8,614 of them recirculated) answered by the model, but
   the shortest spacing of two commit flips was 64 cycles and the last commit of a round completed
-  297 to 376 cycles after the first push. Seed 2 was not run on this design. The cause is in the
-  dispatcher, which sends a commit only when every change context is idle and
-  `i_publisher_idle` is high and decides no later command before the commit completes, so commits
-  of different VRFs reach the publisher one at a time. Treating a commit as a fence of its own VRF
-  only would remove it. The root publisher's unit testbench, which queues two commits itself,
+  297 to 376 cycles after the first push. Seed 2 stops earlier, with the command watchdog (no
+  completion for 30,000 cycles, at cycle 249,950), while four change contexts build IPv6 /128
+  paths one level every 2,700 to 4,000 cycles, a fifth retries its reservation and three more wait
+  behind it, and the root publisher is idle. With the watchdog raised to 200,000 cycles in a copy
+  of the testbench, seed 2 completes all 528 commands and fails only on the same cover point
+  (shortest flip spacing 64 cycles). The missing cover point is caused by the dispatcher, which
+  sends a commit only when every change context is idle and `i_publisher_idle` is high and decides
+  no later command before the commit completes, so commits of different VRFs reach the publisher
+  one at a time. Treating a commit as a fence of its own VRF only would remove it. The root publisher's unit testbench, which queues two commits itself,
   shows the second commit's flip requested while the first is still held in the scheduler.
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
