@@ -9,8 +9,9 @@ update path in ``dv/tests/top.list``; where it is listed as a known issue, the R
 Rows 31 to 45 come from the review of the run-line pool and 512-run root change. It worked cases
 through the changed text of the microarchitecture and interface specifications and the printed
 results of ``make capacity CAPACITY_SIZES=proposed``, without reading the RTL. The fixes of the High
-rows (31, 32, 33 and 35) are now in the specification, and the rest are proposed. None is built,
-because the pool allocator and the 512-run roots are not in the RTL.
+rows (31, 32, 33 and 35) are now in the specification. The fixes of rows 33, 34, 42 and 43 have
+since been built or written as those rows say. The others are not built, because the pool
+allocator is not in the RTL and the root edit does not carry a change's unlinked count.
 
 .. list-table::
    :header-rows: 1
@@ -316,10 +317,10 @@ because the pool allocator and the 512-run roots are not in the RTL.
        published empty and the /16s above run 255's boundary forward on the wrong entries. If it
        fails, the drain ends with ``FATAL``.
      - High
-     - In the specification: the drain reads each run's beat once, runs 256 to 511 from the second
-       record, which it opens after closing the first when the overlay has more than 256 runs. A run
-       is applied once the next run has been read, so run 255 ends at the boundary in beat 0 of the
-       second record. Not built in the RTL.
+     - Fixed in the specification and the RTL. The drain reads each run's beat once, runs 256 to
+       511 from the second record, which it opens after closing the first when the overlay has more
+       than 256 runs. A run is applied once the next run has been read, so run 255 ends at the
+       boundary in beat 0 of the second record.
      - Planned: a drain of an overlay of more than 256 runs, every /16 looked up before and after
        the drain flip.
    * - 34
@@ -333,8 +334,9 @@ because the pool allocator and the 512-run roots are not in the RTL.
        limit only with a deeper chain. Every later edit that adds a run then fails with
        ``CAPACITY``, staged or not, and because a refused edit is not published no drain is queued.
      - Medium
-     - Proposed: a commit of a direct-root VRF whose overlay ends above ``DRAIN_THRESHOLD`` queues a
-       drain as an edit does, and the next begin waits behind it.
+     - Fixed as proposed. A commit queues a drain for every direct-root family of its VRF whose
+       overlay ends above ``DRAIN_THRESHOLD`` (family 0 first), and drain jobs run before any other
+       job is taken.
      - Planned: two transactions back to back on a direct-root VRF, the second beginning with at
        most 128 runs, in ``direct_txn_overlay_limit``.
    * - 35
@@ -348,7 +350,8 @@ because the pool allocator and the 512-run roots are not in the RTL.
        counts per chain the units promised by accepted staged edits and not yet handed over, and a
        staged edit needs room for its own count and the root lines it replaces beside them, so every
        hand-over finds room. ``CHAIN_DEPTH`` is 271 (238 + 33), so an empty chain takes any change.
-       Not built in the RTL.
+       Not built in the RTL: the root edit does not carry the count yet, the publisher still
+       keeps room for 64 handed-over units beside the 33 root lines, and ``CHAIN_DEPTH`` is 256.
      - Planned: a staged IPv6 change with fence nodes at six levels into a chain with less room
        than its unlinked units, refused with ``CAPACITY`` and the commit completing.
    * - 36
@@ -435,7 +438,7 @@ because the pool allocator and the 512-run roots are not in the RTL.
        + 2,048 + {vrf, family} from host memory, which the block has not written since the reset,
        against the interface. A host error on that read fails the edit with ``HOST_MEMORY``.
      - Low
-     - Proposed: the second record is opened as new whenever the old run count is 256 or less.
+     - Fixed as proposed.
      - Planned: after a reset, a compact root grown past 256 runs with no host read of the second
        record.
    * - 43
@@ -444,7 +447,7 @@ because the pool allocator and the 512-run roots are not in the RTL.
        it and the free-list text says ``CAPACITY`` is returned only by the reservation check and the
        512-run limit.
      - Low
-     - Proposed: list the chain-room refusal under ``CAPACITY`` in the interface and drop "only".
+     - Fixed as proposed in the interface and in Free lists.
      - Planned: ``direct_txn_overlay_limit`` checks the status.
    * - 44
      - The pool bitmap table gives stage 1 at 98,304 lines (6,144 mask words, 96 summary words),

@@ -152,8 +152,7 @@ queue order, from the interface specification.
        ECMP group of 4,096 or above, or a VRF and family that are not enabled. Otherwise
        ``EXISTS`` for an add of a present prefix and ``NOT_FOUND`` for a modify or delete of a
        missing one. Otherwise ``CAPACITY`` when the change would raise the compact IPv4 root of the
-       VRF above its run limit, and ``OK``. The limit is 256 runs, or 512 in ``root_512_runs``,
-       which checks the compact root of 512 runs.
+       VRF above its run limit of 512 runs, and ``OK``.
    * - ``VRF_CONFIGURE``
      - ``BAD_COMMAND`` for a reserved operand bit or a miss action other than drop or punt.
        ``BUSY`` for a change of root kind while the VRF holds routes, or a direct root held by
@@ -702,7 +701,7 @@ permanent and not removed.
        ``EXISTS``, ``NOT_FOUND`` for modify and delete, ``BAD_COMMAND`` for length 33, an address
        bit beyond the length, group 4096, a reserved bit in words 0 and 1, opcode 0xF, next-hop
        action 3 and miss action 3. Deletes from /32 down to /0. A second VRF with one child /16 in
-       every other /16 up to the 257th root run, which fails with ``CAPACITY``, then a delete and an
+       every other /16 up to the 513th root run, which fails with ``CAPACITY``, then a delete and an
        add that fits again. ``FLIPS`` above zero.
    * - ``cmd_route_churn``
      - 1,500 random adds, modifies and deletes (the reference paper's length mix, some of 16 or
@@ -794,7 +793,7 @@ permanent and not removed.
        pushed back to back. The bank-select flops are watched: no VRF flips while its changes are
        staged, each flips exactly once for its commit, and flips one write slot apart and flips
        while a recirculated lookup is in flight must occur. Prints the shortest spacing of two
-       flips. It fails on the current design, whose commit flips are at least 64 cycles apart
+       flips. It fails on the current design, because the dispatcher runs each commit alone
        (README, known issues).
    * - ``reserve_wait_alone``
      - Two compact VRFs with one /20 under each of 447 /16s, so that the 448 stage-1 quarter units

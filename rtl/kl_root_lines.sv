@@ -2,29 +2,34 @@ module kl_root_lines
   import kl_pkg::*;
   import kl_slot_pkg::*;
   import kl_update_pkg::*;
+  import kl_root_pkg::RUN_COUNT_W;
 #(
     parameter  int unsigned ROOT_RUN_LINES   = 16384,
-    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ENTRIES_PER_LINE + 1)
+    localparam int unsigned RUN_LINE_COUNT_W = $clog2(ROOT_FENCE_ENTRIES + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // reservation of the exact units of the next root
+    // reservation of the units of the largest root a job can build, or of the exact units
+    input  logic                                               i_reserve_bound,
+    input  logic         [     RUN_COUNT_W-1:0]                i_bound_runs,
     input  node_format_e                                       i_builder_format,
     input  logic         [RUN_LINE_COUNT_W-1:0]                i_builder_run_lines,
     output logic         [     NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    input  logic                                               i_return_all,
+    output logic         [     NUM_CLASSES-1:0][RESERVE_W-1:0] o_return_count,
 
     // allocation of the new root's units
-    input  logic                                                 i_alloc_start,
-    input  logic                                                 i_alloc,
-    input  node_format_e                                         i_new_format,
-    input  logic         [RUN_LINE_COUNT_W-1:0]                  i_new_lines,
-    output logic                                                 o_alloc_done,
-    output node_ptr_t                                            o_new_root,
-    output logic         [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] o_new_run_line,
-    input  logic         [     NUM_CLASSES-1:0]                  i_unit_valid,
-    input  logic         [     NUM_CLASSES-1:0][     UNIT_W-1:0] i_unit,
-    output logic         [     NUM_CLASSES-1:0]                  o_alloc,
+    input  logic                                                   i_alloc_start,
+    input  logic                                                   i_alloc,
+    input  node_format_e                                           i_new_format,
+    input  logic         [  RUN_LINE_COUNT_W-1:0]                  i_new_lines,
+    output logic                                                   o_alloc_done,
+    output node_ptr_t                                              o_new_root,
+    output logic         [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] o_new_run_line,
+    input  logic         [       NUM_CLASSES-1:0]                  i_unit_valid,
+    input  logic         [       NUM_CLASSES-1:0][     UNIT_W-1:0] i_unit,
+    output logic         [       NUM_CLASSES-1:0]                  o_alloc,
 
     // node lines from the builder
     input logic                       i_line_write,
@@ -48,7 +53,9 @@ module kl_root_lines
     output logic          o_node_busy
 );
 
+  localparam int unsigned LINE_INDEX_W = $clog2(ROOT_FENCE_ENTRIES);
   localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE);
+  localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / 4;
   localparam int unsigned ROOT_QUARTER_LINES = quarter_lines(ROOT_RUN_LINES, 0);
   localparam int unsigned ROOT_HALF_LINES = half_lines(ROOT_RUN_LINES, 0);
   localparam int unsigned ROOT_WHOLE_BASE = ROOT_QUARTER_LINES + ROOT_HALF_LINES;
@@ -59,9 +66,9 @@ module kl_root_lines
 
   logic main_needed_r;
   logic [RUN_LINE_COUNT_W-1:0] lines_left_r;
-  logic [WORD_INDEX_W-1:0] line_slot_r;
+  logic [LINE_INDEX_W-1:0] line_slot_r;
   node_ptr_t new_root_r;
-  logic [ENTRIES_PER_LINE-1:0][ROOT_LINE_W-1:0] new_run_line_r;
+  logic [ROOT_FENCE_ENTRIES-1:0][ROOT_LINE_W-1:0] new_run_line_r;
   logic [CLASS_W-1:0] main_class;
   node_ptr_t main_node;
   logic [NUM_CLASSES-1:0] alloc;
@@ -69,6 +76,9 @@ module kl_root_lines
   slot_request_t node_req_r;
   logic node_take;
   logic descriptor_sent_r;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] bound_count;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] exact_count;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] used_count;
 
   function automatic logic [CLASS_W-1:0] node_class(node_format_e format);
     case (format)
@@ -77,6 +87,19 @@ module kl_root_lines
       FORMAT_LINE: return CLASS_ROOT_LINE;
       default: return CLASS_ROOT_FENCE;
     endcase
+  endfunction
+
+  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] root_units(
+      node_format_e format, logic [RUN_LINE_COUNT_W-1:0] lines);
+    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] count;
+    count = '0;
+    if (format == FORMAT_FENCE) begin
+      count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
+      count[CLASS_ROOT_LINE]  = RESERVE_W'(lines);
+    end else begin
+      count[node_class(format)] = RESERVE_W'(1);
+    end
+    return count;
   endfunction
 
   function automatic int unsigned format_kind(node_format_e format);
@@ -88,14 +111,32 @@ module kl_root_lines
     endcase
   endfunction
 
-  // reservation
+  // Reservation. The bound holds one unit of every node size up to that of the largest root,
+  // because a group that merges runs can end in any smaller format.
   always_comb begin
-    o_reserve_count = '0;
-    if (i_builder_format == FORMAT_FENCE) begin
-      o_reserve_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
-      o_reserve_count[CLASS_ROOT_LINE]  = RESERVE_W'(i_builder_run_lines);
-    end else begin
-      o_reserve_count[node_class(i_builder_format)] = RESERVE_W'(1);
+    bound_count = '0;
+    bound_count[CLASS_ROOT_QUARTER] = RESERVE_W'(1);
+    if (i_bound_runs > RUN_COUNT_W'(ENTRIES_PER_QUARTER)) begin
+      bound_count[CLASS_ROOT_HALF] = RESERVE_W'(1);
+    end
+    if (i_bound_runs > RUN_COUNT_W'(ENTRIES_PER_LINE)) begin
+      bound_count[CLASS_ROOT_FENCE] = RESERVE_W'(1);
+      bound_count[CLASS_ROOT_LINE] = RESERVE_W'((i_bound_runs + RUN_COUNT_W'(ENTRIES_PER_LINE - 1)) >>
+          WORD_INDEX_W);
+    end else if (i_bound_runs > RUN_COUNT_W'(2 * ENTRIES_PER_QUARTER)) begin
+      bound_count[CLASS_ROOT_LINE] = RESERVE_W'(1);
+    end
+  end
+
+  assign exact_count = root_units(i_builder_format, i_builder_run_lines);
+
+  assign o_reserve_count = i_reserve_bound ? bound_count : exact_count;
+
+  // what the bound holds beyond the new root's units goes back at allocation, all of it on failure
+  always_comb begin
+    used_count = i_return_all ? '0 : root_units(i_new_format, i_new_lines);
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      o_return_count[c] = bound_count[c] - used_count[c];
     end
   end
 
@@ -134,7 +175,7 @@ module kl_root_lines
       end
       if ((lines_left_r != '0) && alloc[CLASS_ROOT_LINE]) begin
         lines_left_r <= lines_left_r - RUN_LINE_COUNT_W'(1);
-        line_slot_r <= line_slot_r + WORD_INDEX_W'(1);
+        line_slot_r <= line_slot_r + LINE_INDEX_W'(1);
         new_run_line_r[line_slot_r] <= ROOT_LINE_W'(32'(i_unit[CLASS_ROOT_LINE]) + ROOT_WHOLE_BASE);
       end
     end

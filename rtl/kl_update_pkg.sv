@@ -5,11 +5,12 @@ package kl_update_pkg;
   localparam int unsigned CONTEXTS = 8;
   localparam int unsigned CONTEXT_W = 3;
 
-  // record numbers: a top record and a run-list record per vrf and family, then allocated ones
+  // record numbers: a top record and two run-list records per vrf and family, then allocated ones
   localparam int unsigned RECORD_W = 20;
   localparam int unsigned TOP_RECORD_BASE = 0;
   localparam int unsigned RUN_LIST_RECORD_BASE = NUM_DESCRIPTORS;
-  localparam int unsigned FIRST_ALLOC_RECORD = 2 * NUM_DESCRIPTORS;
+  localparam int unsigned RUN_LIST_SECOND_BASE = 2 * NUM_DESCRIPTORS;
+  localparam int unsigned FIRST_ALLOC_RECORD = 3 * NUM_DESCRIPTORS;
 
   // word offsets inside a record of 1,024 words
   localparam int unsigned RECORD_NODE_WORD = 0;
@@ -193,7 +194,7 @@ package kl_update_pkg;
   } result_command_t;
 
   // the publisher's copy of a descriptor with the run count of its list
-  localparam int unsigned ROOT_RUN_COUNT_W = 9;
+  localparam int unsigned ROOT_RUN_COUNT_W = $clog2(ROOT_MAX_RUNS + 1);
 
   typedef struct packed {
     logic [ROOT_RUN_COUNT_W-1:0] runs;

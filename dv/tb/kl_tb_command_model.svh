@@ -99,7 +99,7 @@ class kl_tb_command_model;
   int unsigned unforeseen_failures;
 
   // runs of a compact root
-  int unsigned root_run_limit = 256;
+  int unsigned root_run_limit = ROOT_MAX_RUNS;
 
   int cluster_keys[bit [LENGTH_W+ADDR_W:0]];
 

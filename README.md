@@ -377,56 +377,56 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   the lines it waited for, and deferred units freed after the last flip stayed in the open epoch
   until another flip. The waiting context is now served before any new reservation, and a wait
   closes the epoch (see the epochs section of the microarchitecture). With only those changes
-  (before group publication and the scrubber write-back change were merged), `ipv6_cmd_churn` seed
-  2 hung at cycle 1,723,386 instead of 636,932 and `ipv6_cmd_flip_every_slot` at 2,455,346 instead
-  of 548,224. On the design as submitted (`make test`), the command watchdog finds no completion
-  for 30,000 cycles in `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` (68 commands outstanding,
-  the oldest an add of a /128 queued at edge 172,571; before these changes both ran about 2.9
-  million cycles and failed on a `CAPACITY` completion), in `ipv6_cmd_churn` seed 2 (the oldest an
-  add of a /123 queued at edge 69,289) and in `ipv6_cmd_flip_every_slot` (the oldest an add of a
-  /121 queued at edge 1,027,658), and `ipv6_cmd_churn` seed 1 reaches the testbench's cycle
-  watchdog at 4,000,000 cycles. A probe of `ipv6_cmd_full_rate` and `ipv6_cmd_churn` seed 2 on
-  this design found no deadlock: the oldest change was still moving when the watchdog fired. A deep
-  IPv6 change takes 45,000 to 60,000 cycles once three or four contexts share the cluster builder
-  and the record path (waits for the builder's grant and for record reads dominate), past the
-  testbench's limit of 30,000 cycles without a completion. In churn seed 2 a context waited for 16
-  stage-1 leaf-backed lines while all 128 were reserved, none yet allocated, by four contexts
-  building levels, and the exclusive offer held the other contexts' reservations back meanwhile. A
-  bound monitor on the dispatcher and the contexts (not committed) shows that the head waits as the
-  lock rules require. In `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` seed 1 the head issues
-  nothing from edge 222,846 to the watchdog at 264,072, and five contexts are idle from edge 234,034.
-  The head holds an add of an IPv6 /39 under VRF 622 and 805b::/16, and its lock key is held by an
-  add of a /128 under the same /16, issued at edge 219,638 and still writing its records at the
-  watchdog. Every later command waits behind the head whatever its /16, because the lock is granted
-  in command order. That /128 took 3,219 cycles to reserve, 12,004 to walk the records, 26,234 for
-  its 14 levels (976 to 3,028 each) and 84 to publish. The oldest command spent 44,934 cycles in the
+  (before group publication and the scrubber write-back change were merged), `ipv6_cmd_churn` seed 2
+  hung at cycle 1,723,386 instead of 636,932 and `ipv6_cmd_flip_every_slot` at 2,455,346 instead of
+  548,224. On the design as submitted (`make test`), the command watchdog finds no completion for
+  30,000 cycles in `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` (68 commands outstanding, the
+  oldest an add of a /128 queued at edge 172,571; before these changes both ran about 2.9 million
+  cycles and failed on a `CAPACITY` completion), in `ipv6_cmd_churn` seed 2 (the oldest an add of a
+  /123 queued at edge 69,289) and in `ipv6_cmd_flip_every_slot` (the oldest an add of a /121 queued
+  at edge 1,027,658), and `ipv6_cmd_churn` seed 1 reaches the testbench's cycle watchdog at
+  4,000,000 cycles. A probe of `ipv6_cmd_full_rate` and `ipv6_cmd_churn` seed 2 on this design found
+  no deadlock: the oldest change was still moving when the watchdog fired. A deep IPv6 change takes
+  45,000 to 60,000 cycles once three or four contexts share the cluster builder and the record path
+  (waits for the builder's grant and for record reads dominate), past the testbench's limit of
+  30,000 cycles without a completion. In churn seed 2 a context waited for 16 stage-1 leaf-backed
+  lines while all 128 were reserved, none yet allocated, by four contexts building levels, and the
+  exclusive offer held the other contexts' reservations back meanwhile. A bound monitor on the
+  dispatcher and the contexts (not committed) shows that the head waits as the lock rules require.
+  In `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` seed 1 the head issues nothing from edge
+  222,846 to the watchdog at 264,072, and five contexts are idle from edge 234,034. The head holds
+  an add of an IPv6 /39 under VRF 622 and 805b::/16, and its lock key is held by an add of a /128
+  under the same /16, issued at edge 219,638 and still writing its records at the watchdog. Every
+  later command waits behind the head whatever its /16, because the lock is granted in command
+  order. That /128 took 3,219 cycles to reserve, 12,004 to walk the records, 26,234 for its 14
+  levels (976 to 3,028 each) and 84 to publish. The oldest command spent 44,934 cycles in the
   command FIFO and 989 at the head waiting for a free context, then 1,155 reserving, 3,492 walking,
   29,274 on 14 levels and 172 publishing, and at the watchdog it had spent 11,484 cycles writing
   back its records one word at a time (42 words, about 270 cycles each). In churn seed 2 the head
-  waits from edge 204,515 for a free context: four contexts build levels of deep changes at 1,000
-  to 4,900 cycles a level, one has retried its reservation since edge 185,197, and three wait
-  behind that reservation. The oldest command there spent 105,527 cycles in the FIFO, was issued
-  at once, and then took 3 cycles to reserve, 18,791 to walk and 40,925 on its 14 levels, the last
-  still running at the watchdog. Why the merged design is slower than the reservation changes alone
-  has not been measured. `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete`,
-  `ipv6_cmd_both_families` and `ipv6_cmd_ecc_second_pass` pass.
+  waits from edge 204,515 for a free context: four contexts build levels of deep changes at 1,000 to
+  4,900 cycles a level, one has retried its reservation since edge 185,197, and three wait behind
+  that reservation. The oldest command there spent 105,527 cycles in the FIFO, was issued at once,
+  and then took 3 cycles to reserve, 18,791 to walk and 40,925 on its 14 levels, the last still
+  running at the watchdog. Why the merged design is slower than the reservation changes alone has
+  not been measured. `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete`, `ipv6_cmd_both_families` and
+  `ipv6_cmd_ecc_second_pass` pass.
 - `ipv6_cmd_levels` runs past the test runner's 30-minute limit. `ipv6_cmd_burst` fails at edge
   2,939,275: an add of an IPv6 /48 completes with `CAPACITY` where the model expects `OK` (before
   the reservation changes it failed in the same way on an ECMP /111). The IPv6 burst figure is
-  therefore not measured. The test now audits the allocator every 250 changes (see the unit audit
-  in the verification document). Seed 1 still fails, at edge 2,939,045 on an add of a /48, after
-  the audit of change 750 found every class in use equal to the units that the tables hold (2,004
+  therefore not measured. The test now audits the allocator every 250 changes (see the unit audit in
+  the verification document). Seed 1 still fails, at edge 2,939,045 on an add of a /48, after the
+  audit of change 750 found every class in use equal to the units that the tables hold (2,004
   units). With audits every 100 changes (`+AUDIT_EVERY=100`) it fails at edge 3,104,484 on a modify
   of a /48, after equal audits at changes 100 to 800. No unit is leaked. The failure is exhaustion
   of the quarter class of stage 4, with stage 3 close behind: a stage has 448 quarters at the
   testbench's sizes, and at change 750 the tables held 433 stage-4 and 424 stage-3 quarters. The
-  allocator's state at the failing reservation was not probed, so that the adds after the audit
-  and the eight contexts in flight took the last 15 is inferred. The stimulus gives most routes
-  from /33 to /64 a cluster of their own at stages 3 and 4 (bits 95 to 80 are random), each a
-  quarter node, and no audit found a leaf-backed line in use. A model of the stimulus's distribution (not of the test's
-  random stream) fills the stage-4 quarters at change 760 to 840 over six seeds, and needs 717 to
-  782 stage-4 and 641 to 701 stage-3 quarter nodes at change 2,000, so the test cannot pass at the
-  testbench's sizes as written.
+  allocator's state at the failing reservation was not probed, so that the adds after the audit and
+  the eight contexts in flight took the last 15 is inferred. The stimulus gives most routes from /33
+  to /64 a cluster of their own at stages 3 and 4 (bits 95 to 80 are random), each a quarter node,
+  and no audit found a leaf-backed line in use. A model of the stimulus's distribution (not of the
+  test's random stream) fills the stage-4 quarters at change 760 to 840 over six seeds, and needs
+  717 to 782 stage-4 and 641 to 701 stage-3 quarter nodes at change 2,000, so the test cannot pass
+  at the testbench's sizes as written.
 - `ecc_random` seed 3 failed before the reservation changes: a modify of a /29 never completed,
   the dispatcher's head waited on that change's /16 lock, and host memory went quiet. A read of the
   run and the design points at a reservation wait that no flip ended, which the changes above
@@ -434,20 +434,25 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   reaching that modify, because its stimulus follows the design's timing. `reserve_wait_alone`
   now covers a reservation that waits with no other command queued and passes on seeds 1 and 2.
 - An uncorrectable direct entry under an overlay drain is rebuilt from the records in the root
-  publisher's unit testbench (two entries of one drain) and in `ecc_drain` (one entry, seeds 1 and
-  2). No test holds a change in flight across two drains, so the mark that keeps such an entry
-  poisoned (see the drain section of the microarchitecture) is not exercised, and a context held
-  when any drain empties its overlay holds back the rebuilds of every VRF until it is done.
+  publisher's unit testbench (seven entries of one drain, which takes a second pass because the
+  rebuild list holds four) and in `ecc_drain` (one entry, seeds 1 and 2). The mark that keeps such
+  an entry poisoned while a change is held across two drains (see the drain section of the
+  microarchitecture) is exercised only in the unit testbench, which drives the held contexts
+  itself. No top-level test holds a change in flight across two drains. A context held when any
+  drain empties its overlay holds back the rebuilds of every VRF until it is done.
 - A change context told to wait for its reservation is the only one offered to the allocator until
   it is granted or refused, so for that time (up to two grace periods, or the rest of the run of a
   change that holds the units it needs) every other context's new reservation waits too, even in
   classes with room. Near a full class this can bring changes close to one at a time. Holding back
   only reservations that touch a class in which the waiting change is short would remove it. No
   test fills a class to measure it.
-- The root publisher reserves its root units only after it has opened and loaded the run-list
-  record and applied the edit, so while it waits for units to pass their grace period it holds the
-  record's cache slot, the builder and its job slot, and stage-1 pointer updates of every context
-  wait behind it. No test covers it.
+- The root publisher reserves, before it opens the run-list record, one unit of every root class
+  up to the format of the largest root the job can build, and gives back the rest once the edit is
+  applied. When one of those classes has neither free nor deferred units, the allocator refuses
+  the bound, and the job reserves the exact units after the edit, holding the record's cache slot,
+  the builder and its job slot while it waits as before. So near a full root class an edit can
+  still wait while holding them. The unit testbench answers wait and refuses bounds at random; no
+  top-level test fills a root class.
 - `ecc_random` seed 1 fails: a lookup of VRF 501 punts with the ECC flag, but the scoreboard's
   walks of it read no uncorrectable word (at edge 475,138 for 199.175.50.214 with the record
   agent's beat-state RAM, at edge 552,302 for 199.175.246.224 with the change contexts' error paths
@@ -483,19 +488,27 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   264-cycle expansion. The record agent now streams a span of cached beats at one beat per cycle
   (192 cached beats in 198 cycles from acceptance to the last beat while three other clients read,
   `make test` (`record_agent_1`)), and `cmd_flip_every_slot` has not been run again since. The
-  publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the
-  flip leaves at most 17 cycles after that request. Two flips therefore come one write slot apart
-  only when queued writes of its group hold the first flip in the scheduler for most of the next
-  job, which needs another VRF's edit ready at the publisher by then. Commits and configurations
-  run alone and cannot do it.
-- `txn_flip_every_slot` fails on seeds 1 and 2: commits of four VRFs pushed back to back (within
-  68 to 95 cycles) never flip one write slot apart. Every one of the 64 commits flips its VRF
-  exactly once, no VRF flips while its changes are staged, and every lookup (303,863 on seed 1,
-  22,627 of them recirculated) answers by the model, but the shortest spacing of two commit flips
-  is 64 cycles and the four commits of a round complete 290 to 399 cycles after the first push. A
-  commit is the one publisher job that keeps the sequencer until its flip and the rewrite of both
-  pending descriptors, instead of handing its flip to a waiter, so commits of different VRFs
-  cannot flip in consecutive write slots as the review of the plan asks.
+  publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the flip
+  leaves at most 17 cycles after that request. Two flips therefore come one write slot apart only
+  when queued writes of its group hold the first flip in the scheduler for most of the next job,
+  which needs another VRF's edit ready at the publisher by then. Commits and configurations run
+  alone and cannot do it.
+- `txn_flip_every_slot` fails: commits of four VRFs pushed back to back never flip one write slot
+  apart. On seed 1, with a commit handing its flip to a waiter like any other publisher job, the
+  four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
+  its VRF once and every lookup (273,590, 8,614 of them recirculated) answered by the model, but the
+  shortest spacing of two commit flips was 64 cycles and the last commit of a round completed 297 to
+  376 cycles after the first push. Seed 2 stops earlier, with the command watchdog (no completion
+  for 30,000 cycles, at cycle 249,950), while four change contexts build IPv6 /128 paths one level
+  every 2,700 to 4,000 cycles, a fifth retries its reservation and three more wait behind it, and
+  the root publisher is idle. With the watchdog raised to 200,000 cycles in a copy of the testbench,
+  seed 2 completes all 528 commands and fails only on the same cover point (shortest flip spacing 64
+  cycles). The missing cover point is caused by the dispatcher, which sends a commit only when every
+  change context is idle and `i_publisher_idle` is high and decides no later command before the
+  commit completes, so commits of different VRFs reach the publisher one at a time. Treating a
+  commit as a fence of its own VRF only would remove it. The root publisher's unit testbench, which
+  queues two commits itself, shows the second commit's flip requested while the first is still held
+  in the scheduler.
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
   which the specification orders with the changes of the child below it. It therefore accepts such
@@ -507,13 +520,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   context busy. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran 0.50 at once
   with one context busy, while sixteen /32 adds under sixteen /16s ran 2.40 at once with all eight
   contexts busy. The dispatcher locks a change's whole /16 instead of the clusters on its path.
-- `root_512_runs` fails: the compact root refuses a change past 256 runs. On seed 1 the 255th
-  adjacent /16 add (257 runs) completes with `CAPACITY` where the model, set to 512 runs, expects
-  `OK`.
-- `direct_txn_overlay_limit` fails: inside a transaction on an empty direct-root VRF the 45th
-  spaced /16 add (an overlay of 91 runs) and every later change of the transaction, the modify of
-  an existing route included, complete with `CAPACITY`, where up to 512 runs must be accepted.
-  The commit then succeeds with the first 44 adds. Why the limit falls at 89 runs was not probed.
+- `direct_txn_overlay_limit` fails because it expects more than the specification allows. It
+  expects every staged edit of one transaction on an empty direct-root VRF to be accepted up to an
+  overlay of 512 runs, but a staged edit is refused with `CAPACITY` once its transaction's chain
+  lacks room for 97 units, and at the chain depth of 256 that comes first. On seed 1 the 43rd
+  spaced /16 add (an overlay of 87 runs) completes with `CAPACITY`. Counting the fence line and run
+  lines that each earlier edit replaced gives about 165 units on the chain at that point, which
+  matches the rule. The verification plan's case, a refusal at the chain's limit and then 512 runs
+  with a deeper chain, needs the chain in the command model and a build with a deeper chain.
 - `pool_quarters_then_lines` fails: stage 2 refuses the 449th single-route cluster with
   `CAPACITY` (seed 1, edge 786,438) while its other classes hold free run lines, because quarter
   nodes still have a fixed class of 448 at the testbench's sizes. The test's later steps (three
@@ -529,18 +543,18 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   minutes on an idle machine is not known. `cmd_burst_loaded` loads 2,000 routes in the reference
   paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
-  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design
-  that still locks whole /16s, so they show the command order kept, not the per-cluster cases of
-  the review. The record-number check of `node_two_creators` was added after that run and has
-  not been run (the run showed one record number per new cluster). `node_txn_fence` slows its first change by raising the host-memory model's read
-  latency to 4,000 to 5,000 cycles for every read issued while that change starts, because the
-  model has no per-request latency.
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design that
+  still locks whole /16s, so they show the command order kept, not the per-cluster cases of the
+  review. The record-number check of `node_two_creators` was added after that run and has not been
+  run (the run showed one record number per new cluster). `node_txn_fence` slows its first change by
+  raising the host-memory model's read latency to 4,000 to 5,000 cycles for every read issued while
+  that change starts, because the model has no per-request latency.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
   the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
-  VRF wait behind it. A direct entry that the drain reads uncorrectable is rebuilt from the records
-  only while the rebuild list has room (four entries per drain job), and any further one stays
-  poisoned, so its /16 keeps punting. A direct root whose entries were drained is never given up
-  by its VRF before reset, because the entries are not cleared.
+  VRF wait behind it. A drain that meets more uncorrectable entries than its rebuild list holds
+  drains again from the first one it could not list, so each further four entries cost another
+  partial pass. A direct root whose entries were drained is never given up by its VRF before
+  reset, because the entries are not cleared.
 - The record agent serves its beat states from a 16-line cache in front of the beat-state RAM. That
   every request gets its line in bounded time, when more than 16 lines are wanted in turn, rests on
   the unit testbench's random runs and on reading the design, with no proof. A read span of cached
@@ -572,9 +586,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
   the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
   four direct roots are taken by the largest VRFs. The RTL defaults are unchanged. The specification
-  now shares each stage's run lines among every node size and allows compact roots of 512 runs, but
-  the RTL still has the fixed classes, 256-run roots and the sizes above, and `make capacity` still
-  counts the fixed classes. The pool allocator and the 512-run roots are not built yet.
+  now shares each stage's run lines among every node size and allows compact roots of 512 runs. The
+  RTL has compact roots of 512 runs, but it still has the fixed classes and the sizes above, and
+  `make capacity` still counts the fixed classes and roots of 256 runs. The pool allocator is not
+  built yet.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
