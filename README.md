@@ -102,7 +102,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
 | Write-slot scheduler (`slot_scheduler`) | 189,192 | 152 | +679.4 ps | `i_req[5134]` to `g_fence_lane[1].u_lane.stage_data_r[431]`, 19 (35) |
-| Record agent (`record_agent`) | 63,278 | 21 | +478.5 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 29 (53) |
+| Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 118,184 | 156 | +1,046.7 ps | `i_record_rsp_valid` to a `u_builder` list RAM macro, 11 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
 | Change context, one of eight (`change_context`) | 35,641 | 2 | +679.1 ps | `i_unit_valid[5]` to `o_alloc[34]`, 11 (22) |
@@ -132,16 +132,10 @@ The record agent did not finish gate mapping in two earlier runs of 95 and about
 because 212,645 of its 228,177 generic gates were the per-beat valid and dirty registers of its 32
 slots and their multiplexers. Those bits are now kept in the beat-state RAM (five
 `fakeram_512x8` macros beside the cache RAM's sixteen `fakeram7_2048x39`) behind a cache of 16
-lines. `make synth-unit-record_agent` with that change took 52 minutes of flow synthesis on a
-heavily loaded shared machine and gives 63,278 cells and 21 macros. Its worst data path runs from
-the head of the write-back order queue (`u_writer.order_head_r[0]`) through the write-back beat's
-line lookup and state update to the write data of a beat-state RAM macro, with +478.5 ps. The worst
-input and output paths have +917.1 ps and +864.9 ps. An earlier run of this change was stopped in
-gate mapping, and the timing step of the next was ended from outside after its flow synthesis had
-finished, so the figures come from a third run of the target, which reused that netlist and ran
-only the timing step. Since that run, a write-back beat sent without strobes no longer waits for
-the record cache RAM's port, which adds a term to the port's write-back request and grant, and the
-record agent has not been synthesized again.
+lines. `make synth-unit-record_agent` of the current RTL gives 63,783 cells and 21 macros. Its
+worst data path runs from the head of the write-back order queue (`u_writer.order_head_r[0]`)
+through the write-back beat's line lookup and state update to the write data of a beat-state RAM
+macro, with +305.8 ps. The worst input and output paths have +893.3 ps and +1,053.8 ps.
 
 The root publisher also stopped in the memory check, on the root builder's three-line output queue (5,216 bits as the flow counts it). That queue is now a packed shift
 register. The unit passes the memory check and `make synth-unit-root_publisher` maps it to 118,184
@@ -266,7 +260,7 @@ limit as units. The change engine is laid out as `make synth` runs it: one chang
 its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The
 root publisher (118,184 cells) is laid out one level down: the root builder logic (21,841 generic
 gates), each of the builder's two list RAM wrappers (17,539, one layout) and the root copy unit
-with its RAM (16,847) apart from the rest (16,923). The record agent (63,278 cells) now keeps its
+with its RAM (16,847) apart from the rest (16,923). The record agent (63,783 cells) now keeps its
 beat states in a RAM behind a 16-line cache, and the sizes of its parts have not been counted
 since.
 
@@ -604,8 +598,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   and on one directed test (`host_staged_limit`), with no formal proof.
 - Synthesis misses: the change engine does not finish as one run and is synthesized by part (eight
   contexts and the rest). The write-slot scheduler's row is from before the scrubber write-back
-  change. The write-slot scheduler (189,192 cells), node allocator, root publisher (118,184), the
-  change engine's rest (80,228) and the record agent (63,278) are over the 40,000-cell layout
+  change, and the rows of the root stage, the root publisher and the write-slot scheduler are from
+  before the compact roots of 512 runs, whose RTL has not been synthesized. The write-slot scheduler (189,192 cells), node allocator, root publisher (118,184), the
+  change engine's rest (80,228) and the record agent (63,783) are over the 40,000-cell layout
   limit, and `make pnr` does not exist yet (see the layout plan above).
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
