@@ -73,6 +73,23 @@ class kl_tb_image;
     live_status.delete();
   endfunction
 
+  // every RAM model through the backdoor, the host-route ways through their accessor
+  function kl_tb_raw_t read_raw(int memory, int unit, int line);
+    if (memory == int'(TB_HOST_WAY))
+      return kl_tb_host_access::installed == null ? '0 :
+          kl_tb_host_access::installed.read_raw(unit, line);
+    return backdoor.read_raw(memory, unit, line);
+  endfunction
+
+  function void write_raw(int memory, int unit, int line, kl_tb_raw_t value);
+    if (memory == int'(TB_HOST_WAY)) begin
+      if (kl_tb_host_access::installed != null)
+        kl_tb_host_access::installed.write_raw(unit, line, value);
+      return;
+    end
+    backdoor.write_raw(memory, unit, line, value);
+  endfunction
+
   // one line from the RAM model into the copy, corrected, with the state of each word
   function void fetch(kl_tb_memory_e memory, int unsigned unit, int unsigned line);
     kl_tb_raw_t raw;
@@ -85,7 +102,7 @@ class kl_tb_image;
     if (!live || line >= tb_lines(memory)) return;
     width = tb_word_w(memory);
     code_w = codeword_w(memory);
-    raw = backdoor.read_raw(int'(memory), int'(unit), int'(line));
+    raw = read_raw(int'(memory), int'(unit), int'(line));
     data = '0;
     for (int unsigned w = 0; w < tb_words(memory); w++) begin
       state = kl_tb_secded::decode(kl_tb_codeword_t'(raw >> (w * code_w)) &
@@ -116,7 +133,7 @@ class kl_tb_image;
     int unsigned code_w;
     memory = kl_tb_memory_e'(target.memory);
     code_w = codeword_w(memory);
-    return (backdoor.read_raw(int'(memory), int'(target.unit), int'(target.line)) >>
+    return (read_raw(int'(memory), int'(target.unit), int'(target.line)) >>
             (target.word * code_w)) & ~(~kl_tb_raw_t'(0) << code_w);
   endfunction
 
@@ -180,7 +197,7 @@ class kl_tb_image;
     int unsigned code_w;
     width = tb_word_w(memory);
     code_w = codeword_w(memory);
-    raw = backdoor.read_raw(int'(memory), int'(unit), int'(line));
+    raw = read_raw(int'(memory), int'(unit), int'(line));
     shadow = get(memory, unit, line);
     for (int unsigned w = 0; w < tb_words(memory); w++) begin
       if (!word_mask[w]) continue;
@@ -191,7 +208,7 @@ class kl_tb_image;
       clear_error(tb_word_ref(memory, unit, line, w));
     end
     put(memory, unit, line, shadow);
-    backdoor.write_raw(int'(memory), int'(unit), int'(line), raw);
+    write_raw(int'(memory), int'(unit), int'(line), raw);
   endfunction
 
   // flip distinct bits of one stored codeword
@@ -203,13 +220,13 @@ class kl_tb_image;
     kl_tb_memory_e memory;
     memory = kl_tb_memory_e'(target.memory);
     code_w = codeword_w(memory);
-    raw = backdoor.read_raw(int'(memory), int'(target.unit), int'(target.line));
+    raw = read_raw(int'(memory), int'(target.unit), int'(target.line));
     first = kl_tb_random::below(code_w);
     for (int unsigned i = 0; i < bits; i++) begin
       position = (first + i * (1 + code_w / 3)) % code_w;
       raw[target.word*code_w+position] ^= 1'b1;
     end
-    backdoor.write_raw(int'(memory), int'(target.unit), int'(target.line), raw);
+    write_raw(int'(memory), int'(target.unit), int'(target.line), raw);
     clear_error(target);
     errors[target] = bits;
     if (bits >= 2) uncorrectable_count++;
@@ -231,7 +248,7 @@ class kl_tb_image;
     int unsigned code_w;
     width = tb_word_w(memory);
     code_w = codeword_w(memory);
-    raw = backdoor.read_raw(int'(memory), int'(unit), int'(line));
+    raw = read_raw(int'(memory), int'(unit), int'(line));
     data = '0;
     for (int unsigned w = 0; w < tb_words(memory); w++) begin
       data |= kl_tb_data_t'((raw >> (w * code_w)) & ~(~kl_tb_raw_t'(0) << width)) << (w * width);

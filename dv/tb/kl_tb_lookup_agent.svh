@@ -127,11 +127,13 @@ class kl_tb_lookup_agent;
     bit reentry;
     string reason;
 
-    // A lookup is classified at the edge after its admission, where it samples its descriptor, so
-    // a flip landing in between is seen as the block sees it.
+    // Each walk reads the RAMs here, before the edge that samples them, so a write or an injection
+    // that lands before that edge is seen exactly as the block sees it.
+    foreach (in_flight[i]) advance_walk(in_flight[i], at);
+
+    // A lookup of a VRF changed through commands is classified at the edge after its admission,
+    // where it samples its descriptor, so a flip landing in between is seen as the block sees it.
     if (unclassified != null) begin
-      unclassified.ecc_at_admission = model.walker.lookup(
-          unclassified.vrf, unclassified.family, unclassified.address, unclassified.hash).ecc_error;
       if (model.commands.manages(unclassified.vrf)) begin
         // tables built by the block through commands: the route model decides
         case (model.commands.recirculation(unclassified, at))
@@ -142,14 +144,8 @@ class kl_tb_lookup_agent;
           end
           default: ;
         endcase
-      end else begin
-        unclassified.recirculated = model.walker.recirculated;
       end
-      if (unclassified.recirculated) begin
-        reentries.push_back(unclassified.admitted + TB_REENTRY_DELAY);
-        recirculated++;
-        kl_tb_coverage::hit("lookup.recirculated");
-      end
+      if (unclassified.recirculated) add_reentry(unclassified);
       unclassified = null;
     end
     reentry = reentries.size() > 0 && reentries[0] == at;
@@ -209,8 +205,10 @@ class kl_tb_lookup_agent;
     admit = vif.req_valid && vif.req_ready;
     if (admit) begin
       if (current == null || !presenting) kl_tb_report::fail("admission with no request presented");
-      current.admitted  = at;
+      current.admitted = at;
       current.presented = -1;
+      current.walk = model.walker.start(current.vrf, current.family, current.address, current.hash);
+      current.pass_seen = 0;
       in_flight.push_back(current);
       unclassified = current;
       current = null;
@@ -303,6 +301,54 @@ class kl_tb_lookup_agent;
     if (occupancy > CB_DEPTH)
       kl_tb_report::fail($sformatf("%0d lookups in flight at edge %0d", occupancy, at));
     if (occupancy > max_occupancy) max_occupancy = occupancy;
+  endfunction
+
+  local function void add_reentry(kl_tb_lookup_request request);
+    longint due;
+    int position;
+    due = request.admitted + TB_REENTRY_DELAY;
+    position = reentries.size();
+    while (position > 0 && reentries[position-1] > due) position--;
+    reentries.insert(position, due);
+    recirculated++;
+    kl_tb_coverage::hit("lookup.recirculated");
+  endfunction
+
+  // The walk decides recirculation for tables the testbench built. For tables built through
+  // commands the route model does, unless the first pass met an uncorrectable word, which ends
+  // the walk.
+  local function void advance_walk(kl_tb_lookup_request request, longint at);
+    kl_tb_walk walk;
+    walk = request.walk;
+    if (walk == null) return;
+    model.walker.advance(walk, int'(at - request.admitted));
+    if (!walk.pass_ended || request.pass_seen) return;
+    request.pass_seen = 1;
+    if (!model.commands.manages(request.vrf)) begin
+      request.recirculated = walk.recirculated;
+      if (request.recirculated) add_reentry(request);
+      return;
+    end
+    if (!walk.uncorrectable) return;
+    if (request.either) begin
+      foreach (undecided[i]) begin
+        if (undecided[i] == request) begin
+          undecided.delete(i);
+          break;
+        end
+      end
+      request.either = 0;
+    end
+    if (request.recirculated) begin
+      foreach (reentries[i]) begin
+        if (reentries[i] == request.admitted + TB_REENTRY_DELAY) begin
+          reentries.delete(i);
+          break;
+        end
+      end
+      request.recirculated = 0;
+      recirculated--;
+    end
   endfunction
 
   local function void count_response(kl_tb_lookup_response got);

@@ -1,3 +1,5 @@
+typedef class kl_tb_walk;
+
 class kl_tb_lookup_request;
 
   bit [VRF_W-1:0] vrf;
@@ -7,7 +9,10 @@ class kl_tb_lookup_request;
   longint admitted;
   longint presented;
   bit recirculated;
-  bit ecc_at_admission;
+
+  // the walk of the RAM contents that each sampling edge of the lookup saw
+  kl_tb_walk walk;
+  bit pass_seen;
 
   // the versions the lookup may read differ in whether it recirculates
   bit either;

@@ -22,7 +22,16 @@ class kl_tb_model;
   int unsigned only_older;
   int unsigned only_newer;
   int unsigned ecc_punts;
-  int unsigned ecc_window;
+
+  // reads by answered lookups, one per RAM and edge, that used an uncorrectable word, that used a
+  // corrected one, and that met errors only in words they do not use; the line of the last
+  // uncorrectable read
+  int unsigned reads_uncorrectable;
+  int unsigned reads_corrected;
+  int unsigned reads_unused_error;
+  kl_tb_word_ref_t last_bad_line;
+  longint last_bad_at;
+  bit last_bad_valid;
 
   function new(kl_tb_walker walker);
     this.walker = walker;
@@ -98,28 +107,60 @@ class kl_tb_model;
     );
   endfunction
 
-  // In live mode a punt with the ECC flag is right when the walk of the RAM contents, at admission
-  // or at the response, met an uncorrectable word, and a lookup whose walk met one at both times must
-  // punt. Everything else goes on to the version check.
-  function string live_ecc(kl_tb_lookup_request request, kl_tb_lookup_response got);
-    bit now;
-    now = walker.lookup(request.vrf, request.family, request.address, request.hash).ecc_error;
-    if (got.ecc_error) begin
+  // A lookup punts with the ECC flag exactly when its walk, taken at the sampling edge of each
+  // read, used a word that was uncorrectable at that edge. Everything else goes on to the version
+  // check.
+  function string ecc_check(kl_tb_lookup_request request, kl_tb_lookup_response got);
+    kl_tb_walk walk;
+    kl_tb_memory_e bad_memory;
+    walk = request.walk;
+    if (walk == null || walk.step != WALK_DONE)
+      return $sformatf(
+          "%s admitted at %0d: response before its walk ended", request.show(), request.admitted
+      );
+    reads_uncorrectable += walk.reads_uncorrectable;
+    reads_corrected += walk.reads_corrected;
+    reads_unused_error += walk.reads_unused_error;
+    if (walk.last_bad_valid && (!last_bad_valid
+                                || request.admitted + walk.last_bad_edge > last_bad_at)) begin
+      last_bad_line = walk.last_bad_line;
+      last_bad_at = request.admitted + walk.last_bad_edge;
+      last_bad_valid = 1;
+    end
+    if (walk.uncorrectable) begin
       if (!got.same(kl_tb_lookup_response::ecc_punt()))
-        return $sformatf("%s admitted at %0d: ECC flag with %s, which is not the punt", request.show(),
-                         request.admitted, got.show());
-      if (!now && !request.ecc_at_admission)
-        return $sformatf("%s admitted at %0d: got %s, but its walk reads no uncorrectable word",
-                         request.show(), request.admitted, got.show());
+        return $sformatf(
+            "%s admitted at %0d: got %s, expected the ECC punt, because it read %s uncorrectable",
+            request.show(),
+            request.admitted,
+            got.show(),
+            walk.show_bad()
+        );
       checked++;
       ecc_punts++;
+      bad_memory = kl_tb_memory_e'(walk.bad_word.memory);
+      kl_tb_coverage::hit($sformatf(
+                          "ecc.punt.%s%s", bad_memory.name(), walk.recirculated ? ".pass2" : ""));
       return "";
     end
-    if (now && request.ecc_at_admission)
-      return $sformatf("%s admitted at %0d: got %s without the ECC flag, but its walk reads an uncorrectable word",
-                       request.show(), request.admitted, got.show());
-    if (now || request.ecc_at_admission) ecc_window++;
+    if (got.ecc_error)
+      return $sformatf(
+          "%s admitted at %0d: got %s, but none of the %0d words it read was uncorrectable at its edge (walk %s)",
+          request.show(),
+          request.admitted,
+          got.show(),
+          walk.used.size(),
+          walk.response.show()
+      );
     return "";
+  endfunction
+
+  // the ECC tallies of the lookups answered since
+  function void clear_reads();
+    reads_uncorrectable = 0;
+    reads_corrected = 0;
+    reads_unused_error = 0;
+    last_bad_valid = 0;
   endfunction
 
   // "" when the response fits some open version, otherwise the reason
@@ -131,28 +172,15 @@ class kl_tb_model;
     int unsigned matched[$];
     int unsigned eligible[$];
     string wanted;
-    bit ecc_hit;
     bit found;
     int unsigned vrf;
 
     vrf = request.vrf;
-    if (walker.image.live) begin
-      wanted = live_ecc(request, got);
-      if (wanted != "" || got.ecc_error) return wanted;
-    end
+    wanted = ecc_check(request, got);
+    if (wanted != "" || request.walk.uncorrectable) return wanted;
     if (commands.manages(vrf)) begin
       results.prune(request.admitted);
       checked++;
-      // injected error on the mirrored path; live mode has decided it above
-      if (!walker.image.live && walker.image.has_uncorrectable()
-          && walker.lookup(vrf, request.family, request.address, request.hash).ecc_error) begin
-        expected = kl_tb_lookup_response::ecc_punt();
-        if (!expected.same(got))
-          return $sformatf("%s admitted at %0d: got %s, expected %s", request.show(),
-                           request.admitted, got.show(), expected.show());
-        ecc_punts++;
-        return "";
-      end
       return commands.check(request, got, responded);
     end
     ensure(vrf);
@@ -165,10 +193,6 @@ class kl_tb_model;
     results.prune(request.admitted);
     list = versions[vrf];
 
-    ecc_hit = 0;
-    if (!walker.image.live && walker.image.has_uncorrectable())
-      ecc_hit = walker.lookup(vrf, request.family, request.address, request.hash).ecc_error;
-
     k_low  = results.applied_by(request.admitted);
     k_high = results.opened_by(responded);
     wanted = "";
@@ -179,8 +203,7 @@ class kl_tb_model;
       found = 0;
       for (longint p = k_low; p <= k_high && !found; p++) begin
         for (longint q = p; q <= k_high && !found; q++) begin
-          expected = ecc_hit ? kl_tb_lookup_response::ecc_punt() :
-              evaluate(list[i].route_set, request, p, q);
+          expected = evaluate(list[i].route_set, request, p, q);
           if (expected.same(got)) found = 1;
           else if (p == q) wanted = {wanted, $sformatf(" v%0d%s", list[i].number, expected.show())};
         end
@@ -202,7 +225,6 @@ class kl_tb_model;
       );
     end
 
-    if (got.ecc_error) ecc_punts++;
     if (eligible.size() > 1) kl_tb_coverage::hit("scoreboard.open_window");
     if (matched[0] > floor_number[vrf]) floor_number[vrf] = matched[0];
     if (matched.size() == 1 && eligible.size() > 1) begin

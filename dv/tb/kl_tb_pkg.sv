@@ -13,6 +13,9 @@ package kl_tb_pkg;
   // so that a VRF's generation returns to zero within a test
   localparam int unsigned TB_HOST_LINES = 32;
   localparam int unsigned TB_HOST_GENERATION_BITS = 4;
+  localparam int unsigned TB_HOST_WAYS = 4;
+  localparam int unsigned TB_HOST_WORD_W = 99;
+  localparam int unsigned TB_MEM_HOST_WAY = 47;
 
   // backdoor line widths
   localparam int unsigned TB_RAW_W = 1408;
@@ -43,7 +46,8 @@ package kl_tb_pkg;
     TB_ECMP_BOUNDARY = 7,
     TB_NEXT_HOP      = 8,
     TB_COMMAND       = 9,
-    TB_WALK_LEAF     = 10
+    TB_WALK_LEAF     = 10,
+    TB_HOST_WAY      = 11
   } kl_tb_memory_e;
 
   typedef bit [TB_RAW_W-1:0] kl_tb_raw_t;
@@ -60,6 +64,7 @@ package kl_tb_pkg;
       TB_DESCRIPTOR, TB_DIRECT, TB_NEXT_HOP: return 1;
       TB_ECMP_MEMBER: return 64;
       TB_ECMP_BOUNDARY, TB_COMMAND: return 8;
+      TB_HOST_WAY: return 2;
       default: return 4;
     endcase
   endfunction
@@ -73,6 +78,7 @@ package kl_tb_pkg;
       TB_NEXT_HOP: return 4;
       TB_COMMAND: return 32;
       TB_WALK_LEAF: return LEAF_WORD_W;
+      TB_HOST_WAY: return TB_HOST_WORD_W;
       default: return 128;
     endcase
   endfunction
@@ -88,6 +94,7 @@ package kl_tb_pkg;
       TB_WALK_LEAF: return TB_STAGE_LEAF_LINES;
       TB_ECMP_MEMBER, TB_ECMP_BOUNDARY: return NUM_ECMP_GROUPS;
       TB_NEXT_HOP: return NUM_NEXT_HOPS;
+      TB_HOST_WAY: return TB_HOST_LINES;
       default: return 64;
     endcase
   endfunction
@@ -105,6 +112,7 @@ package kl_tb_pkg;
       TB_ECMP_MEMBER: return MEM_ECMP_MEMBER;
       TB_ECMP_BOUNDARY: return MEM_ECMP_BOUNDARY;
       TB_NEXT_HOP: return MEM_NEXT_HOP;
+      TB_HOST_WAY: return 8'(TB_MEM_HOST_WAY + unit);
       default: return MEM_COMMAND;
     endcase
   endfunction
@@ -131,6 +139,7 @@ package kl_tb_pkg;
   `include "kl_tb_result_tables.svh"
   `include "kl_tb_lookup_item.svh"
   `include "kl_tb_command.svh"
+  `include "kl_tb_host_ways.svh"
   `include "kl_tb_image.svh"
   `include "kl_tb_walker.svh"
   `include "kl_tb_unit_audit.svh"
@@ -153,6 +162,7 @@ package kl_tb_pkg;
   `include "kl_tb_tests_scrub.svh"
   `include "kl_tb_tests_host.svh"
   `include "kl_tb_tests_errors.svh"
+  `include "kl_tb_tests_ecc.svh"
   `include "kl_tb_tests_reset.svh"
   `include "kl_tb_tests_corner.svh"
   `include "kl_tb_tests_control.svh"

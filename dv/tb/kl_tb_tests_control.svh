@@ -606,6 +606,10 @@ class kl_tb_tests;
         kl_tb_test_ecc_random test = new(env);
         return test;
       end
+      "ecc_random_deep": begin
+        kl_tb_test_ecc_random_deep test = new(env);
+        return test;
+      end
       "ecc_replace_line": begin
         kl_tb_test_ecc_replace_line test = new(env);
         return test;

@@ -18,6 +18,7 @@ virtual class kl_tb_error_test extends kl_tb_command_test;
     env.write_ok(REG_ECC_CORRECTED, 0);
     env.write_ok(REG_ECC_UNCORRECTABLE, 0);
     env.write_ok(REG_IRQ_STATUS, 32'h2);
+    env.model.clear_reads();
   endtask
 
   task read_ecc(output bit [31:0] corrected, output bit [31:0] uncorrectable,
@@ -173,16 +174,22 @@ class kl_tb_test_ecc_random extends kl_tb_error_test;
     end
     count = 3;
     reads = line_reads(request, word);
-    saved = env.image.backdoor.read_raw(int'(word.memory), int'(word.unit), int'(word.line));
+    saved = env.image.read_raw(int'(word.memory), int'(word.unit), int'(word.line));
     clear_ecc();
     inject(word, bits);
     punts = env.model.ecc_punts;
     push_request(request, count);
     env.wait_lookups_done();
     read_ecc(corrected, uncorrectable, last);
-    env.image.backdoor.write_raw(int'(word.memory), int'(word.unit), int'(word.line), saved);
+    env.image.write_raw(int'(word.memory), int'(word.unit), int'(word.line), saved);
     env.image.clear_error(word);
     exact_runs++;
+    if (env.model.reads_unused_error == 0
+        && (corrected != env.model.reads_corrected || uncorrectable != env.model.reads_uncorrectable))
+      kl_tb_report::fail($sformatf(
+                         "%0d lookups through %s %0d line %0d with %0d flipped bits in word %0d: ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d, the walks' reads %0d and %0d",
+                         count, memory.name(), word.unit, word.line, bits, word.word, corrected,
+                         uncorrectable, env.model.reads_corrected, env.model.reads_uncorrectable));
     if (bits == 1 && (corrected != count * reads || uncorrectable != 0))
       kl_tb_report::fail($sformatf(
                          "%0d lookups through %s %0d line %0d with a single-bit error in word %0d: ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d, expected %0d and 0",
@@ -276,13 +283,20 @@ class kl_tb_test_ecc_random extends kl_tb_error_test;
     stop_traffic();
     read_ecc(corrected, uncorrectable, last);
     kl_tb_report::note($sformatf(
-                       "random injection: %0d lookup punts, %0d lookups whose walk changed in flight, ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d, ECC_LAST %08h",
-                       env.model.ecc_punts - punts, env.model.ecc_window, corrected,
+                       "random injection: %0d lookup punts, ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d, ECC_LAST %08h",
+                       env.model.ecc_punts - punts, corrected,
                        uncorrectable, last));
+    kl_tb_report::note($sformatf(
+                       "lookup reads with a corrected word %0d, with an uncorrectable word %0d, with errors only in unused words %0d",
+                       env.model.reads_corrected, env.model.reads_uncorrectable,
+                       env.model.reads_unused_error));
     if (env.model.ecc_punts > punts) kl_tb_coverage::hit("ecc.random.punt");
-    if (uncorrectable < env.model.ecc_punts - punts)
-      kl_tb_report::fail($sformatf("ECC_UNCORRECTABLE %0d below the %0d lookups that punted",
-                                   uncorrectable, env.model.ecc_punts - punts));
+    if (uncorrectable < env.model.reads_uncorrectable)
+      kl_tb_report::fail($sformatf("ECC_UNCORRECTABLE %0d below the %0d lookup reads that used an uncorrectable word",
+                                   uncorrectable, env.model.reads_uncorrectable));
+    if (corrected < env.model.reads_corrected)
+      kl_tb_report::fail($sformatf("ECC_CORRECTED %0d below the %0d lookup reads that used a corrected word",
+                                   corrected, env.model.reads_corrected));
     if (uncorrectable > 0) begin
       reason = check_last(last);
       if (reason != "") kl_tb_report::fail(reason);

@@ -85,7 +85,7 @@ class kl_tb_test_scrub_correct extends kl_tb_test;
   endfunction
 
   local function kl_tb_raw_t raw(kl_tb_word_ref_t word);
-    return env.image.backdoor.read_raw(int'(word.memory), int'(word.unit), int'(word.line));
+    return env.image.read_raw(int'(word.memory), int'(word.unit), int'(word.line));
   endfunction
 
   // one stored codeword of a line

@@ -130,6 +130,7 @@ module kl_tb_top;
     kl_tb_random::seed(seed);
     env  = new(u_sys_if, u_lookup_if, u_axil_if, u_axi_if, u_backdoor_if);
     env.model.commands.build_b = BUILD_B;
+    env.walker.build_b = BUILD_B;
     test = kl_tb_tests::create(name, env);
     if (test == null) kl_tb_report::fail("no such test");
     test.run();
@@ -160,6 +161,45 @@ module kl_tb_top;
         if (u_dut.g_host.u_host_table.hit_valid_r && u_dut.g_host.u_host_table.hit_r)
           kl_tb_coverage::hit("host.lookup_hit");
       end
+    end
+  end
+
+  // the host-route ways, for the image and the walker
+  if (BUILD_B) begin : g_host_ways
+    localparam int unsigned WAY_RAW_W = 2 * (TB_HOST_WORD_W + secded_check_w(TB_HOST_WORD_W));
+
+    class kl_tb_host_ways extends kl_tb_host_access;
+      virtual function kl_tb_raw_t read_raw(int unsigned way, int unsigned line);
+        case (way)
+          0:
+          return kl_tb_raw_t'(kl_tb_top.u_dut.g_host.u_host_table.g_way[0].u_way_ram.mem_r[line]);
+          1:
+          return kl_tb_raw_t'(kl_tb_top.u_dut.g_host.u_host_table.g_way[1].u_way_ram.mem_r[line]);
+          2:
+          return kl_tb_raw_t'(kl_tb_top.u_dut.g_host.u_host_table.g_way[2].u_way_ram.mem_r[line]);
+          default:
+          return kl_tb_raw_t'(kl_tb_top.u_dut.g_host.u_host_table.g_way[3].u_way_ram.mem_r[line]);
+        endcase
+      endfunction
+
+      virtual function void write_raw(int unsigned way, int unsigned line, kl_tb_raw_t value);
+        case (way)
+          0:
+          kl_tb_top.u_dut.g_host.u_host_table.g_way[0].u_way_ram.mem_r[line] = value[WAY_RAW_W-1:0];
+          1:
+          kl_tb_top.u_dut.g_host.u_host_table.g_way[1].u_way_ram.mem_r[line] = value[WAY_RAW_W-1:0];
+          2:
+          kl_tb_top.u_dut.g_host.u_host_table.g_way[2].u_way_ram.mem_r[line] = value[WAY_RAW_W-1:0];
+          default:
+          kl_tb_top.u_dut.g_host.u_host_table.g_way[3].u_way_ram.mem_r[line] = value[WAY_RAW_W-1:0];
+        endcase
+      endfunction
+    endclass
+
+    initial begin
+      kl_tb_host_ways ways;
+      ways = new();
+      kl_tb_host_access::installed = ways;
     end
   end
 
