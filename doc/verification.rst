@@ -98,11 +98,25 @@ from those certain at its admission to those open at its response. The group lin
 the next hop, so a later next-hop value may be combined with an earlier group.
 
 An injected uncorrectable error changes the expected response only for the lookups that use the
-word. The walker lists the words that the lookup reads and uses: the descriptor, the direct entry of
-a direct-root VRF, the quarters of the root and walk nodes on its path (all four for a fence line
-or its run line), all eight boundary words and the chosen member word of an ECMP group, and the
-next-hop word. When one of them holds a double-bit error the expected response is a punt with the
-ECC-error flag.
+word when they read it. Every admitted lookup gets its own walk, which the lookup agent advances at
+the falling clock edge before each sampling edge of the pipeline table in the microarchitecture,
+so the walk reads each memory's contents exactly as the sampling edge takes them. The walk uses
+the descriptor (edge n + 1, with the bank select of that cycle), the direct entry of a direct-root
+VRF and the root fence line (n + 3), the root run line (n + 5), the fence and run lines of walk
+stage k (n + 3 + 4k and n + 5 + 4k, the leaf word of a child with leaf at the run edge), all eight
+boundary words and the chosen member word of an ECMP group (n + 39) and the next-hop word
+(n + 41). A recirculated lookup reads stages 1 to 6 and its ECMP and next-hop words 48 edges
+later. In build B every first pass also reads the eight slot words of its four candidate
+host-route lines at n + 36, from the hash masks of the microarchitecture, and an uncorrectable one
+among them is applied to the token leaving walk stage 8. Of a node the walk uses the quarters of
+its format (all four for a fence line or its run line). A used word that is uncorrectable at its
+edge ends the walk as the token's ECC flag does, so the lookup must answer exactly the punt with
+the ECC-error flag, and does not recirculate. A lookup whose walk used no uncorrectable word must
+not carry the flag. A single-bit error only counts as a corrected read. In tables the testbench
+built, the word states come from the injections it logged, and a backdoor write of a word clears
+its error. In live mode (below) they come from decoding the RAM models' arrays at the edge, so a
+scrubber write-back or an update that rewrote the word before that edge is seen. Recirculation of
+a lookup in the testbench's own tables is also decided by the walk, at the end of its first pass.
 
 Commands
 ~~~~~~~~
@@ -474,15 +488,37 @@ Error and reset tests
 
 These tests inject errors into tables that the block built itself, so the testbench cannot know
 the lines from its own images. Its walker then runs in live mode: for every line that a walk
-touches it reads the codewords from the RAM model's array, decodes them with the testbench's own
-SECDED decoder, and walks the corrected data by the microarchitecture's formats. A lookup is walked
-so at the edge after its admission and again at its response. A response with the ECC flag must be
-exactly the ECC punt, and is accepted only when one of the two walks met an uncorrectable word. A
-lookup whose two walks both met one must punt. Every other response goes to the command model as
+touches it reads the codewords from the RAM model's array at the read's sampling edge, decodes them
+with the testbench's own SECDED decoder, and walks the corrected data by the microarchitecture's
+formats. A lookup that used an uncorrectable word at its edge must answer exactly the ECC punt, and
+any other lookup must answer without the flag. Every other response goes to the command model as
 usual, so a word read as good garbage shows up as a wrong answer. Where a test needs an update to
 rebuild a word rather than poison it, it checks that the walks of the affected addresses meet no
 uncorrectable word once the change has completed, because the scoreboard alone would accept a
 poisoned word's punts.
+
+The walks also count the reads, one per RAM and sampling edge, that used a corrected word and that
+used an uncorrectable word. ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` count the reads of the
+update side and of the scrubber as well, and a lookup may read words of a line that it does not use
+(the other quarters of a quarter or half node, the other members of an ECMP line, a leaf line
+beside every run read), or read a line at an address the walk does not know (a run line under a
+fence entry that matched nothing), which the specification leaves open. The checks are therefore
+as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Exact when
+     - Otherwise
+   * - ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` against the walks' reads
+     - Lookups alone, scrubber off, no command in flight, and no read met an error in a word it
+       does not use (``ecc_random``, its counting steps): equal
+     - At least the walks' counts (``ecc_random`` under churn, ``ecc_random_deep``)
+   * - ``ECC_LAST``
+     - One injected line, lookups alone (``ecc_random``, ``ecc_punt``): the memory and line of the
+       injection
+     - A line that held an injected uncorrectable word, or that still decodes uncorrectable
 
 The host memory model can check the rule that no record is read before it is written since the
 reset. With the check on, a reset scrambles every stored beat, and a read of a beat that was not
@@ -503,8 +539,23 @@ written since the last reset (or since the start) fails the test.
        with the scrubber on and a random error every five changes, single or double, in a word that
        a lookup reads or in any line of any lookup memory (direct roots included). A word that does
        not decode clean when it is drawn is passed over, so no word holds more than two flips. Every response
-       is checked as above, ``ECC_UNCORRECTABLE`` must be at least the number of punts, and
-       ``ECC_LAST`` must name a line that was injected or still decodes uncorrectable.
+       is checked as above, ``ECC_UNCORRECTABLE`` and ``ECC_CORRECTED`` must be at
+       least the walks' reads of uncorrectable and corrected words, and ``ECC_LAST`` must name a
+       line that was injected or still decodes uncorrectable. In the counting steps the counters
+       must also equal the walks' reads.
+   * - ``ecc_random_deep``
+     - Tables from the testbench's compiler (a compact VRF with IPv4, IPv6 and recirculating IPv6
+       routes in random formats, and a direct-root VRF), new versions of the deep table at random
+       under full-rate lookups of both families, and 600 random injections, single or double, in a
+       word that a lookup reads in either pass or in any line of every lookup memory (all eight
+       walk stages, leaf lines, the four direct roots, and in build B the four host-route ways),
+       with a random double-bit word written clean again one time in four. The scrubber stays off,
+       because a backdoor write of a new version between a scrubber read and its write-back would
+       be undone. Every response is checked by the timed walk, the counters must be at least the
+       walks' reads, and ``ECC_LAST`` must name an injected line. Then 3,000 lookups alone over the
+       errors left, with the same checks. A punt must be seen from every lookup memory the tables
+       reach, from a second-pass run line, and in build B from a host-route way. Run on builds A
+       and B.
    * - ``ecc_replace_line``
      - A double-bit error in the stage-1 node of a /16 with six /24 routes: lookups through it punt.
        A seventh /24 in the cluster replaces the node. After its completion the walk is clean and no
@@ -952,7 +1003,14 @@ a cover point it requires was not reached.
      - ``ecc_random`` (descriptor, root run, walk run and next hop, and the punt)
    * - ``ecc.random.stacked_skipped``
      - A random injection that skipped a word already holding an error (counted, not required)
-     - ``ecc_random``
+     - ``ecc_random``, ``ecc_random_deep``
+   * - ``ecc.punt.<memory>``, ``ecc.punt.<memory>.pass2``
+     - A punt whose first uncorrectable word was in the memory, in the first or the second pass
+     - ``ecc_random_deep`` (every memory its tables reach, ``TB_WALK_RUN.pass2``, and
+       ``TB_HOST_WAY`` in build B)
+   * - ``ecc.injected.<memory>.<bits>``
+     - A random injection of one or two bits into the memory (counted, not required)
+     - 
    * - ``reset.host_outstanding``, ``reset.completions_held``, ``reset.transaction_open``
      - A reset with host-memory transactions open, with completions waiting, with a transaction
        open

@@ -425,11 +425,18 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   record and applied the edit, so while it waits for units to pass their grace period it holds the
   record's cache slot, the builder and its job slot, and stage-1 pointer updates of every context
   wait behind it. No test covers it.
-- The top-level scoreboard accepts either a correct answer or an ECC punt for a lookup whose walk at
-  admission and at response disagree on whether it meets an uncorrectable word, because it does not
-  use the read offsets of the pipeline. A design that ignored an error injected just before its
-  read would not be caught inside that window. The random injection skips a word that already holds
-  an error, because three flipped bits can decode as a single-bit error, which SECDED cannot detect.
+- The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
+  edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
+  words a lookup uses. The ECC counters are checked exactly only with lookups alone and errors in
+  used words. Under traffic they are checked as lower bounds, because update-side and scrubber
+  reads count too and the specification leaves open whether a lookup's read of a line counts
+  errors in words it does not use, or in a run line under a fence entry that matched nothing.
+  `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
+  invisible to the rule that drops a stale scrubber write-back. No test injects errors into the
+  host-route ways while host routes change, and the specification does not say what a host-route
+  change does when it reads an uncorrectable slot word. The random injection skips a word that
+  already holds an error, because three flipped bits can decode as a single-bit error, which
+  SECDED cannot detect.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and finished in 300 seconds (`make model`, on
   a machine shared with simulator builds), at the five-minute limit set for each run. It has not been
