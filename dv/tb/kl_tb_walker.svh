@@ -44,6 +44,7 @@ class kl_tb_walk;
   kl_tb_result_t best_result;
   int unsigned best_length;
   bit host_uncorrectable;
+  kl_tb_word_ref_t host_bad_word;
   kl_tb_lookup_response response;
 
   // the first pass is over and the walk holds a child after walk stage 8
@@ -203,16 +204,29 @@ class kl_tb_walker;
     endcase
   endfunction
 
-  // the eight slot words of the four candidate lines, one read per way
+  // The eight slot words of the four candidate lines, one read per way. An uncorrectable word is
+  // held until the token leaves walk stage 8, because the walk goes on meanwhile.
   local function void host_read(kl_tb_walk walk);
     int unsigned saved_edge;
+    bit saved_uncorrectable;
+    kl_tb_word_ref_t saved_word;
+    int unsigned saved_bad_edge;
     walk.host_pending = 0;
     saved_edge = walk.next_edge;
+    saved_uncorrectable = walk.uncorrectable;
+    saved_word = walk.bad_word;
+    saved_bad_edge = walk.bad_edge;
+    walk.uncorrectable = 0;
     walk.next_edge = TB_EDGE_HOST;
     for (int unsigned way = 0; way < TB_HOST_WAYS; way++) begin
       read(walk, TB_HOST_WAY, way, kl_tb_host_hash::line(way, walk.vrf, walk.family, walk.key),
            64'h3);
     end
+    walk.host_uncorrectable = walk.uncorrectable;
+    walk.host_bad_word = walk.bad_word;
+    walk.uncorrectable = saved_uncorrectable;
+    walk.bad_word = saved_word;
+    walk.bad_edge = saved_bad_edge;
     walk.next_edge = saved_edge;
   endfunction
 
@@ -378,7 +392,11 @@ class kl_tb_walker;
   // the token leaves walk stage 8: host-route errors apply, and a child recirculates
   local function void pass_end_step(kl_tb_walk walk);
     walk.pass_ended = 1;
-    if (!walk.uncorrectable && walk.host_uncorrectable) walk.uncorrectable = 1;
+    if (!walk.uncorrectable && walk.host_uncorrectable) begin
+      walk.uncorrectable = 1;
+      walk.bad_word = walk.host_bad_word;
+      walk.bad_edge = TB_EDGE_HOST;
+    end
     if (!walk.uncorrectable && walk.child_valid && walk.family == FAMILY_IPV6
         && walk.level == NUM_WALK_STAGES + 1) begin
       walk.recirculated = 1;
