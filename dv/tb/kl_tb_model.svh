@@ -139,8 +139,8 @@ class kl_tb_model;
       checked++;
       ecc_punts++;
       bad_memory = kl_tb_memory_e'(walk.bad_word.memory);
-      kl_tb_coverage::hit($sformatf(
-                          "ecc.punt.%s%s", bad_memory.name(), walk.recirculated ? ".pass2" : ""));
+      if (walk.recirculated) kl_tb_coverage::hit($sformatf("ecc.punt.%s.pass2", bad_memory.name()));
+      else kl_tb_coverage::hit($sformatf("ecc.punt.%s", bad_memory.name()));
       return "";
     end
     if (got.ecc_error)

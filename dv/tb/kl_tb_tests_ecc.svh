@@ -169,15 +169,16 @@ class kl_tb_test_ecc_random_deep extends kl_tb_test_ipv6_deep;
     env.write_ok(REG_CONTROL, 0);
     deep_tables();
     env.lookup.generator.vrfs = '{DEEP_VRF, DIRECT_VRF};
+    env.lookup.generator.ipv6_percent = 50;
     clear_counts();
     punts = env.model.ecc_punts;
 
     // injections, repairs and new versions under full-rate lookups
     start_traffic('{DEEP_VRF, DIRECT_VRF}, 100, 100);
-    for (int unsigned round = 0; round < 600; round++) begin
+    for (int unsigned round = 0; round < 1500; round++) begin
       random_injection();
       note_doubles();
-      if (kl_tb_random::chance(25)) random_repair();
+      if (kl_tb_random::chance(25) || doubles.size() > 4) random_repair();
       if (kl_tb_random::chance(4)) deep_versions(1);
       env.wait_cycles(kl_tb_random::range(1, 40));
     end
@@ -185,6 +186,7 @@ class kl_tb_test_ecc_random_deep extends kl_tb_test_ipv6_deep;
     read_counts("under traffic", punts);
 
     // lookups alone over the errors that are left
+    while (doubles.size() > 2) random_repair();
     clear_counts();
     punts = env.model.ecc_punts;
     random_lookups('{DEEP_VRF, DIRECT_VRF}, 3000, 100, 100);
