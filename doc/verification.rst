@@ -546,14 +546,15 @@ written since the last reset (or since the start) fails the test.
    * - ``ecc_random_deep``
      - Tables from the testbench's compiler (a compact VRF with IPv4, IPv6 and recirculating IPv6
        routes in random formats, and a direct-root VRF), new versions of the deep table at random
-       under full-rate lookups of both families, and 600 random injections, single or double, in a
-       word that a lookup reads in either pass or in any line of every lookup memory (all eight
-       walk stages, leaf lines, the four direct roots, and in build B the four host-route ways),
-       with a random double-bit word written clean again one time in four. The scrubber stays off,
-       because a backdoor write of a new version between a scrubber read and its write-back would
-       be undone. Every response is checked by the timed walk, the counters must be at least the
-       walks' reads, and ``ECC_LAST`` must name an injected line. Then 3,000 lookups alone over the
-       errors left, with the same checks. A punt must be seen from every lookup memory the tables
+       under full-rate lookups, half of them IPv6, and 1,500 random injections, single or double,
+       in a word that a lookup reads in either pass or in any line of every lookup memory (all
+       eight walk stages, leaf lines, the four direct roots, and in build B the four host-route
+       ways). A random double-bit word is written clean again one time in four and whenever more
+       than four are left. The scrubber stays off, because a backdoor write of a new version
+       between a scrubber read and its write-back would be undone. Every response is checked by
+       the timed walk, the counters must be at least the walks' reads, and ``ECC_LAST`` must name
+       an injected line. Then 3,000 lookups alone over the errors left, at most two of them
+       double-bit, with the same checks. A punt must be seen from every lookup memory the tables
        reach, from a second-pass run line, and in build B from a host-route way. Run on builds A
        and B.
    * - ``ecc_replace_line``
