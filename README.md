@@ -55,7 +55,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent is marked `equivalent` and has its `.eqy` file, or its `.sby` file and the script that runs it, in `dv/mutants/`, and the target runs that proof again and fails if it does not pass |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
 | `make capacity` | Node-memory lines, root lines and shadow records that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take, against the full-size defaults of `kl_lpm` (about 20 seconds) |
-| `make model` | The Murphi models of the publication protocol (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
+| `make model` | The Murphi models of the publication protocol and of per-node ordering (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
 | `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and the OpenROAD
@@ -320,9 +320,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   completions use the dispatcher's ordinary completion path. The build B top-level tests of random
   host routes, a table filled past its slots, delete and re-add in one grace period, both families
   in one VRF, a generation wrap and host routes inside and outside transactions of two VRFs pass.
-- Murphi models of the publication and reclamation protocol: every design configuration passes
-  when run to its end (`make model`; see the known issues for its run time), and
-  `make model-variants` shows each removed rule failing.
+- Murphi models of the publication and reclamation protocol and of per-node ordering of route
+  changes: every design configuration passes when run to its end (`make model`; see the known
+  issues for its run time), and `make model-variants` shows each removed rule failing except the
+  two tag-compare variants named in the known issues.
 
 ## Measured results
 
@@ -335,6 +336,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 977 (948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | not measured: the tests did not finish (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.35 (at most one change context busy); 2.40 under sixteen /16s; 0.50 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
@@ -348,6 +351,17 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 
 ## Known issues
 
+- Route changes are still ordered per /16 in the RTL. The specification orders them per node,
+  with a waiting set of 16 entries, per-VRF fences for begin and commit, ancestor locks taken
+  deepest-first and an edit answered when accepted and when published (see the dispatch section of
+  the microarchitecture), and the node-lock model (`make model`) checks that design, but
+  `kl_cmd_dispatch` and the change contexts are not rebuilt for it. A change whose /16 is held
+  still stops every later command at the head. The review of the per-node design (rows 46 to 50
+  of the design review) found three faults that must be fixed before it is built: a reservation
+  that waits while its change holds its first lock can deadlock against the holder of a lower lock,
+  a change that fails without an edit can complete before an earlier change of its node, and a
+  failed add frees a /8 sub-record that is still linked. The rows of the review of the pool and
+  512-run roots (31 to 45) are open as well.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A change told to wait used to retry among all reserving contexts, later changes that fitted took
@@ -441,6 +455,13 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `messages_transactions` run explores 1,880,251 states and finished in 300 seconds (`make model`, on
   a machine shared with simulator builds), at the five-minute limit set for each run. It has not been
   timed on a free machine or cut down, so a slower machine fails it on time.
+- `make model-variants` fails on two variants of the message model. `messages_tag_compare` reports
+  no error after 1,031,034 states (232 s on one thread), where the liveness violation
+  `every command completes` is expected, and `messages_tag_compare_stopping` did not finish within
+  the 300-second limit. Neither has been examined further: the message model was last changed by the
+  rule that lets a waiting reservation close the epoch, which may hide the counterexample, and the
+  machine was shared with other runs. The other 19 variants, the nine node-lock variants included,
+  report their expected checks.
 - `cmd_flip_every_slot` fails: no two flips come one write slot apart (796 flips for 800 changes,
   none 16 cycles after the previous). The publisher now folds queued edits of one table into one
   flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
@@ -462,6 +483,45 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   commit is the one publisher job that keeps the sequencer until its flip and the rewrite of both
   pending descriptors, instead of handing its flip to a waiter, so commits of different VRFs
   cannot flip in consecutive write slots as the review of the plan asks.
+- The testbench's command model orders route changes by the cluster that the prefix length ends
+  in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
+  which the specification orders with the changes of the child below it. It therefore accepts such
+  a change and a change inside that child completing in either order (`node_header_pair` checks
+  only the final lookups). The key table grows by one entry per cluster named and is never pruned.
+- `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
+  1 twelve /32 adds in different /24s of 10.1/16 pushed with four /24 modifies took 35,866 cycles,
+  1.35 changes in flight at once against a single change's 3,021 cycles, with at most one change
+  context busy. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran 0.50 at once
+  with one context busy, while sixteen /32 adds under sixteen /16s ran 2.40 at once with all eight
+  contexts busy. The dispatcher locks a change's whole /16 instead of the clusters on its path.
+- `root_512_runs` fails: the compact root refuses a change past 256 runs. On seed 1 the 255th
+  adjacent /16 add (257 runs) completes with `CAPACITY` where the model, set to 512 runs, expects
+  `OK`.
+- `direct_txn_overlay_limit` fails: inside a transaction on an empty direct-root VRF the 45th
+  spaced /16 add (an overlay of 91 runs) and every later change of the transaction, the modify of
+  an existing route included, complete with `CAPACITY`, where up to 512 runs must be accepted.
+  The commit then succeeds with the first 44 adds. Why the limit falls at 89 runs was not probed.
+- `pool_quarters_then_lines` fails: stage 2 refuses the 449th single-route cluster with
+  `CAPACITY` (seed 1, edge 786,438) while its other classes hold free run lines, because quarter
+  nodes still have a fixed class of 448 at the testbench's sizes. The test's later steps (three
+  quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
+  up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
+  test runner's 30 minutes on a loaded machine.
+- `cmd_burst_loaded`, `ipv6_cmd_burst_mix`, `cmd_burst_mixed` and `cmd_burst_one16` have not
+  finished. Seed 1 of each reached the test runner's 30-minute limit with 2,000 changes, and again
+  with 300 changes (`+BURST_CHANGES=300`, and `+LOAD_ROUTES=600` for the loaded table) after 25
+  minutes, on a machine whose load average was 30 to 38 on 8 cores. The 300-change runs had built
+  their tables (edge 65,860 to 66,947) and started the burst, and `cmd_burst_loaded` had not
+  finished loading. No burst figure is therefore measured, and whether 2,000 changes fit in 30
+  minutes on an idle machine is not known. `cmd_burst_loaded` loads 2,000 routes in the reference
+  paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
+- The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design
+  that still locks whole /16s, so they show the command order kept, not the per-cluster cases of
+  the review. The record-number check of `node_two_creators` was added after that run and has
+  not been run (the run showed one record number per new cluster). `node_txn_fence` slows its first change by raising the host-memory model's read
+  latency to 4,000 to 5,000 cycles for every read issued while that change starts, because the
+  model has no per-request latency.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
   the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
   VRF wait behind it. A direct entry that the drain reads uncorrectable is rebuilt from the records
@@ -484,7 +544,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
   reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
   the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
-  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged.
+  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged. The specification
+  now shares each stage's run lines among every node size and allows compact roots of 512 runs, but
+  the RTL still has the fixed classes, 256-run roots and the sizes above, and `make capacity` still
+  counts the fixed classes. The pool allocator and the 512-run roots are not built yet.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
