@@ -505,8 +505,10 @@ used an uncorrectable word. ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` count th
 update side and of the scrubber as well, and a lookup may read words of a line that it does not use
 (the other quarters of a quarter or half node, the other members of an ECMP line, a leaf line
 beside every run read), or read a line at an address the walk does not know (a run line under a
-fence entry that matched nothing), which the specification leaves open. The checks are therefore
-as follows.
+fence entry that matched nothing), which the specification leaves open. In build B the
+specification also leaves open whether the host-route ways are read for a token in its second
+pass, which the unit leaves alone, and the walks count the ways for first passes only. The checks
+are therefore as follows.
 
 .. list-table::
    :header-rows: 1
@@ -558,8 +560,8 @@ written since the last reset (or since the start) fails the test.
        the timed walk, the counters must be at least the walks' reads, and ``ECC_LAST`` must name
        an injected line. Then 3,000 lookups alone over the errors left, at most two of them
        double-bit, with the same checks. A punt must be seen from every lookup memory the tables
-       reach, from a second-pass run line, and in build B from a host-route way. Run on builds A
-       and B.
+       reach, from a second-pass run line, and in build B from a host-route way. Listed for seeds
+       1 and 2 on build A and seed 1 on build B, and passes on each.
    * - ``ecc_replace_line``
      - A double-bit error in the stage-1 node of a /16 with six /24 routes: lookups through it punt.
        A seventh /24 in the cluster replaces the node. After its completion the walk is clean and no

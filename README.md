@@ -450,7 +450,21 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   host-route ways while host routes change, and the specification does not say what a host-route
   change does when it reads an uncorrectable slot word. The random injection skips a word that
   already holds an error, because three flipped bits can decode as a single-bit error, which
-  SECDED cannot detect.
+  SECDED cannot detect. With lookups alone over the errors left, `ECC_UNCORRECTABLE` read 247
+  against the walks' 247 uncorrectable reads on build A seed 1, 13 against 6 on seed 2, and 348
+  against 120 on build B seed 1. The extra reads were not traced to a memory. With the timed walk,
+  each test on its listed seeds, `ecc_random_deep` passes on seeds 1 and 2 of build A and seed 1
+  of build B, where 121 injections went into the host-route ways and 170 lookups punted on a way's
+  word. On build A `ipv4_smoke`, `ipv4_full_rate` (seeds 1 and 2), `ipv4_backpressure`,
+  `ipv4_formats`, `ipv6_single_pass`, `ipv6_recirculation` (seeds 1 and 2), `ipv6_backpressure`,
+  `ipv6_admission`, `ecc_punt`, `ecc_random` (seeds 1 to 3), `ecc_replace_line`,
+  `ecc_ancestor_copy`, `ecc_ecmp_replace`, `ecc_descriptor_rewrite`, `ecc_command_fifo`,
+  `ecc_drain` (seeds 1 and 2), `ipv6_cmd_ecc_second_pass`, `cmd_host_error`, `reset_mid_traffic`,
+  `reset_churn`, `scrub_slots`, `scrub_pass_churn` and `scrub_correct` pass, and on build B
+  `ipv4_smoke`, `ipv4_full_rate`, `ecc_punt` and `ipv6_recirculation` pass. `scrub_correct` first
+  reached the test runner's 30-minute limit at a load average of 15 to 17 on 8 cores, and passed
+  in 990 seconds when run again at a lower load. The other tests of both lists were not run with
+  the timed walk.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and finished in 300 seconds (`make model`, on
   a machine shared with simulator builds), at the five-minute limit set for each run. It has not been
