@@ -560,8 +560,8 @@ written since the last reset (or since the start) fails the test.
        the timed walk, the counters must be at least the walks' reads, and ``ECC_LAST`` must name
        an injected line. Then 3,000 lookups alone over the errors left, at most two of them
        double-bit, with the same checks. A punt must be seen from every lookup memory the tables
-       reach, from a second-pass run line, and in build B from a host-route way. Listed for seeds
-       1 and 2 on build A and seed 1 on build B, and passes on each.
+       reach, from a second-pass run line, and in build B from a host-route way. Passes on seeds 1
+       and 2 on build A and seed 1 on build B. Seed 2 on build B fails (README, known issues).
    * - ``ecc_replace_line``
      - A double-bit error in the stage-1 node of a /16 with six /24 routes: lookups through it punt.
        A seventh /24 in the cluster replaces the node. After its completion the walk is clean and no
