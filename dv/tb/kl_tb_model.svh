@@ -29,6 +29,8 @@ class kl_tb_model;
   int unsigned reads_uncorrectable;
   int unsigned reads_corrected;
   int unsigned reads_unused_error;
+  int unsigned host_reads_corrected;
+  int unsigned host_lookups_corrected;
   kl_tb_word_ref_t last_bad_line;
   longint last_bad_at;
   bit last_bad_valid;
@@ -121,6 +123,8 @@ class kl_tb_model;
     reads_uncorrectable += walk.reads_uncorrectable;
     reads_corrected += walk.reads_corrected;
     reads_unused_error += walk.reads_unused_error;
+    host_reads_corrected += walk.host_reads_corrected;
+    host_lookups_corrected += walk.host_lookup_corrected;
     if (walk.last_bad_valid && (!last_bad_valid
                                 || request.admitted + walk.last_bad_edge > last_bad_at)) begin
       last_bad_line = walk.last_bad_line;
@@ -160,6 +164,8 @@ class kl_tb_model;
     reads_uncorrectable = 0;
     reads_corrected = 0;
     reads_unused_error = 0;
+    host_reads_corrected = 0;
+    host_lookups_corrected = 0;
     last_bad_valid = 0;
   endfunction
 

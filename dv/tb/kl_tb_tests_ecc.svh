@@ -115,6 +115,12 @@ class kl_tb_test_ecc_random_deep extends kl_tb_test_ipv6_deep;
                        uncorrectable,
                        last
                        ));
+    kl_tb_report::note($sformatf(
+                       "%s: host-way reads with a corrected word %0d, in %0d lookups",
+                       phase,
+                       env.model.host_reads_corrected,
+                       env.model.host_lookups_corrected
+                       ));
     if (corrected < env.model.reads_corrected)
       kl_tb_report::fail($sformatf(
                          "%s: ECC_CORRECTED %0d below the %0d lookup reads that used a corrected word",

@@ -66,6 +66,8 @@ class kl_tb_walk;
   int unsigned reads_uncorrectable;
   int unsigned reads_corrected;
   int unsigned reads_unused_error;
+  int unsigned host_reads_corrected;
+  int unsigned host_lookup_corrected;
   kl_tb_word_ref_t last_bad_line;
   int unsigned last_bad_edge;
   bit last_bad_valid;
@@ -181,6 +183,7 @@ class kl_tb_walker;
       walk.last_bad_valid = 1;
     end
     if (corrected) walk.reads_corrected++;
+    if (corrected && memory == TB_HOST_WAY) walk.host_reads_corrected++;
     if (unused_error && !bad && !corrected) walk.reads_unused_error++;
   endfunction
 
@@ -205,28 +208,23 @@ class kl_tb_walker;
   endfunction
 
   // The eight slot words of the four candidate lines, one read per way. An uncorrectable word is
-  // held until the token leaves walk stage 8, because the walk goes on meanwhile.
+  // held until the token leaves walk stage 8, because the walk goes on meanwhile. A walk that has
+  // already met an uncorrectable word reads no way, because the specification leaves open whether
+  // the unit reads them for a token that it leaves alone.
   local function void host_read(kl_tb_walk walk);
     int unsigned saved_edge;
-    bit saved_uncorrectable;
-    kl_tb_word_ref_t saved_word;
-    int unsigned saved_bad_edge;
     walk.host_pending = 0;
+    if (walk.uncorrectable) return;
     saved_edge = walk.next_edge;
-    saved_uncorrectable = walk.uncorrectable;
-    saved_word = walk.bad_word;
-    saved_bad_edge = walk.bad_edge;
-    walk.uncorrectable = 0;
     walk.next_edge = TB_EDGE_HOST;
     for (int unsigned way = 0; way < TB_HOST_WAYS; way++) begin
       read(walk, TB_HOST_WAY, way, kl_tb_host_hash::line(way, walk.vrf, walk.family, walk.key),
            64'h3);
     end
+    if (walk.host_reads_corrected > 0) walk.host_lookup_corrected = 1;
     walk.host_uncorrectable = walk.uncorrectable;
     walk.host_bad_word = walk.bad_word;
-    walk.uncorrectable = saved_uncorrectable;
-    walk.bad_word = saved_word;
-    walk.bad_edge = saved_bad_edge;
+    walk.uncorrectable = 0;
     walk.next_edge = saved_edge;
   endfunction
 
