@@ -97,26 +97,27 @@ has (the same edge for a backdoor write). A lookup may use the values after any 
 from those certain at its admission to those open at its response. The group line is read before
 the next hop, so a later next-hop value may be combined with an earlier group.
 
-An injected uncorrectable error changes the expected response only for the lookups that use the
-word when they read it. Every admitted lookup gets its own walk, which the lookup agent advances at
-the falling clock edge before each sampling edge of the pipeline table in the microarchitecture,
-so the walk reads each memory's contents exactly as the sampling edge takes them. The walk uses
-the descriptor (edge n + 1, with the bank select of that cycle), the direct entry of a direct-root
-VRF and the root fence line (n + 3), the root run line (n + 5), the fence and run lines of walk
-stage k (n + 3 + 4k and n + 5 + 4k, the leaf word of a child with leaf at the run edge), all eight
-boundary words and the chosen member word of an ECMP group (n + 39) and the next-hop word
-(n + 41). A recirculated lookup reads stages 1 to 6 and its ECMP and next-hop words 48 edges
-later. In build B every first pass also reads the eight slot words of its four candidate
-host-route lines at n + 36, from the hash masks of the microarchitecture, and an uncorrectable one
-among them is applied to the token leaving walk stage 8. Of a node the walk uses the quarters of
-its format (all four for a fence line or its run line). A used word that is uncorrectable at its
-edge ends the walk as the token's ECC flag does, so the lookup must answer exactly the punt with
-the ECC-error flag, and does not recirculate. A lookup whose walk used no uncorrectable word must
-not carry the flag. A single-bit error only counts as a corrected read. In tables the testbench
-built, the word states come from the injections it logged, and a backdoor write of a word clears
-its error. In live mode (below) they come from decoding the RAM models' arrays at the edge, so a
-scrubber write-back or an update that rewrote the word before that edge is seen. Recirculation of
-a lookup in the testbench's own tables is also decided by the walk, at the end of its first pass.
+An injected uncorrectable error changes the expected response only for the lookups that use the word
+when they read it. Every admitted lookup gets its own walk, which the lookup agent advances at the
+falling clock edge before each sampling edge of the pipeline table in the microarchitecture, so the
+walk reads each memory's contents exactly as the sampling edge takes them. The walk uses the
+descriptor (edge n + 1, with the bank select of that cycle), the direct entry of a direct-root VRF
+and the root fence line (n + 3), the root run line (n + 5), the fence and run lines of walk stage k
+(n + 3 + 4k and n + 5 + 4k, the leaf word of a child with leaf at the run edge), all eight boundary
+words and the chosen member word of an ECMP group (n + 39) and the next-hop word (n + 41). A
+recirculated lookup reads stages 1 to 6 and its ECMP and next-hop words 48 edges later. In build B
+every first pass also reads the eight slot words of its four candidate host-route lines at n + 36,
+from the hash masks of the microarchitecture, unless it has already met an uncorrectable word, and
+an uncorrectable one among them is applied to the token leaving walk stage 8. Of a node the walk
+uses the quarters of its format (all four for a fence line or its run line). A used word that is
+uncorrectable at its edge ends the walk as the token's ECC flag does, so the lookup must answer
+exactly the punt with the ECC-error flag, and does not recirculate. A lookup whose walk used no
+uncorrectable word must not carry the flag. A single-bit error only counts as a corrected read. In
+tables the testbench built, the word states come from the injections it logged, and a backdoor write
+of a word clears its error. In live mode (below) they come from decoding the RAM models' arrays at
+the edge, so a scrubber write-back or an update that rewrote the word before that edge is seen.
+Recirculation of a lookup in the testbench's own tables is also decided by the walk, at the end of
+its first pass.
 
 Commands
 ~~~~~~~~
@@ -506,9 +507,9 @@ update side and of the scrubber as well, and a lookup may read words of a line t
 (the other quarters of a quarter or half node, the other members of an ECMP line, a leaf line
 beside every run read), or read a line at an address the walk does not know (a run line under a
 fence entry that matched nothing), which the specification leaves open. In build B the
-specification also leaves open whether the host-route ways are read for a token in its second
-pass, which the unit leaves alone, and the walks count the ways for first passes only. The checks
-are therefore as follows.
+specification also leaves open whether the host-route ways are read for a token that the unit
+leaves alone (one in its second pass or with the ECC-error flag set), and the walks count the ways
+only for first passes that have met no uncorrectable word. The checks are therefore as follows.
 
 .. list-table::
    :header-rows: 1

@@ -451,28 +451,31 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   change does when it reads an uncorrectable slot word. The random injection skips a word that
   already holds an error, because three flipped bits can decode as a single-bit error, which
   SECDED cannot detect. With lookups alone over the errors left, `ECC_UNCORRECTABLE` read 247
-  against the walks' 247 uncorrectable reads on build A seed 1, 13 against 6 on seed 2, and 348
-  against 120 on build B seed 1. The extra reads were not traced to a memory. With the timed walk,
-  each test on its listed seeds, `ecc_random_deep` passes on seeds 1 and 2 of build A and seed 1
-  of build B, where 121 injections went into the host-route ways and 170 lookups punted on a way's
-  word, and fails on seed 2 of build B (next entry). On build A `ipv4_smoke`, `ipv4_full_rate`
-  (seeds 1 and 2), `ipv4_backpressure`, `ipv4_formats`, `ipv6_single_pass`, `ipv6_recirculation`
-  (seeds 1 and 2), `ipv6_backpressure`, `ipv6_admission`, `ecc_punt`, `ecc_random` (seeds 1 to 3),
-  `ecc_replace_line`, `ecc_ancestor_copy`, `ecc_ecmp_replace`, `ecc_descriptor_rewrite`,
-  `ecc_command_fifo`, `ecc_drain` (seeds 1 and 2), `ipv6_cmd_ecc_second_pass`, `cmd_host_error`,
-  `reset_mid_traffic`, `reset_churn`, `scrub_slots`, `scrub_pass_churn` and `scrub_correct` pass,
-  and on build B `ipv4_smoke`, `ipv4_full_rate`, `ecc_punt` and `ipv6_recirculation` pass.
-  `scrub_correct` first reached the test runner's 30-minute limit at a load average of 15 to 17 on
-  8 cores, and passed in 990 seconds when run again at a lower load. The other tests of both lists
-  were not run with the timed walk.
-- `ecc_random_deep` seed 2 fails on build B and is listed there as known. At cycle 97,674, after
-  the 1,500 injections under full-rate lookups, `ECC_CORRECTED` reads 54,112, below the 54,718
-  lookup reads whose walks used a corrected word (834 more met errors only in words they do not
-  use). Seed 1 of build B passes with 52,826 against 52,586, and on build A the counter is at
-  least the walks' used and unused reads together on both seeds, so the reads lost are taken to be
-  build B's. The interface specification counts every read of every internal RAM and numbers the
-  four host-route ways as memories 47 to 50, so the walks count a read of each way, and a counter
-  below that count is a design fault. Which memory's reads are lost was not shown by a probe.
+  against the walks' 247 uncorrectable reads on build A seed 1, 13 against 6 on seed 2, and 98
+  against 84 on build B seed 1. The extra reads were not traced to a memory. Build B's walks at
+  first read the host-route ways after an uncorrectable word as well, and on seed 2
+  `ECC_CORRECTED` then ended at 54,112 against 54,718 walk reads. They no longer count those reads
+  (see the reference model in the verification document), and the counter then lies between the
+  walks' used reads and their used and unused reads together, as it does on build A. With the
+  timed walk, each test on its listed seeds, `ecc_random_deep` passes on seeds 1 and 2 of build A
+  and seed 1 of build B, where 112 injections went into the host-route ways and 308 lookups punted
+  on a way's word, and fails on seed 2 of build B (next entry). On build A `ipv4_smoke`,
+  `ipv4_full_rate` (seeds 1 and 2), `ipv4_backpressure`, `ipv4_formats`, `ipv6_single_pass`,
+  `ipv6_recirculation` (seeds 1 and 2), `ipv6_backpressure`, `ipv6_admission`, `ecc_punt`,
+  `ecc_random` (seeds 1 to 3), `ecc_replace_line`, `ecc_ancestor_copy`, `ecc_ecmp_replace`,
+  `ecc_descriptor_rewrite`, `ecc_command_fifo`, `ecc_drain` (seeds 1 and 2),
+  `ipv6_cmd_ecc_second_pass`, `cmd_host_error`, `reset_mid_traffic`, `reset_churn`, `scrub_slots`,
+  `scrub_pass_churn` and `scrub_correct` pass, and on build B `ecc_punt` and `ipv6_recirculation`
+  pass, and `ipv4_smoke` and `ipv4_full_rate` passed before the change to the ways' reads, which
+  touches only walks that met an uncorrectable word. `scrub_correct` first reached the test
+  runner's 30-minute limit at a load average of 15 to 17 on 8 cores, and passed in 990 seconds
+  when run again at a lower load. The other tests of both lists were not run with the timed walk.
+- `ecc_random_deep` seed 2 fails on build B and is listed there as known. Every response and
+  counter check passes, but the cover point `ecc.random.punt` is not reached at cycle 101,035:
+  none of the 3,000 lookups alone punts, because none of the double-bit words left after the
+  repairs (at most two) lies on their walks (0 uncorrectable reads, `ECC_UNCORRECTABLE` 0). The
+  test does not place a double-bit word where the lookups alone must read it, which is a weakness
+  of the test.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and finished in 300 seconds (`make model`, on
   a machine shared with simulator builds), at the five-minute limit set for each run. It has not been
