@@ -465,11 +465,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `ecc_random` (seeds 1 to 3), `ecc_replace_line`, `ecc_ancestor_copy`, `ecc_ecmp_replace`,
   `ecc_descriptor_rewrite`, `ecc_command_fifo`, `ecc_drain` (seeds 1 and 2),
   `ipv6_cmd_ecc_second_pass`, `cmd_host_error`, `reset_mid_traffic`, `reset_churn`, `scrub_slots`,
-  `scrub_pass_churn` and `scrub_correct` pass, and on build B `ecc_punt` and `ipv6_recirculation`
-  pass, and `ipv4_smoke` and `ipv4_full_rate` passed before the change to the ways' reads, which
-  touches only walks that met an uncorrectable word. `scrub_correct` first reached the test
-  runner's 30-minute limit at a load average of 15 to 17 on 8 cores, and passed in 990 seconds
-  when run again at a lower load. The other tests of both lists were not run with the timed walk.
+  `scrub_pass_churn` and `scrub_correct` pass, and on build B `ipv4_smoke`, `ipv4_full_rate`,
+  `ecc_punt` and `ipv6_recirculation` pass. `scrub_correct` first reached the test runner's
+  30-minute limit at a load average of 15 to 17 on 8 cores, and passed in 990 seconds when run
+  again at a lower load. The other tests of both lists were not run with the timed walk.
 - `ecc_random_deep` seed 2 fails on build B and is listed there as known. Every response and
   counter check passes, but the cover point `ecc.random.punt` is not reached at cycle 101,035:
   none of the 3,000 lookups alone punts, because none of the double-bit words left after the
