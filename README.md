@@ -337,8 +337,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.35 (at most one change context busy); 2.40 under sixteen /16s; 0.50 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
-| Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,654 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
-| Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,642 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
+| Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
+| Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,607 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
@@ -452,12 +452,43 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   agent's beat-state RAM, at edge 552,302 for 199.175.246.224 with the change contexts' error paths
   and the earlier record agent). The test's changes, injections and lookups follow the design's
   timing, so a change in any unit's timing runs another sequence, and neither unit is shown to be
-  the cause. Whether the design or the scoreboard's ECC window (below) is wrong has not been found.
-- The top-level scoreboard accepts either a correct answer or an ECC punt for a lookup whose walk at
-  admission and at response disagree on whether it meets an uncorrectable word, because it does not
-  use the read offsets of the pipeline. A design that ignored an error injected just before its
-  read would not be caught inside that window. The random injection skips a word that already holds
-  an error, because three flipped bits can decode as a single-bit error, which SECDED cannot detect.
+  the cause. It was seen with the scoreboard's earlier ECC window, before the timed walk.
+- The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
+  edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
+  words a lookup uses. The ECC counters are checked exactly only with lookups alone and errors in
+  used words. Under traffic they are checked as lower bounds, because update-side and scrubber
+  reads count too and the specification leaves open whether a lookup's read of a line counts
+  errors in words it does not use, or in a run line under a fence entry that matched nothing.
+  `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
+  invisible to the rule that drops a stale scrubber write-back. No test injects errors into the
+  host-route ways while host routes change, and the specification does not say what a host-route
+  change does when it reads an uncorrectable slot word. The random injection skips a word that
+  already holds an error, because three flipped bits can decode as a single-bit error, which
+  SECDED cannot detect. With lookups alone over the errors left, `ECC_UNCORRECTABLE` read 247
+  against the walks' 247 uncorrectable reads on build A seed 1, 13 against 6 on seed 2, and 98
+  against 84 on build B seed 1. The extra reads were not traced to a memory. Build B's walks at
+  first read the host-route ways after an uncorrectable word as well, and on seed 2
+  `ECC_CORRECTED` then ended at 54,112 against 54,718 walk reads. They no longer count those reads
+  (see the reference model in the verification document), and the counter then lies between the
+  walks' used reads and their used and unused reads together, as it does on build A. With the
+  timed walk, each test on its listed seeds, `ecc_random_deep` passes on seeds 1 and 2 of build A
+  and seed 1 of build B, where 112 injections went into the host-route ways and 308 lookups punted
+  on a way's word, and fails on seed 2 of build B (next entry). On build A `ipv4_smoke`,
+  `ipv4_full_rate` (seeds 1 and 2), `ipv4_backpressure`, `ipv4_formats`, `ipv6_single_pass`,
+  `ipv6_recirculation` (seeds 1 and 2), `ipv6_backpressure`, `ipv6_admission`, `ecc_punt`,
+  `ecc_random` (seeds 1 to 3), `ecc_replace_line`, `ecc_ancestor_copy`, `ecc_ecmp_replace`,
+  `ecc_descriptor_rewrite`, `ecc_command_fifo`, `ecc_drain` (seeds 1 and 2),
+  `ipv6_cmd_ecc_second_pass`, `cmd_host_error`, `reset_mid_traffic`, `reset_churn`, `scrub_slots`,
+  `scrub_pass_churn` and `scrub_correct` pass, and on build B `ipv4_smoke`, `ipv4_full_rate`,
+  `ecc_punt` and `ipv6_recirculation` pass. `scrub_correct` first reached the test runner's
+  30-minute limit at a load average of 15 to 17 on 8 cores, and passed in 990 seconds when run
+  again at a lower load. The other tests of both lists were not run with the timed walk.
+- `ecc_random_deep` seed 2 fails on build B and is listed there as known. Every response and
+  counter check passes, but the cover point `ecc.random.punt` is not reached at cycle 101,035:
+  none of the 3,000 lookups alone punts, because none of the double-bit words left after the
+  repairs (at most two) lies on their walks (0 uncorrectable reads, `ECC_UNCORRECTABLE` 0). The
+  test does not place a double-bit word where the lookups alone must read it, which is a weakness
+  of the test.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and once took 300 seconds (`make model`, on
   a machine shared with simulator builds), the five-minute limit set for each run. The last
