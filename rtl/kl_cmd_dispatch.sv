@@ -67,38 +67,21 @@ module kl_cmd_dispatch
     output logic [CONTEXTS-1:0] o_context_held
 );
 
-  localparam int unsigned CPL_DEPTH = 4;
-  localparam int unsigned CPL_INDEX_W = 2;
-  localparam int unsigned CPL_COUNT_W = 3;
+  localparam int unsigned CPL_DEPTH = 8;
+  localparam int unsigned CPL_INDEX_W = 3;
+  localparam int unsigned CPL_COUNT_W = 4;
   localparam logic [CPL_COUNT_W-1:0] CPL_FULL = CPL_COUNT_W'(CPL_DEPTH);
-  localparam int unsigned IPV4_MAX_LENGTH = 32;
-  localparam int unsigned IPV6_MAX_LENGTH = 128;
   localparam int unsigned SPILL_W = 17;
 
-  typedef struct packed {
-    logic [VRF_W-1:0] vrf;
-    logic family;
-    logic root;
-    logic [ROOT_BITS-1:0] prefix;
-  } lock_key_t;
-
-  typedef enum logic [1:0] {
-    KIND_ROUTE   = 2'd0,
-    KIND_CONTROL = 2'd1,
-    KIND_RESULT  = 2'd2,
-    KIND_FAULT   = 2'd3
-  } command_kind_e;
-
-  typedef enum logic [3:0] {
-    HEAD_EMPTY        = 4'd0,
-    HEAD_DECIDE       = 4'd1,
-    HEAD_CHANGE       = 4'd2,
-    HEAD_CONTROL      = 4'd3,
-    HEAD_CONTROL_WAIT = 4'd4,
-    HEAD_RESULT       = 4'd5,
-    HEAD_RESULT_WAIT  = 4'd6,
-    HEAD_HOST         = 4'd7,
-    HEAD_HOST_WAIT    = 4'd8
+  typedef enum logic [2:0] {
+    HEAD_EMPTY        = 3'd0,
+    HEAD_DECIDE       = 3'd1,
+    HEAD_CONTROL      = 3'd2,
+    HEAD_CONTROL_WAIT = 3'd3,
+    HEAD_RESULT       = 3'd4,
+    HEAD_RESULT_WAIT  = 3'd5,
+    HEAD_HOST         = 3'd6,
+    HEAD_HOST_WAIT    = 3'd7
   } head_state_e;
 
   // command fields kept at the head, the reserved ones checked on entry
@@ -114,33 +97,6 @@ module kl_cmd_dispatch
     opcode_e opcode;
   } head_command_t;
 
-  // field checks of the interface specification
-  function automatic logic route_fault(opcode_e opcode, logic family, logic [LENGTH_W-1:0] length,
-                                       logic [ADDR_W-1:0] address, result_t result);
-    logic [ADDR_W-1:0] prefix_mask;
-    logic [LENGTH_W:0] max_length;
-    logic fault;
-    max_length = family ? (LENGTH_W + 1)'(IPV6_MAX_LENGTH) : (LENGTH_W + 1)'(IPV4_MAX_LENGTH);
-    prefix_mask = ~({ADDR_W{1'b1}} >> length);
-    fault = ({1'b0, length} > max_length) || ((address & ~prefix_mask) != '0);
-    if ((opcode != OP_ROUTE_DELETE) && result.ecmp &&
-        (result.index >= NEXT_HOP_W'(NUM_ECMP_GROUPS))) begin
-      fault = 1'b1;
-    end
-    return fault;
-  endfunction
-
-  function automatic lock_key_t lock_key(logic [VRF_W-1:0] vrf, logic family,
-                                         logic [LENGTH_W-1:0] length, logic [ROOT_BITS-1:0] prefix);
-    lock_key_t key;
-    // root-level changes of both families share one key, so they stay in command order per vrf
-    key.vrf = vrf;
-    key.root = (length <= LENGTH_W'(ROOT_BITS));
-    key.family = key.root ? 1'b0 : family;
-    key.prefix = key.root ? '0 : prefix;
-    return key;
-  endfunction
-
   // head command
   head_state_e head_state_r;
   head_state_e head_state_nxt;
@@ -148,9 +104,11 @@ module kl_cmd_dispatch
   command_kind_e head_kind_r;
   status_e head_fault_status_r;
   lock_key_t head_key_r;
+  logic [SEQUENCE_W-1:0] head_sequence_r;
+  logic [SEQUENCE_W-1:0] sequence_r;
+  waiting_command_t head_waiting;
   logic load;
   logic retire;
-  logic entry_fault;
   command_kind_e entry_kind;
   logic entry_host;
 
@@ -161,22 +119,57 @@ module kl_cmd_dispatch
   logic [NUM_VRF-1:0] open_nxt;
   logic head_enabled;
   logic head_open;
-  logic order_fault;
 
-  // change contexts
-  logic [CONTEXTS-1:0] held_r;
-  logic [CONTEXTS-1:0] held_nxt;
-  lock_key_t context_key_r[CONTEXTS];
+  // waiting set
+  logic head_behind;
+  logic head_insert;
+  logic waiting_full;
+  logic waiting_empty;
+  logic candidate_valid;
+  waiting_command_t candidate;
+  logic candidate_remove;
+  logic candidate_run;
+  logic candidate_block;
+  logic candidate_open;
+  logic candidate_order_fault;
+  logic candidate_vrf_busy;
+  logic unblock;
+  logic running_valid;
+  logic [15:0] running_tag;
+  opcode_e running_opcode;
+  logic [VRF_W-1:0] running_vrf;
+  logic wait_push;
+  completion_t wait_cpl;
+
+  // fences
+  logic fence_send_r;
+  logic fence_done;
+  completion_t fence_cpl;
+
+  // change contexts and their locks
+  logic [CONTEXTS-1:0] held;
+  logic head_lock_held;
+  logic wait_lock_held;
+  logic [CONTEXTS-1:0] lock_release;
+  logic [VRF_W-1:0] context_vrf_r[CONTEXTS];
   logic [15:0] context_tag_r[CONTEXTS];
   opcode_e context_opcode_r[CONTEXTS];
-  logic [CONTEXTS-1:0] key_match;
-  logic key_held;
   logic [CONTEXTS-1:0] context_free;
+  logic [CONTEXTS-1:0] context_active;
+  logic [CONTEXTS-1:0] context_busy_r;
   logic [CONTEXT_W-1:0] free_index;
-  logic change_issue;
+  logic any_free;
+  logic issue_free;
+  logic head_issue;
+  logic wait_issue;
+  logic issue_take;
+  waiting_command_t issue_source;
+  logic unused_fence;
+  logic issue_staged;
+  logic issue_valid_r;
+  logic [CONTEXT_W-1:0] issue_context_r;
+  change_t issue_change_r;
   logic done_take;
-  logic [CONTEXT_W-1:0] change_context_r;
-  logic change_staged_r;
 
   // host routes: the head's route still aimed at the table, and routes the trie took instead
   logic head_host_r;
@@ -189,6 +182,7 @@ module kl_cmd_dispatch
   // barriers
   logic changes_quiet;
   logic all_quiet;
+  logic alone_quiet;
   logic drained_r;
   logic drained_nxt;
   epoch_t drain_target_r;
@@ -200,80 +194,178 @@ module kl_cmd_dispatch
   logic [CPL_INDEX_W-1:0] cpl_write_r;
   logic [CPL_INDEX_W-1:0] cpl_read_r;
   logic [CPL_COUNT_W-1:0] cpl_count_r;
-  logic cpl_room_one;
-  logic cpl_room_two;
+  logic [CPL_COUNT_W-1:0] cpl_kept;
+  logic [CPL_COUNT_W-1:0] cpl_pushes;
+  logic [CPL_INDEX_W-1:0] fence_slot;
+  logic [CPL_INDEX_W-1:0] wait_slot;
+  logic [CPL_INDEX_W-1:0] head_slot;
+  logic cpl_room_done;
+  logic cpl_room_push;
   logic cpl_pop;
   logic head_push;
   completion_t head_cpl;
   completion_t done_cpl;
 
   // checks on entry to the head
-  always_comb begin
-    entry_fault = (i_cmd.reserved_op != '0) || (i_cmd.reserved_0 != '0) || (i_cmd.reserved_1 != '0);
-    entry_kind = KIND_RESULT;
-    case (i_cmd.opcode)
-      OP_ROUTE_ADD, OP_ROUTE_MODIFY, OP_ROUTE_DELETE: begin
-        entry_kind = KIND_ROUTE;
-        if (route_fault(
-                i_cmd.opcode, i_cmd.family, i_cmd.length, i_cmd.address, i_cmd.result
-            )) begin
-          entry_fault = 1'b1;
-        end
-      end
-      OP_NEXT_HOP_WRITE: begin
-        if ((i_cmd.operand_lo[31:18] != '0) ||
-            (action_e'(i_cmd.operand_lo[17:16]) == ACTION_RSVD)) begin
-          entry_fault = 1'b1;
-        end
-      end
-      OP_ECMP_MEMBER_REPLACE: begin
-        if ((i_cmd.operand_lo[31:18] != '0) || (i_cmd.operand_hi[31:16] != '0)) entry_fault = 1'b1;
-      end
-      OP_ECMP_WEIGHT_WRITE: if (i_cmd.operand_lo[31:21] != '0) entry_fault = 1'b1;
-      OP_VRF_CONFIGURE: begin
-        entry_kind = KIND_CONTROL;
-        if ((i_cmd.operand_lo[31:6] != '0) ||
-            ((action_e'(i_cmd.operand_lo[5:4]) != ACTION_DROP) &&
-             (action_e'(i_cmd.operand_lo[5:4]) != ACTION_PUNT)) ||
-            (!i_cmd.operand_lo[1] && (i_cmd.operand_lo[3:2] != '0))) begin
-          entry_fault = 1'b1;
-        end
-      end
-      OP_TXN_BEGIN, OP_TXN_COMMIT: entry_kind = KIND_CONTROL;
-      default: entry_fault = 1'b1;
-    endcase
-    if (entry_fault || i_cmd_ecc_error) entry_kind = KIND_FAULT;
-    entry_host = BUILD_B && (entry_kind == KIND_ROUTE) &&
-        (i_cmd.length == (i_cmd.family ? LENGTH_W'(IPV6_MAX_LENGTH) : LENGTH_W'(IPV4_MAX_LENGTH)));
-  end
+  kl_cmd_check #(
+      .BUILD_B(BUILD_B)
+  ) u_check (
+      .i_cmd      (i_cmd),
+      .i_ecc_error(i_cmd_ecc_error),
+      .o_kind     (entry_kind),
+      .o_host     (entry_host)
+  );
 
   // head state lookups
   assign head_enabled = enable_r[{head_command_r.vrf, head_command_r.family}];
   assign head_open = open_r[head_command_r.vrf];
-  assign order_fault = ((head_command_r.opcode == OP_TXN_BEGIN) && head_open) ||
-      ((head_command_r.opcode == OP_TXN_COMMIT) && !head_open);
 
   always_comb begin
+    head_waiting = '0;
+    head_waiting.tag = head_command_r.tag;
+    head_waiting.opcode = head_command_r.opcode;
+    head_waiting.vrf = head_command_r.vrf;
+    head_waiting.family = head_command_r.family;
+    head_waiting.length = head_command_r.length;
+    head_waiting.address = head_command_r.address;
+    head_waiting.result = head_command_r.result;
+    head_waiting.fence = (head_kind_r == KIND_FENCE);
+    head_waiting.spilled = head_spilled_r;
+    head_waiting.key = head_key_r;
+  end
+
+  // waiting set
+  kl_cmd_waiting u_waiting (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_head            (head_waiting),
+      .i_head_sequence   (head_sequence_r),
+      .o_head_behind     (head_behind),
+      .i_insert          (head_insert),
+      .o_full            (waiting_full),
+      .o_empty           (waiting_empty),
+      .o_candidate_valid (candidate_valid),
+      .o_candidate       (candidate),
+      .i_candidate_remove(candidate_remove),
+      .i_candidate_run   (candidate_run),
+      .i_candidate_block (candidate_block),
+      .i_unblock         (unblock),
+      .o_running_valid   (running_valid),
+      .o_running_tag     (running_tag),
+      .o_running_opcode  (running_opcode),
+      .o_running_vrf     (running_vrf),
+      .i_running_done    (fence_done)
+  );
+
+  // lock table
+  assign done_take = i_done_valid && o_done_ready;
+
+  always_comb begin
+    lock_release = '0;
+    if (done_take) lock_release[i_done_context] = 1'b1;
+  end
+
+  kl_node_locks u_locks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_take_valid(issue_take),
+      .i_take_row  (free_index),
+      .i_take_key  (issue_source.key),
+      .i_release   (lock_release),
+      .i_head_key  (head_key_r),
+      .o_head_held (head_lock_held),
+      .i_wait_key  (candidate.key),
+      .o_wait_held (wait_lock_held),
+      .o_held      (held)
+  );
+
+  // contexts
+  always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      key_match[c] = held_r[c] && (context_key_r[c] == head_key_r);
-      context_free[c] = !held_r[c] && !i_context_busy[c];
+      context_free[c]   = !held[c] && !i_context_busy[c];
+      context_active[c] = (held[c] || i_context_busy[c]) && (context_vrf_r[c] == candidate.vrf);
     end
-    key_held   = |key_match;
+    any_free   = |context_free;
     free_index = '0;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (context_free[c]) free_index = CONTEXT_W'(c);
     end
   end
 
-  assign changes_quiet = (held_r == '0);
-  assign o_context_held = held_r;
+  assign changes_quiet = (held == '0);
+  assign o_context_held = held;
   assign all_quiet = changes_quiet && (i_context_busy == '0) && i_publisher_idle;
+  assign alone_quiet = all_quiet && waiting_empty;
+  assign issue_free = !issue_valid_r || i_change_ready;
 
-  assign cpl_room_one = (cpl_count_r < CPL_FULL);
-  assign cpl_room_two = (cpl_count_r < CPL_FULL - 1'b1);
+  // completion room: one entry kept for the done pulse of a fence or a command run alone
+  assign cpl_kept = CPL_COUNT_W'(running_valid || (head_state_r == HEAD_CONTROL) ||
+                                 (head_state_r == HEAD_CONTROL_WAIT) ||
+                                 (head_state_r == HEAD_RESULT) ||
+                                 (head_state_r == HEAD_RESULT_WAIT));
+  assign cpl_room_done = (cpl_count_r + cpl_kept) < CPL_FULL;
+  assign cpl_room_push = (cpl_count_r + cpl_kept) <= (CPL_FULL - CPL_COUNT_W'(3));
+
+  // examination of the waiting candidate, which goes before the head
+  assign candidate_vrf_busy = |context_active;
+  assign candidate_open = open_r[candidate.vrf];
+  assign candidate_order_fault = ((candidate.opcode == OP_TXN_BEGIN) && candidate_open) ||
+      ((candidate.opcode == OP_TXN_COMMIT) && !candidate_open);
+
+  always_comb begin
+    candidate_remove = 1'b0;
+    candidate_run = 1'b0;
+    candidate_block = 1'b0;
+    wait_issue = 1'b0;
+    wait_push = 1'b0;
+    wait_cpl = '0;
+    wait_cpl.tag = candidate.tag;
+    wait_cpl.opcode = candidate.opcode;
+    wait_cpl.status = STATUS_OK;
+    if (candidate_valid && !candidate.fence) begin
+      if (wait_lock_held) begin
+        candidate_block = 1'b1;
+      end else if (i_fatal) begin
+        if (cpl_room_push) begin
+          candidate_remove = 1'b1;
+          wait_push = 1'b1;
+          wait_cpl.status = STATUS_FATAL;
+        end
+      end else if (!any_free) begin
+        candidate_block = 1'b1;
+      end else if (issue_free) begin
+        candidate_remove = 1'b1;
+        wait_issue = 1'b1;
+      end
+    end
+    if (candidate_valid && candidate.fence) begin
+      if (candidate_vrf_busy || running_valid) begin
+        candidate_block = 1'b1;
+      end else if (cpl_room_push) begin
+        if (candidate_order_fault) begin
+          candidate_remove = 1'b1;
+          wait_push = 1'b1;
+          wait_cpl.status = STATUS_TXN_ORDER;
+        end else begin
+          candidate_run = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Any release, fence completion or context that falls idle clears every blocked bit, so the
+  // waiting entries are examined again oldest first.
+  assign unblock = done_take || fence_done || ((context_busy_r & ~i_context_busy) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      context_busy_r <= '0;
+    end else begin
+      context_busy_r <= i_context_busy;
+    end
+  end
 
   // head progress
-  assign change_issue = (head_state_r == HEAD_CHANGE) && i_change_ready;
   assign control_done = ((head_state_r == HEAD_CONTROL_WAIT) ||
                          ((head_state_r == HEAD_CONTROL) && i_control_ready)) && i_control_done;
   assign result_done = ((head_state_r == HEAD_RESULT_WAIT) ||
@@ -282,6 +374,8 @@ module kl_cmd_dispatch
   always_comb begin
     head_state_nxt = head_state_r;
     head_push = 1'b0;
+    head_insert = 1'b0;
+    head_issue = 1'b0;
     head_cpl = '0;
     head_cpl.tag = head_command_r.tag;
     head_cpl.opcode = head_command_r.opcode;
@@ -291,10 +385,10 @@ module kl_cmd_dispatch
     case (head_state_r)
       HEAD_DECIDE: begin
         case (head_kind_r)
-          // A failed command waits for every earlier change to complete, so its completion keeps
-          // command order whatever its fields name.
+          // A failed command waits for every earlier command to complete, so its completion
+          // keeps command order whatever its fields name.
           KIND_FAULT: begin
-            if (changes_quiet && cpl_room_two) begin
+            if (changes_quiet && waiting_empty && cpl_room_push) begin
               head_push = 1'b1;
               head_cpl.status = head_fault_status_r;
               retire = 1'b1;
@@ -302,42 +396,44 @@ module kl_cmd_dispatch
           end
           KIND_ROUTE: begin
             if (!head_enabled) begin
-              if (cpl_room_two) begin
+              if (cpl_room_push) begin
                 head_push = 1'b1;
                 head_cpl.status = STATUS_BAD_COMMAND;
                 retire = 1'b1;
               end
-            end else if (!key_held) begin
-              if (i_fatal) begin
-                if (cpl_room_two) begin
-                  head_push = 1'b1;
-                  head_cpl.status = STATUS_FATAL;
-                  retire = 1'b1;
-                end
-              end else if (head_host_r) begin
-                head_state_nxt = HEAD_HOST;
-              end else if (|context_free) begin
-                head_state_nxt = HEAD_CHANGE;
+            end else if (head_behind || head_lock_held) begin
+              // a host route keeps the head until its key is free
+              if (!head_host_r && !waiting_full) begin
+                head_insert = 1'b1;
+                retire = 1'b1;
               end
+            end else if (i_fatal) begin
+              if (cpl_room_push) begin
+                head_push = 1'b1;
+                head_cpl.status = STATUS_FATAL;
+                retire = 1'b1;
+              end
+            end else if (head_host_r) begin
+              head_state_nxt = HEAD_HOST;
+            end else if (any_free && issue_free && !wait_issue) begin
+              head_issue = 1'b1;
+              retire = 1'b1;
+            end
+          end
+          KIND_FENCE: begin
+            if (!waiting_full) begin
+              head_insert = 1'b1;
+              retire = 1'b1;
             end
           end
           KIND_CONTROL: begin
-            if (all_quiet && cpl_room_one) begin
-              if (order_fault) begin
-                head_push = 1'b1;
-                head_cpl.status = STATUS_TXN_ORDER;
-                retire = 1'b1;
-              end else begin
-                head_state_nxt = HEAD_CONTROL;
-              end
-            end
+            if (alone_quiet && cpl_room_push) head_state_nxt = HEAD_CONTROL;
           end
           default: begin
-            if (all_quiet && drained_r && cpl_room_one) head_state_nxt = HEAD_RESULT;
+            if (alone_quiet && drained_r && cpl_room_push) head_state_nxt = HEAD_RESULT;
           end
         endcase
       end
-      HEAD_CHANGE: retire = i_change_ready;
       HEAD_CONTROL: if (i_control_ready) head_state_nxt = HEAD_CONTROL_WAIT;
       HEAD_RESULT: if (i_result_ready) head_state_nxt = HEAD_RESULT_WAIT;
       HEAD_HOST: if (i_host_ready) head_state_nxt = HEAD_HOST_WAIT;
@@ -376,8 +472,10 @@ module kl_cmd_dispatch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_state_r <= HEAD_EMPTY;
+      sequence_r   <= '0;
     end else begin
       head_state_r <= head_state_nxt;
+      if (load) sequence_r <= sequence_r + 1'b1;
     end
   end
 
@@ -397,6 +495,7 @@ module kl_cmd_dispatch
       head_kind_r <= entry_kind;
       head_host_r <= entry_host;
       head_spilled_r <= 1'b0;
+      head_sequence_r <= sequence_r;
       head_fault_status_r <= i_cmd_ecc_error ? STATUS_ECC : STATUS_BAD_COMMAND;
       head_key_r <= lock_key(
           i_cmd.vrf, i_cmd.family, i_cmd.length, i_cmd.address[ADDR_W-1-:ROOT_BITS]
@@ -408,37 +507,44 @@ module kl_cmd_dispatch
     end
   end
 
-  // context choice, held until the engine takes the change
-  always_ff @(posedge i_clk) begin
-    if (head_state_r == HEAD_DECIDE) begin
-      change_context_r <= free_index;
-      change_staged_r  <= head_open;
-    end
-  end
+  // issue register, held until the engine takes the change
+  assign issue_take = head_issue || wait_issue;
+  assign issue_source = wait_issue ? candidate : head_waiting;
 
-  // lock table
-  assign done_take = i_done_valid && o_done_ready;
-
-  always_comb begin
-    held_nxt = held_r;
-    if (done_take) held_nxt[i_done_context] = 1'b0;
-    if (change_issue) held_nxt[change_context_r] = 1'b1;
-  end
+  // A change at the head is not behind a fence that completes in the same cycle, so it takes the
+  // open bit that the fence leaves.
+  assign issue_staged = (fence_done && (i_control_status == STATUS_OK) &&
+                         (running_vrf == issue_source.vrf)) ? (running_opcode == OP_TXN_BEGIN) :
+      open_r[issue_source.vrf];
+  assign unused_fence = issue_source.fence;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      held_r <= held_nxt;
+      issue_valid_r <= 1'b0;
+    end else if (issue_take) begin
+      issue_valid_r <= 1'b1;
+    end else if (i_change_ready) begin
+      issue_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (change_issue) begin
-      context_key_r[change_context_r] <= head_key_r;
-      context_tag_r[change_context_r] <= head_command_r.tag;
-      context_opcode_r[change_context_r] <= head_command_r.opcode;
-      context_spilled_r[change_context_r] <= head_spilled_r;
+    if (issue_take) begin
+      issue_context_r <= free_index;
+      issue_change_r <= '{
+          tag: issue_source.tag,
+          opcode: issue_source.opcode,
+          vrf: issue_source.vrf,
+          family: issue_source.family,
+          staged: issue_staged,
+          length: issue_source.length,
+          address: issue_source.address,
+          result: issue_source.result
+      };
+      context_vrf_r[free_index] <= issue_source.vrf;
+      context_tag_r[free_index] <= issue_source.tag;
+      context_opcode_r[free_index] <= issue_source.opcode;
+      context_spilled_r[free_index] <= issue_source.spilled;
     end
   end
 
@@ -455,18 +561,35 @@ module kl_cmd_dispatch
     end
   end
 
+  // fences: one at the publisher at a time, sent from the waiting set
+  assign fence_done = i_control_done && running_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_send_r <= 1'b0;
+    end else if (candidate_run) begin
+      fence_send_r <= 1'b1;
+    end else if (i_control_ready) begin
+      fence_send_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    fence_cpl = '0;
+    fence_cpl.tag = running_tag;
+    fence_cpl.opcode = running_opcode;
+    fence_cpl.status = i_control_status;
+  end
+
   // enable and open-transaction bits, changed only by successful control commands
   always_comb begin
     enable_nxt = enable_r;
     open_nxt   = open_r;
     if (control_done && (i_control_status == STATUS_OK)) begin
-      case (head_command_r.opcode)
-        OP_VRF_CONFIGURE: begin
-          enable_nxt[{head_command_r.vrf, head_command_r.family}] = head_command_r.operand_lo[0];
-        end
-        OP_TXN_BEGIN: open_nxt[head_command_r.vrf] = 1'b1;
-        default: open_nxt[head_command_r.vrf] = 1'b0;
-      endcase
+      enable_nxt[{head_command_r.vrf, head_command_r.family}] = head_command_r.operand_lo[0];
+    end
+    if (fence_done && (i_control_status == STATUS_OK)) begin
+      open_nxt[running_vrf] = (running_opcode == OP_TXN_BEGIN);
     end
   end
 
@@ -501,9 +624,12 @@ module kl_cmd_dispatch
     end
   end
 
-  // completion queue: an engine report and a head completion can arrive in one cycle
-  assign o_done_ready = i_rst_n && cpl_room_one;
+  // Completion queue. The engine, a fence, the waiting set and the head can each post in one
+  // cycle, and they are written in that order so that changes of one key keep command order.
+  assign o_done_ready = i_rst_n && cpl_room_done;
   assign cpl_pop = o_cpl_valid && i_cpl_ready;
+  assign cpl_pushes = CPL_COUNT_W'(done_take) + CPL_COUNT_W'(fence_done) +
+      CPL_COUNT_W'(wait_push) + CPL_COUNT_W'(head_push);
 
   always_comb begin
     done_cpl = '0;
@@ -518,56 +644,51 @@ module kl_cmd_dispatch
       cpl_read_r  <= '0;
       cpl_count_r <= '0;
     end else begin
-      cpl_write_r <= cpl_write_r + CPL_INDEX_W'(done_take) + CPL_INDEX_W'(head_push);
-      cpl_read_r <= cpl_read_r + CPL_INDEX_W'(cpl_pop);
-      cpl_count_r <= cpl_count_r + CPL_COUNT_W'(done_take) + CPL_COUNT_W'(head_push) -
-          CPL_COUNT_W'(cpl_pop);
+      cpl_write_r <= cpl_write_r + CPL_INDEX_W'(cpl_pushes);
+      cpl_read_r  <= cpl_read_r + CPL_INDEX_W'(cpl_pop);
+      cpl_count_r <= cpl_count_r + cpl_pushes - CPL_COUNT_W'(cpl_pop);
     end
   end
 
+  assign fence_slot = cpl_write_r + CPL_INDEX_W'(done_take);
+  assign wait_slot  = fence_slot + CPL_INDEX_W'(fence_done);
+  assign head_slot  = wait_slot + CPL_INDEX_W'(wait_push);
+
   always_ff @(posedge i_clk) begin
     if (done_take) cpl_entry_r[cpl_write_r] <= done_cpl;
-    if (head_push) cpl_entry_r[cpl_write_r+CPL_INDEX_W'(done_take)] <= head_cpl;
+    if (fence_done) cpl_entry_r[fence_slot] <= fence_cpl;
+    if (wait_push) cpl_entry_r[wait_slot] <= wait_cpl;
+    if (head_push) cpl_entry_r[head_slot] <= head_cpl;
   end
 
   assign o_cpl_valid = i_rst_n && (cpl_count_r != '0);
   assign o_cpl = cpl_entry_r[cpl_read_r];
 
   // requests
-  assign o_change_valid = i_rst_n && (head_state_r == HEAD_CHANGE);
-  assign o_change_context = change_context_r;
+  assign o_change_valid = i_rst_n && issue_valid_r;
+  assign o_change_context = issue_context_r;
+  assign o_change = issue_change_r;
 
-  always_comb begin
-    o_change = '0;
-    o_change.tag = head_command_r.tag;
-    o_change.opcode = head_command_r.opcode;
-    o_change.vrf = head_command_r.vrf;
-    o_change.family = head_command_r.family;
-    o_change.staged = change_staged_r;
-    o_change.length = head_command_r.length;
-    o_change.address = head_command_r.address;
-    o_change.result = head_command_r.result;
-  end
-
-  assign o_control_valid = i_rst_n && (head_state_r == HEAD_CONTROL);
+  assign o_control_valid = i_rst_n && ((head_state_r == HEAD_CONTROL) || fence_send_r);
 
   always_comb begin
     o_control = '0;
-    case (head_command_r.opcode)
-      OP_TXN_BEGIN: o_control.op = CONTROL_BEGIN;
-      OP_TXN_COMMIT: o_control.op = CONTROL_COMMIT;
-      default: o_control.op = CONTROL_CONFIGURE;
-    endcase
-    o_control.vrf = head_command_r.vrf;
-    o_control.family = head_command_r.family;
-    o_control.enable = head_command_r.operand_lo[0];
-    o_control.direct = head_command_r.operand_lo[1];
-    o_control.direct_index = head_command_r.operand_lo[3:2];
-    o_control.miss_action = action_e'(head_command_r.operand_lo[5:4]);
+    if (running_valid) begin
+      o_control.op  = (running_opcode == OP_TXN_BEGIN) ? CONTROL_BEGIN : CONTROL_COMMIT;
+      o_control.vrf = running_vrf;
+    end else begin
+      o_control.op = CONTROL_CONFIGURE;
+      o_control.vrf = head_command_r.vrf;
+      o_control.family = head_command_r.family;
+      o_control.enable = head_command_r.operand_lo[0];
+      o_control.direct = head_command_r.operand_lo[1];
+      o_control.direct_index = head_command_r.operand_lo[3:2];
+      o_control.miss_action = action_e'(head_command_r.operand_lo[5:4]);
+    end
   end
 
   assign o_host_valid = i_rst_n && (head_state_r == HEAD_HOST);
-  assign o_host_done_ready = i_rst_n && (head_state_r == HEAD_HOST_WAIT) && cpl_room_two;
+  assign o_host_done_ready = i_rst_n && (head_state_r == HEAD_HOST_WAIT) && cpl_room_push;
   assign host_done = i_host_done_valid && o_host_done_ready;
   assign host_spill = host_done && (((head_command_r.opcode == OP_ROUTE_ADD) &&
                                      (i_host_done_status == STATUS_CAPACITY)) ||
@@ -603,7 +724,7 @@ module kl_cmd_dispatch
 `ifndef SYNTHESIS
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_change_valid, o_control_valid, o_result_valid, o_host_valid}
+      {o_control_valid, o_result_valid, o_host_valid}
   ));
 
   a_host_stable :
@@ -643,19 +764,27 @@ module kl_cmd_dispatch
       o_cpl
   )));
 
-  a_change_to_idle_context :
+  a_issue_to_idle_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_change_valid |-> (!held_r[o_change_context] && !i_context_busy[o_change_context]));
+    issue_take |-> (!held[free_index] && !i_context_busy[free_index]));
 
-  a_change_key_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_change_valid |-> !key_held);
+  a_change_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_change_valid |-> held[o_change_context]);
+
+  a_issue_key_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (head_issue |-> (!head_lock_held && !head_behind)) and (wait_issue |-> !wait_lock_held));
+
+  a_one_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_issue && wait_issue));
 
   a_done_from_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> held_r[i_done_context]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> held[i_done_context]);
 
   a_control_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_control_done |-> ((head_state_r == HEAD_CONTROL_WAIT) ||
+    i_control_done |-> (running_valid || (head_state_r == HEAD_CONTROL_WAIT) ||
                         ((head_state_r == HEAD_CONTROL) && i_control_ready)));
 
   a_result_done_expected :
@@ -666,18 +795,31 @@ module kl_cmd_dispatch
   a_alone_with_no_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((head_state_r == HEAD_CONTROL) || (head_state_r == HEAD_CONTROL_WAIT) ||
-     (head_state_r == HEAD_RESULT) || (head_state_r == HEAD_RESULT_WAIT)) |-> changes_quiet);
+     (head_state_r == HEAD_RESULT) || (head_state_r == HEAD_RESULT_WAIT)) |->
+      (changes_quiet && waiting_empty));
+
+  a_fence_send_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate_run |-> !candidate_vrf_busy);
+
+  // changes of the vrf wait behind the fence, so none can start while it runs
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_fence_assertions
+    a_fence_vrf_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (running_valid && held[c]) |-> (context_vrf_r[c] != running_vrf));
+  end
+
+  a_fence_sent_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fence_send_r |-> running_valid);
 
   a_result_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((head_state_r == HEAD_DECIDE) && (head_state_nxt == HEAD_RESULT)) |-> drained_r);
 
   a_cpl_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (cpl_count_r + CPL_COUNT_W'(done_take) + CPL_COUNT_W'(head_push)) <= CPL_FULL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_count_r + cpl_pushes) <= CPL_FULL);
 
-  a_cpl_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_count_r <= CPL_FULL);
+  a_cpl_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_count_r + cpl_kept) <= CPL_FULL);
 
   a_cpl_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -686,14 +828,6 @@ module kl_cmd_dispatch
   a_load_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> ((head_state_r == HEAD_EMPTY) || retire));
-
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_context_assertions
-    for (genvar d = c + 1; d < CONTEXTS; d++) begin : g_pair
-      a_keys_distinct :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (held_r[c] && held_r[d]) |-> (context_key_r[c] != context_key_r[d]));
-    end
-  end
 `endif
 
 endmodule

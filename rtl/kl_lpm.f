@@ -25,6 +25,9 @@ rtl/kl_axil_slave.sv
 rtl/kl_command_fifo.sv
 rtl/kl_completion_fifo.sv
 rtl/kl_csr.sv
+rtl/kl_cmd_check.sv
+rtl/kl_node_locks.sv
+rtl/kl_cmd_waiting.sv
 rtl/kl_cmd_dispatch.sv
 rtl/kl_result_writer.sv
 rtl/kl_line_queue.sv

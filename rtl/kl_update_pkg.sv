@@ -135,6 +135,55 @@ package kl_update_pkg;
     result_t result;
   } change_t;
 
+  // Lock key of a route change: the vrf and the /16 above its cluster, one key for the root level
+  // of both families of a vrf
+  typedef struct packed {
+    logic [VRF_W-1:0] vrf;
+    logic family;
+    logic root;
+    logic [ROOT_BITS-1:0] prefix;
+  } lock_key_t;
+
+  localparam int unsigned LOCK_KEY_W = $bits(lock_key_t);
+
+  function automatic lock_key_t lock_key(logic [VRF_W-1:0] vrf, logic family,
+                                         logic [LENGTH_W-1:0] length, logic [ROOT_BITS-1:0] prefix);
+    lock_key_t key;
+    key.vrf = vrf;
+    key.root = (length <= LENGTH_W'(ROOT_BITS));
+    key.family = key.root ? 1'b0 : family;
+    key.prefix = key.root ? '0 : prefix;
+    return key;
+  endfunction
+
+  // where the dispatcher sends a command, decided as it enters the head
+  typedef enum logic [2:0] {
+    KIND_ROUTE   = 3'd0,
+    KIND_FENCE   = 3'd1,
+    KIND_CONTROL = 3'd2,
+    KIND_RESULT  = 3'd3,
+    KIND_FAULT   = 3'd4
+  } command_kind_e;
+
+  // waiting set of the dispatcher
+  localparam int unsigned WAIT_ENTRIES = 16;
+  localparam int unsigned WAIT_INDEX_W = 4;
+  localparam int unsigned SEQUENCE_W = 7;
+
+  // route change or fence waiting aside
+  typedef struct packed {
+    logic [15:0] tag;
+    opcode_e opcode;
+    logic [VRF_W-1:0] vrf;
+    logic family;
+    logic [LENGTH_W-1:0] length;
+    logic [ADDR_W-1:0] address;
+    result_t result;
+    logic fence;
+    logic spilled;
+    lock_key_t key;
+  } waiting_command_t;
+
   // edits of a compact root, overlay or default route, from a change context to the publisher
   typedef enum logic [1:0] {
     EDIT_RUNS    = 2'd0,

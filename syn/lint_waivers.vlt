@@ -28,3 +28,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/kl_result_writer.sv" -match "*'i_slot_rsp'*
 // leaf flag, which the per-line mask replaces
 lint_off -rule UNUSEDSIGNAL -file "*/kl_change_engine.sv" -match "*'i_ancestor_rsp'*"
 lint_off -rule PINCONNECTEMPTY -file "*/kl_change_engine.sv"
+
+// the field checks of the dispatcher read only the checked fields of a command
+lint_off -rule UNUSEDSIGNAL -file "*/kl_cmd_check.sv" -match "*'i_cmd'*"
