@@ -5,6 +5,8 @@ package kl_cmd_dispatch_tb_pkg;
   localparam int unsigned IN_FLIGHT_LIMIT = 90;
   localparam int unsigned DRAIN_LIMIT = 200_000;
   localparam int unsigned KEY_W = VRF_W + 2 + ROOT_BITS;
+  // the head, the waiting set and the change offered to the engine
+  localparam int unsigned HEAD_AND_WAITING = WAIT_ENTRIES + 2;
 
   typedef enum int {
     UNIT_NONE,
@@ -72,6 +74,10 @@ package kl_cmd_dispatch_tb_pkg;
     return (opcode == OP_ROUTE_ADD) || (opcode == OP_ROUTE_MODIFY) || (opcode == OP_ROUTE_DELETE);
   endfunction
 
+  function automatic bit is_fence(opcode_e opcode);
+    return (opcode == OP_TXN_BEGIN) || (opcode == OP_TXN_COMMIT);
+  endfunction
+
   function automatic bit is_result(opcode_e opcode);
     return (opcode == OP_NEXT_HOP_WRITE) || (opcode == OP_ECMP_MEMBER_REPLACE) ||
         (opcode == OP_ECMP_WEIGHT_WRITE);
@@ -92,6 +98,7 @@ package kl_cmd_dispatch_tb_pkg;
     bit issued;
     bit unit_done;
     bit completed;
+    bit accepted;
     longint unsigned accepted_edge;
   endclass
 
@@ -444,6 +451,10 @@ package kl_cmd_dispatch_tb_pkg;
     int unsigned barrier_checks;
     int unsigned drain_waits;
     int unsigned fatal_completions;
+    int unsigned overtakes;
+    int unsigned fence_overtakes;
+    int unsigned max_aside;
+    int unsigned aside;
 
     function new(virtual kl_cmd_dispatch_if vif_handle);
       vif = vif_handle;
@@ -459,6 +470,9 @@ package kl_cmd_dispatch_tb_pkg;
       barrier_checks = 0;
       drain_waits = 0;
       fatal_completions = 0;
+      overtakes = 0;
+      fence_overtakes = 0;
+      max_aside = 0;
       max_running = 0;
       release_pending = 0;
       clear();
@@ -485,6 +499,7 @@ package kl_cmd_dispatch_tb_pkg;
       release_index = -1;
       flipped_ever = 0;
       fatal = 0;
+      aside = 0;
       gen.spec.reset();
     endfunction
 
@@ -604,6 +619,64 @@ package kl_cmd_dispatch_tb_pkg;
       vif.admit = (flight.size() < IN_FLIGHT_LIMIT) && chance(admit_percent);
     endfunction
 
+    function bit is_fence_at_publisher(kl_item item);
+      return (item.unit == UNIT_PUBLISHER) && is_fence(item.cmd.opcode);
+    endfunction
+
+    // a change goes after the earlier changes of its key and the earlier fences of its vrf
+    function void check_issue_order(kl_item item);
+      bit passed;
+      passed = 0;
+      foreach (engine_expected[i]) begin
+        if (engine_expected[i].seq < item.seq) begin
+          passed = 1;
+          kl_tally::check(engine_expected[i].key != item.key, $sformatf(
+                          "change %0d issued ahead of change %0d of its key",
+                          item.seq,
+                          engine_expected[i].seq
+                          ));
+        end
+      end
+      foreach (publisher_expected[i]) begin
+        if (publisher_expected[i].seq < item.seq) begin
+          kl_tally::check(publisher_expected[i].cmd.vrf != item.cmd.vrf, $sformatf(
+                          "change %0d issued ahead of control %0d of its vrf",
+                          item.seq,
+                          publisher_expected[i].seq
+                          ));
+          if (is_fence(publisher_expected[i].cmd.opcode)) fence_overtakes++;
+        end
+      end
+      if (publisher_busy && is_fence(publisher_item.cmd.opcode) &&
+          (publisher_item.cmd.vrf != item.cmd.vrf)) begin
+        fence_overtakes++;
+      end
+      if (passed) overtakes++;
+      if (!fatal) aside--;
+    endfunction
+
+    // a fence goes once no context runs a command of its vrf
+    function void check_fence(kl_item item);
+      foreach (context_state[c]) begin
+        if (context_state[c] != CONTEXT_IDLE) begin
+          kl_tally::check(context_item[c].cmd.vrf != item.cmd.vrf, $sformatf(
+                          "fence %0d handed over while change %0d of its vrf runs",
+                          item.seq,
+                          context_item[c].seq
+                          ));
+        end
+      end
+      foreach (engine_expected[i]) begin
+        if (engine_expected[i].seq < item.seq) begin
+          kl_tally::check(engine_expected[i].cmd.vrf != item.cmd.vrf, $sformatf(
+                          "fence %0d handed over before change %0d of its vrf",
+                          item.seq,
+                          engine_expected[i].seq
+                          ));
+        end
+      end
+    endfunction
+
     // every earlier command finished, nothing running, for a command run alone
     function void check_alone(kl_item item, string what);
       kl_tally::check(running == 0, $sformatf(
@@ -622,6 +695,11 @@ package kl_cmd_dispatch_tb_pkg;
         kl_tally::check(
             engine_expected[0].seq > item.seq, $sformatf(
             "%s %0d handed over before change %0d", what, item.seq, engine_expected[0].seq));
+      end
+      foreach (publisher_expected[i]) begin
+        kl_tally::check(publisher_expected[i].seq > item.seq, $sformatf(
+                        "%s %0d handed over before control %0d", what, item.seq,
+                        publisher_expected[i].seq));
       end
       barrier_checks++;
     endfunction
@@ -648,6 +726,8 @@ package kl_cmd_dispatch_tb_pkg;
       // command taken
       if (vif.cmd_valid && vif.cmd_ready) begin
         source[0].accepted_edge = edge_number;
+        source[0].accepted = 1;
+        if (source[0].good_route || is_fence_at_publisher(source[0])) aside++;
         void'(source.pop_front());
         presenting = 0;
       end
@@ -657,19 +737,24 @@ package kl_cmd_dispatch_tb_pkg;
         c = 32'(vif.change_context);
         kl_tally::check(context_state[c] == CONTEXT_IDLE, $sformatf(
                         "change issued to busy context %0d", c));
-        kl_tally::check(!publisher_busy && !writer_busy,
+        kl_tally::check(!(publisher_busy && !is_fence(publisher_item.cmd.opcode)) && !writer_busy,
                         "change issued while a command runs alone");
-        // after a fatal status, changes not yet issued are skipped and must complete FATAL
-        while (fatal && (engine_expected.size() != 0) &&
-               (engine_expected[0].cmd.tag != vif.change.tag)) begin
-          void'(engine_expected.pop_front());
+        kl_tally::check(!(publisher_busy && is_fence(publisher_item.cmd.opcode) &&
+                          (publisher_item.cmd.vrf == vif.change.vrf)),
+                        "change issued while a fence of its vrf is at the publisher");
+        item = null;
+        foreach (engine_expected[i]) begin
+          if (engine_expected[i].cmd.tag == vif.change.tag) begin
+            item = engine_expected[i];
+            engine_expected.delete(i);
+            break;
+          end
         end
-        if (engine_expected.size() == 0) begin
-          kl_tally::check(0, "change issued that no command asked for");
+        if (item == null) begin
+          kl_tally::check(0, $sformatf("change %0h issued that no command asked for",
+                                       vif.change.tag));
         end else begin
-          item = engine_expected.pop_front();
-          kl_tally::check(vif.change.tag == item.cmd.tag, $sformatf(
-                          "change tag %0h, expected %0h (order)", vif.change.tag, item.cmd.tag));
+          check_issue_order(item);
           kl_tally::check(
               (vif.change.opcode == item.cmd.opcode) &&
                               (vif.change.vrf == item.cmd.vrf) &&
@@ -719,13 +804,29 @@ package kl_cmd_dispatch_tb_pkg;
         end
       end
 
-      // control command handed over
+      // control command handed over: the oldest of its vrf, and ahead of older ones only if they
+      // are fences of other vrfs
       if (vif.control_valid && vif.control_ready) begin
-        if (publisher_expected.size() == 0) begin
+        item = null;
+        foreach (publisher_expected[i]) begin
+          if (publisher_expected[i].cmd.vrf == vif.control.vrf) begin
+            item = publisher_expected[i];
+            for (int unsigned j = 0; j < i; j++) begin
+              kl_tally::check(
+                  is_fence(item.cmd.opcode) && is_fence(publisher_expected[j].cmd.opcode),
+                  $sformatf("control %0d handed over ahead of control %0d", item.seq,
+                            publisher_expected[j].seq));
+            end
+            if (i != 0) fence_overtakes++;
+            publisher_expected.delete(i);
+            break;
+          end
+        end
+        if (item == null) begin
           kl_tally::check(0, "control command that no command asked for");
         end else begin
-          item = publisher_expected.pop_front();
-          check_alone(item, "control command");
+          if (is_fence(item.cmd.opcode)) check_fence(item);
+          else check_alone(item, "control command");
           case (item.cmd.opcode)
             OP_TXN_BEGIN: kl_tally::check(vif.control.op == CONTROL_BEGIN, "begin op");
             OP_TXN_COMMIT: kl_tally::check(vif.control.op == CONTROL_COMMIT, "commit op");
@@ -753,6 +854,7 @@ package kl_cmd_dispatch_tb_pkg;
       end
       if (vif.control_done) begin
         publisher_item.unit_done = 1;
+        if (is_fence(publisher_item.cmd.opcode) && !fatal) aside--;
         publisher_busy = 0;
         publisher_idle_at = edge_number + 64'($urandom_range(8));
       end
@@ -806,6 +908,13 @@ package kl_cmd_dispatch_tb_pkg;
         flight.push_back(lookup);
       end
       if (release_index >= 0) flight.delete(release_index);
+
+      // commands at the head or waiting aside
+      if (!fatal) begin
+        kl_tally::check(aside <= HEAD_AND_WAITING, $sformatf(
+                        "%0d commands at the head and waiting aside", aside));
+        if (aside > max_aside) max_aside = aside;
+      end
     endfunction
 
     function void check_completion(kl_item item, completion_t cpl);
@@ -850,8 +959,16 @@ package kl_cmd_dispatch_tb_pkg;
         end
         last_seq_of_key[item.key] = item.seq;
       end
-      // a command that fails its checks, or runs alone, completes after every earlier one
-      if ((item.unit != UNIT_ENGINE) && !(is_route(
+      // a fence completes after every earlier command of its vrf, and a command that fails its
+      // checks or runs alone after every earlier one
+      if (is_fence(item.cmd.opcode) && !item.bad && !item.ecc) begin
+        for (int unsigned s = oldest_open; s < item.seq; s++) begin
+          if (items.exists(s) && (items[s].cmd.vrf == item.cmd.vrf)) begin
+            kl_tally::check(items[s].completed, $sformatf(
+                            "fence %0d completed before command %0d of its vrf", item.seq, s));
+          end
+        end
+      end else if ((item.unit != UNIT_ENGINE) && !(is_route(
               item.cmd.opcode
           ) && !item.bad && !item.ecc)) begin
         kl_tally::check(oldest_open == item.seq, $sformatf(
@@ -1128,6 +1245,48 @@ package kl_cmd_dispatch_tb_pkg;
                       "at most %0d changes ran together", env.max_running));
     endtask
 
+    // changes on few keys with a slow engine: the waiting set fills, and later changes of free
+    // keys pass the ones waiting aside
+    task waiting_aside();
+      start();
+      env.gen.vrf_pool = '{1};
+      env.gen.prefix_pool = '{16'h0a01, 16'h0a02};
+      env.gen.route_percent = 100;
+      env.gen.bad_percent = 0;
+      env.gen.ecc_percent = 0;
+      env.delay_min = 40;
+      env.delay_max = 200;
+      env.push_percent = 100;
+      env.change_ready_percent = 100;
+      env.enable_all();
+      env.traffic(800);
+      env.drain();
+      kl_tally::check(env.max_aside == HEAD_AND_WAITING, $sformatf(
+                      "at most %0d commands at the head and aside", env.max_aside));
+      kl_tally::check(env.overtakes > 0, "no change passed a change waiting aside");
+      env.gen.vrf_pool = '{0, 1, 5, 1023};
+      env.gen.prefix_pool = '{16'h0a01, 16'h0a02, 16'hc0a8};
+    endtask
+
+    // transactions of two vrfs among their changes: a fence waits for its vrf only
+    task fences();
+      start();
+      env.gen.vrf_pool = '{1, 5};
+      env.gen.route_percent = 75;
+      env.gen.control_percent = 25;
+      env.gen.bad_percent = 0;
+      env.gen.ecc_percent = 0;
+      env.gen.disable_percent = 0;
+      env.delay_min = 20;
+      env.delay_max = 120;
+      env.push_percent = 100;
+      env.enable_all();
+      env.traffic(1500);
+      env.drain();
+      kl_tally::check(env.fence_overtakes > 0, "no command passed a fence of another vrf");
+      env.gen.vrf_pool = '{0, 1, 5, 1023};
+    endtask
+
     // result writes between changes whose flips precede them
     task barriers();
       start();
@@ -1194,6 +1353,8 @@ package kl_cmd_dispatch_tb_pkg;
         "barriers": barriers();
         "fatal": fatal_stop();
         "reset_mid_traffic": reset_mid_traffic();
+        "waiting_aside": waiting_aside();
+        "fences": fences();
         default: kl_tally::check(0, {"unknown test ", name});
       endcase
       if (kl_tally::errors == errors_before) begin
@@ -1216,11 +1377,15 @@ package kl_cmd_dispatch_tb_pkg;
           "completion_pressure",
           "barriers",
           "fatal",
-          "reset_mid_traffic"
+          "reset_mid_traffic",
+          "waiting_aside",
+          "fences"
       };
       foreach (names[i]) run_test(names[i]);
       $display("%0d barrier checks, %0d changes at most in parallel, %0d fatal completions",
                env.barrier_checks, env.max_running, env.fatal_completions);
+      $display("%0d changes passed a waiting one, %0d passed a fence, %0d at most aside",
+               env.overtakes, env.fence_overtakes, env.max_aside);
       $display("%0d checks, %0d failed checks", kl_tally::checks, kl_tally::errors);
       $display("%0d passed, %0d failed", passed, failed);
     endtask
