@@ -130,6 +130,7 @@ module kl_cmd_dispatch
   logic candidate_remove;
   logic candidate_run;
   logic candidate_block;
+  logic candidate_change;
   logic candidate_open;
   logic candidate_order_fault;
   logic candidate_vrf_busy;
@@ -307,6 +308,7 @@ module kl_cmd_dispatch
   assign cpl_room_push = (cpl_count_r + cpl_kept) <= (CPL_FULL - CPL_COUNT_W'(3));
 
   // examination of the waiting candidate, which goes before the head
+  assign candidate_change = candidate_valid && !candidate.fence;
   assign candidate_vrf_busy = |context_active;
   assign candidate_open = open_r[candidate.vrf];
   assign candidate_order_fault = ((candidate.opcode == OP_TXN_BEGIN) && candidate_open) ||
@@ -322,7 +324,7 @@ module kl_cmd_dispatch
     wait_cpl.tag = candidate.tag;
     wait_cpl.opcode = candidate.opcode;
     wait_cpl.status = STATUS_OK;
-    if (candidate_valid && !candidate.fence) begin
+    if (candidate_change) begin
       if (wait_lock_held) begin
         candidate_block = 1'b1;
       end else if (i_fatal) begin
@@ -415,7 +417,7 @@ module kl_cmd_dispatch
               end
             end else if (head_host_r) begin
               head_state_nxt = HEAD_HOST;
-            end else if (any_free && issue_free && !wait_issue) begin
+            end else if (any_free && issue_free && !candidate_change) begin
               head_issue = 1'b1;
               retire = 1'b1;
             end

@@ -77,7 +77,9 @@ module kl_cmd_waiting
     if (i_running_done) leaving[running_index] = 1'b1;
   end
 
-  // head compares: a fence follows its whole vrf, a change the fences of its vrf and its key
+  // Head compares: a fence follows its whole vrf, a change the fences of its vrf and its key. An
+  // entry that leaves in this cycle still counts, to keep the examination off this path, and its
+  // bit is cleared at the next edge.
   always_comb begin
     for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
       if (i_head.fence || entry_r[e].fence) begin
@@ -86,7 +88,7 @@ module kl_cmd_waiting
         head_match[e] = (entry_r[e].key == i_head.key);
       end
     end
-    head_behind = head_match & valid_r & ~leaving;
+    head_behind = head_match & valid_r;
   end
 
   assign o_head_behind = |head_behind;
@@ -203,7 +205,7 @@ module kl_cmd_waiting
 
   always_ff @(posedge i_clk) begin
     for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
-      behind_r[e] <= behind_r[e] & ~leaving;
+      behind_r[e] <= behind_r[e] & valid_r & ~leaving;
     end
     if (i_insert) begin
       entry_r[free_index] <= i_head;
@@ -250,7 +252,9 @@ module kl_cmd_waiting
   for (genvar e = 0; e < WAIT_ENTRIES; e++) begin : g_entry_assertions
     a_behind_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[e] |-> ((behind_r[e] & ~valid_r) == '0));
+      valid_r[e] |-> ((behind_r[e] & ~valid_r & ~$past(
+        leaving
+    )) == '0));
 
     a_not_behind_itself :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[e] |-> !behind_r[e][e]);
