@@ -666,8 +666,9 @@ package kl_cmd_dispatch_tb_pkg;
                           ));
         end
       end
+      // after a fatal status, earlier changes complete FATAL and leave this queue only when taken
       foreach (engine_expected[i]) begin
-        if (engine_expected[i].seq < item.seq) begin
+        if ((engine_expected[i].seq < item.seq) && !fatal) begin
           kl_tally::check(engine_expected[i].cmd.vrf != item.cmd.vrf, $sformatf(
                           "fence %0d handed over before change %0d of its vrf",
                           item.seq,
