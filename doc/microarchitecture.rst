@@ -1063,6 +1063,23 @@ fits one 2.78 ns cycle after its registered inputs. The choice of the oldest wai
 (a tree of 7-bit compares over 16 entries) is registered one cycle ahead of its compare, so that a
 grant in one cycle is seen by the next examination.
 
+Lock key in the RTL
+^^^^^^^^^^^^^^^^^^^
+
+The change contexts do not yet ask for ancestor locks, so the RTL locks per /16. Its lock table
+(``kl_node_locks``) holds one key per context from issue to the engine's done report, and the key
+(``lock_key_t`` in ``kl_update_pkg``) is the VRF, the family and address bits 127:112 for a change
+above /16, and the VRF alone for a change of length 16 or less, shared by both families. The
+waiting set (``kl_cmd_waiting``) and the lock table compare whole keys, so the node name of the
+first lock can later replace the key without changing either. Until then, changes of sibling
+clusters under one /16, and changes of a cluster and of its ancestors, run one at a time in
+command order, and the ``i_lock_*`` ports and ``o_change_level`` are not built.
+
+The RTL also sends one fence at a time to the publisher, because the publisher's done pulse does
+not name the VRF. A fence of another VRF waits in the waiting set until that done pulse. A host
+route of build B does not enter the waiting set. It waits at the head until its key is free and no
+waiting entry is ahead of it.
+
 Ancestor locks
 ^^^^^^^^^^^^^^
 
@@ -1162,10 +1179,11 @@ issued before the fatal status rose completes with the engine's status. Commands
 Completions from the engine, the head and the publisher can arrive in the same cycle, so they enter
 a queue of eight entries in front of ``o_cpl``. The publisher's and the writer's done pulses have no
 ready, so the queue keeps one free entry for every fence at the publisher and for a command that runs
-alone. ``o_done_ready`` is high while the free entries outnumber those kept, a completion from the
-head or the waiting set is posted only while they outnumber them by two, and a fence is sent or a
-command that runs alone is started only while they outnumber them by one. A held completion port
-therefore stops the dispatcher without losing a completion.
+alone. ``o_done_ready`` is high while the free entries outnumber those kept. A completion from the head
+or the waiting set is posted, a fence is sent or a command that runs alone is started only while
+they outnumber them by two, because the engine, a fence's done pulse, the waiting set and the head
+can each post in one cycle. A held completion port therefore stops the dispatcher without losing a
+completion.
 
 .. list-table::
    :header-rows: 1

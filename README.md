@@ -286,7 +286,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   recirculates once, taking the admission slot 48 cycles after its own, and walks stages 1 to 6
   over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - Route changes through commands, end to end: the command dispatcher (`kl_cmd_dispatch`) with
-  per-/16 locks in command order and barriers, eight change contexts (`kl_change_engine`) that walk
+  per-/16 locks, a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers, eight change contexts (`kl_change_engine`) that walk
   the shadow records through the record agent, rebuild clusters, copy ancestors with one pointer
   replaced and write new lines through the write slots, the root publisher (`kl_root_publisher`)
   with compact roots, overlays of direct-root VRFs drained into the direct roots in the background,
@@ -351,17 +351,21 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 
 ## Known issues
 
-- Route changes are still ordered per /16 in the RTL. The specification orders them per node,
-  with a waiting set of 16 entries, per-VRF fences for begin and commit, ancestor locks taken
-  deepest-first and an edit answered when accepted and when published (see the dispatch section of
-  the microarchitecture), and the node-lock model (`make model`) checks that design, but
-  `kl_cmd_dispatch` and the change contexts are not rebuilt for it. A change whose /16 is held
-  still stops every later command at the head. The review of the per-node design (rows 46 to 50
-  of the design review) found three faults that must be fixed before it is built: a reservation
-  that waits while its change holds its first lock can deadlock against the holder of a lower lock,
-  a change that fails without an edit can complete before an earlier change of its node, and a
-  failed add frees a /8 sub-record that is still linked. The rows of the review of the pool and
-  512-run roots (31 to 45) are open as well.
+- Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask
+  for ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences
+  for begin and commit of the specification, so a change whose lock is held waits aside while later
+  commands issue. Its lock table keys a change by its VRF, family and address bits 127:112 (the
+  VRF alone at the root level) instead of the node name of its first lock, and the `i_lock_*`
+  ports, ancestor locks taken deepest-first and an edit answered when accepted and when published
+  are not built (see the dispatch section of the microarchitecture). Changes of sibling clusters
+  under one /16 therefore still run one at a time. The dispatcher also sends one fence at a time
+  to the publisher, and a host route of build B waits at the head instead of in the waiting set.
+  The review of the per-node design (rows 46 to 50 of the design review) found three faults that
+  must be fixed before ancestor locks are built: a reservation that waits while its change holds
+  its first lock can deadlock against the holder of a lower lock, a change that fails without an
+  edit can complete before an earlier change of its node, and a failed add frees a /8 sub-record
+  that is still linked. The rows of the review of the pool and 512-run roots (31 to 45) are open
+  as well.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A change told to wait used to retry among all reserving contexts, later changes that fitted took
