@@ -182,12 +182,12 @@ package kl_cmd_dispatch_tb_pkg;
     function new();
       spec = new();
       seq = 0;
-      vrf_pool = '{0, 1, 5, 1023};
-      prefix_pool = '{16'h0a01, 16'h0a02, 16'hc0a8};
       defaults();
     endfunction
 
     function void defaults();
+      vrf_pool = '{0, 1, 5, 1023};
+      prefix_pool = '{16'h0a01, 16'h0a02, 16'hc0a8};
       route_percent = 70;
       control_percent = 12;
       bad_percent = 5;
@@ -1229,16 +1229,21 @@ package kl_cmd_dispatch_tb_pkg;
       kl_tally::check(env.barrier_checks > 0, "some command ran alone");
     endtask
 
-    // changes only, slow engine: all eight contexts fill, one key stays in order
-    task parallel();
-      start();
+    // good route changes only, pushed back to back to a slow engine
+    function void slow_changes(int unsigned delay_min, int unsigned delay_max);
       env.gen.route_percent = 100;
       env.gen.bad_percent = 0;
       env.gen.ecc_percent = 0;
-      env.delay_min = 100;
-      env.delay_max = 300;
+      env.delay_min = delay_min;
+      env.delay_max = delay_max;
       env.push_percent = 100;
       env.change_ready_percent = 100;
+    endfunction
+
+    // changes only, slow engine: all eight contexts fill, one key stays in order
+    task parallel();
+      start();
+      slow_changes(100, 300);
       env.enable_all();
       env.traffic(600);
       env.drain();
@@ -1252,21 +1257,13 @@ package kl_cmd_dispatch_tb_pkg;
       start();
       env.gen.vrf_pool = '{1};
       env.gen.prefix_pool = '{16'h0a01, 16'h0a02};
-      env.gen.route_percent = 100;
-      env.gen.bad_percent = 0;
-      env.gen.ecc_percent = 0;
-      env.delay_min = 40;
-      env.delay_max = 200;
-      env.push_percent = 100;
-      env.change_ready_percent = 100;
+      slow_changes(40, 200);
       env.enable_all();
       env.traffic(800);
       env.drain();
       kl_tally::check(env.max_aside == HEAD_AND_WAITING, $sformatf(
                       "at most %0d commands at the head and aside", env.max_aside));
       kl_tally::check(env.overtakes > 0, "no change passed a change waiting aside");
-      env.gen.vrf_pool = '{0, 1, 5, 1023};
-      env.gen.prefix_pool = '{16'h0a01, 16'h0a02, 16'hc0a8};
     endtask
 
     // transactions of two vrfs among their changes: a fence waits for its vrf only
@@ -1285,7 +1282,6 @@ package kl_cmd_dispatch_tb_pkg;
       env.traffic(1500);
       env.drain();
       kl_tally::check(env.fence_overtakes > 0, "no command passed a fence of another vrf");
-      env.gen.vrf_pool = '{0, 1, 5, 1023};
     endtask
 
     // result writes between changes whose flips precede them
