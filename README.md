@@ -97,7 +97,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
 | CSR unit (`csr`) | 37,898 | 16 | +1,472.2 ps | `i_init_index[14]` to a `u_command_ram` macro, 5 (15) |
 | Sum of the lookup side | 574,364 | 4,068 | | |
-| Command dispatcher (`cmd_dispatch`) | 23,850 | 0 | +977.7 ps | `i_context_busy[0]` to `o_cmd_ready`, 8 (11) |
+| Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
@@ -513,10 +513,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   minutes on an idle machine is not known. `cmd_burst_loaded` loads 2,000 routes in the reference
   paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
-  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design
-  that still locks whole /16s, so they show the command order kept, not the per-cluster cases of
-  the review. The record-number check of `node_two_creators` was added after that run and has
-  not been run (the run showed one record number per new cluster). `node_txn_fence` slows its first change by raising the host-memory model's read
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
+  and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
+  kept, not the per-cluster cases of the review. In `node_waiting_full` (seed 1) 11 of the 12
+  changes of other clusters (IPv4) and all 12 (IPv6) completed before the last change of the busy
+  cluster, and `node_two_creators` passed its record-number check. `node_txn_fence` slows its first change by raising the host-memory model's read
   latency to 4,000 to 5,000 cycles for every read issued while that change starts, because the
   model has no per-request latency.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
