@@ -286,15 +286,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   recirculates once, taking the admission slot 48 cycles after its own, and walks stages 1 to 6
   over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - Route changes through commands, end to end: the command dispatcher (`kl_cmd_dispatch`) with
-  per-/16 locks, a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers, eight change contexts (`kl_change_engine`) that walk
-  the shadow records through the record agent, rebuild clusters, copy ancestors with one pointer
-  replaced and write new lines through the write slots, the root publisher (`kl_root_publisher`)
-  with compact roots, overlays of direct-root VRFs drained into the direct roots in the background,
-  default routes, VRF configuration, transactions and one bank flip per version (up to four queued
-  edits of one table folded into one rebuild and flip, and the next VRF's job started while up to two
-  flips wait in the write-slot scheduler), and the result writer (`kl_result_writer`) for next-hop and ECMP
-  writes. The top-level tests add, modify and delete IPv4 routes of every length under full-rate
-  lookups and check every response against the versioned reference model.
+  per-/16 locks, a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers,
+  eight change contexts (`kl_change_engine`) that walk the shadow records through the record agent,
+  rebuild clusters, copy ancestors with one pointer replaced and write new lines through the write
+  slots, the root publisher (`kl_root_publisher`) with compact roots, overlays of direct-root VRFs
+  drained into the direct roots in the background, default routes, VRF configuration, transactions
+  and one bank flip per version (up to four queued edits of one table folded into one rebuild and
+  flip, and the next VRF's job started while up to two flips wait in the write-slot scheduler), and
+  the result writer (`kl_result_writer`) for next-hop and ECMP writes. The top-level tests add,
+  modify and delete IPv4 routes of every length under full-rate lookups and check every response
+  against the versioned reference model.
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -470,8 +471,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   264-cycle expansion. The publisher takes 245 cycles on average (82 at least) from an edit to its
   flip request, and the flip leaves at most 17 cycles after that request. Two flips therefore come
   one write slot apart only when queued writes of its group hold the first flip in the scheduler
-  for most of the next job, which needs another VRF's edit ready at the publisher by then. Commits
-  and configurations run alone and cannot do it.
+  for most of the next job, which needs another VRF's edit ready at the publisher by then.
+  Configurations run alone and commits go to the publisher one at a time, so they cannot do it.
 - `txn_flip_every_slot` fails on seeds 1 and 2: commits of four VRFs pushed back to back (within
   68 to 95 cycles) never flip one write slot apart. Every one of the 64 commits flips its VRF
   exactly once, no VRF flips while its changes are staged, and every lookup (303,863 on seed 1,
