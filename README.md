@@ -464,7 +464,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   none 16 cycles after the previous). The publisher now folds queued edits of one table into one
   flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
   about as long as before these changes (752,320 cycles against 755,329), so the publisher is not
-  what spaces the flips about 945 cycles apart. The changes queue on the cluster builder. In seed 1,
+  what spaces the flips about 945 cycles apart. With the waiting set seed 1 took 758,857 cycles
+  for 800 flips, none one write slot apart. The changes queue on the cluster builder. In seed 1,
   changes 170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it
   on average. A rebuild holds it for the streamed read of its record's 192 position and child beats
   (446 cycles on average and up to 977, although the warm read had cached every beat) and for the
@@ -480,18 +481,20 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   is 64 cycles and the four commits of a round complete 290 to 399 cycles after the first push. A
   commit is the one publisher job that keeps the sequencer until its flip and the rewrite of both
   pending descriptors, instead of handing its flip to a waiter, so commits of different VRFs
-  cannot flip in consecutive write slots as the review of the plan asks.
+  cannot flip in consecutive write slots as the review of the plan asks. With begin and commit
+  as per-VRF fences seed 1 still fails the same way (shortest spacing 64 cycles).
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
   which the specification orders with the changes of the child below it. It therefore accepts such
   a change and a change inside that child completing in either order (`node_header_pair` checks
   only the final lookups). The key table grows by one entry per cluster named and is never pruned.
 - `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
-  1 twelve /32 adds in different /24s of 10.1/16 pushed with four /24 modifies took 35,866 cycles,
-  1.35 changes in flight at once against a single change's 3,021 cycles, with at most one change
-  context busy. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran 0.50 at once
-  with one context busy, while sixteen /32 adds under sixteen /16s ran 2.40 at once with all eight
-  contexts busy. The dispatcher locks a change's whole /16 instead of the clusters on its path.
+  1, with the waiting set, twelve /32 adds in different /24s of 10.1/16 pushed with four /24
+  modifies took 37,117 cycles, 1.22 changes in flight at once against a single change's 2,830
+  cycles, with at most one change context busy. Sixteen /48 adds in sibling /40 clusters under
+  2001:db8::/32 ran 0.65 at once with one context busy, while sixteen /32 adds under sixteen /16s
+  ran 2.30 at once with all eight contexts busy. The dispatcher locks a change's whole /16 instead
+  of the clusters on its path.
 - `root_512_runs` fails: the compact root refuses a change past 256 runs. On seed 1 the 255th
   adjacent /16 add (257 runs) completes with `CAPACITY` where the model, set to 512 runs, expects
   `OK`.
