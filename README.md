@@ -337,7 +337,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 959 with the waiting set (977 before it, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,189 beside a loaded table; the other three not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,189 beside a loaded table, 1,878 over both families, 1,455 under one /16; the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -508,18 +508,15 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `ipv6_cmd_burst_mix`, `cmd_burst_mixed` and `cmd_burst_one16` have not given a burst figure.
-  With the waiting set and per-VRF fences, seed 1 of `ipv6_cmd_burst_mix` fails at edge 2,747,308:
-  an add of an IPv6 /56 completes with `CAPACITY` where the model expects `OK` (the IPv6 capacity
-  issue above, not probed further). `cmd_burst_mixed` and `cmd_burst_one16` were started but
-  stopped after about 12 minutes, unfinished, to keep within the time of the run. Earlier, on the
-  per-/16 head, seed 1 of each reached the test runner's 30-minute limit with 2,000 changes, and
-  again with 300 changes (`+BURST_CHANGES=300`, and `+LOAD_ROUTES=600` for the loaded table) after
-  25 minutes, on a machine whose load average was 30 to 38 on 8 cores. `cmd_burst_loaded` now
-  passes (seed 1, 2,000 changes over 1,665 loaded IPv4 routes, 1,189 cycles per change against
-  the target of 1,440, no lookup slot lost beyond the write slot, 11 minutes of wall time). It
-  loads 2,000 routes in the reference paper's shape, not 64K, because the testbench's stage
-  memories hold only a few thousand.
+- `cmd_burst_mixed` and `ipv6_cmd_burst_mix` fail. With the waiting set and per-VRF fences, seed 1
+  of `cmd_burst_mixed` takes 1,878 cycles per change over 2,000 IPv4 and IPv6 changes (3,756,606
+  cycles), above the target of 1,440, with no lookup slot lost beyond the write slot. Seed 1 of
+  `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with `CAPACITY`
+  where the model expects `OK` (the IPv6 capacity issue above, not probed further). On the same
+  run `cmd_burst_loaded` passed at 1,189 cycles per change over 1,665 loaded IPv4 routes and
+  `cmd_burst_one16` at 1,455 cycles per change under one /16 (no target), each within 20
+  minutes. `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K, because
+  the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
   and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
