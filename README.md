@@ -97,7 +97,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
 | CSR unit (`csr`) | 37,898 | 16 | +1,472.2 ps | `i_init_index[14]` to a `u_command_ram` macro, 5 (15) |
 | Sum of the lookup side | 574,364 | 4,068 | | |
-| Command dispatcher (`cmd_dispatch`) | 23,850 | 0 | +977.7 ps | `i_context_busy[0]` to `o_cmd_ready`, 8 (11) |
+| Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
@@ -281,15 +281,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   recirculates once, taking the admission slot 48 cycles after its own, and walks stages 1 to 6
   over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - Route changes through commands, end to end: the command dispatcher (`kl_cmd_dispatch`) with
-  per-/16 locks in command order and barriers, eight change contexts (`kl_change_engine`) that walk
-  the shadow records through the record agent, rebuild clusters, copy ancestors with one pointer
-  replaced and write new lines through the write slots, the root publisher (`kl_root_publisher`)
-  with compact roots, overlays of direct-root VRFs drained into the direct roots in the background,
-  default routes, VRF configuration, transactions and one bank flip per version (up to four queued
-  edits of one table folded into one rebuild and flip, and the next VRF's job started while up to two
-  flips wait in the write-slot scheduler), and the result writer (`kl_result_writer`) for next-hop and ECMP
-  writes. The top-level tests add, modify and delete IPv4 routes of every length under full-rate
-  lookups and check every response against the versioned reference model.
+  per-/16 locks, a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers,
+  eight change contexts (`kl_change_engine`) that walk the shadow records through the record agent,
+  rebuild clusters, copy ancestors with one pointer replaced and write new lines through the write
+  slots, the root publisher (`kl_root_publisher`) with compact roots, overlays of direct-root VRFs
+  drained into the direct roots in the background, default routes, VRF configuration, transactions
+  and one bank flip per version (up to four queued edits of one table folded into one rebuild and
+  flip, and the next VRF's job started while up to two flips wait in the write-slot scheduler), and
+  the result writer (`kl_result_writer`) for next-hop and ECMP writes. The top-level tests add,
+  modify and delete IPv4 routes of every length under full-rate lookups and check every response
+  against the versioned reference model.
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -330,11 +331,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,042 (977 before the record agent's beat-state RAM, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 959 with the waiting set and the earlier record agent, 1,042 with the record agent's beat-state RAM and without the waiting set (977 before both, 948 before group publication and the flip waiters); the two together not measured yet | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | not measured: the tests did not finish (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
-| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.35 (at most one change context busy); 2.40 under sixteen /16s; 0.50 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,189 beside a loaded table, 1,878 over both families, 1,455 under one /16; the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
@@ -348,23 +349,27 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 
 ## Known issues
 
-- Route changes are still ordered per /16 in the RTL. The specification orders them per node,
-  with a waiting set of 16 entries, per-VRF fences for begin and commit, ancestor locks taken
-  deepest-first and an edit answered when accepted and when published (see the dispatch section of
-  the microarchitecture), and the node-lock model (`make model`) checks that design, but
-  `kl_cmd_dispatch` and the change contexts are not rebuilt for it. A change whose /16 is held
-  still stops every later command at the head. The review of the per-node design (rows 46 to 50
-  of the design review) found three High faults: a reservation that waits while its change holds
-  its first lock can deadlock against the holder of a lower lock, a change that fails without an
-  edit can complete before an earlier change of its node, and a failed add frees a /8 sub-record
-  that is still linked. The fixes of the first two are in the specification and in the node-lock
-  model (`nodes_failures` in `make model`, and one variant each in `make model-variants`), but not
-  in the RTL. The third is fixed in the per-/16 RTL and the specification (row 48). The High rows
-  of the review of the pool and 512-run roots (31, 32, 33 and 35: record numbers cut to 17 bits,
-  two waiting reservations owning each other's pools, the drain reading past 256 runs, and the
-  chain check ignoring an IPv6 change's unlinked units) are fixed in the specification and not
-  built either, because the pool allocator and 512-run roots are not in the RTL. Rows 34, 36 to 45,
-  49 and 50 are open.
+- Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask for
+  ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences for
+  begin and commit of the specification, so a change whose lock is held waits aside while later
+  commands issue. Its lock table keys a change by its VRF, family and address bits 127:112 (the VRF
+  alone at the root level) instead of the node name of its first lock, and the `i_lock_*` ports,
+  ancestor locks taken deepest-first and an edit answered when accepted and when published are not
+  built (see the dispatch section of the microarchitecture). Changes of sibling clusters under one
+  /16 therefore still run one at a time. The dispatcher also sends one fence at a time to the
+  publisher, and a host route of build B waits at the head instead of in the waiting set. The review
+  of the per-node design (rows 46 to 50 of the design review) found three High faults: a reservation
+  that waits while its change holds its first lock can deadlock against the holder of a lower lock,
+  a change that fails without an edit can complete before an earlier change of its node, and a
+  failed add frees a /8 sub-record that is still linked. The fixes of the first two are in the
+  specification and in the node-lock model (`nodes_failures` in `make model`, and one variant each
+  in `make model-variants`), but not in the RTL, which needs them only once ancestor locks are
+  built. The third is fixed in the per-/16 RTL and the specification (row 48). The High rows of the
+  review of the pool and 512-run roots (31, 32, 33 and 35: record numbers cut to 17 bits, two
+  waiting reservations owning each other's pools, the drain reading past 256 runs, and the chain
+  check ignoring an IPv6 change's unlinked units) are fixed in the specification, and of them only
+  row 33 is built, because the pool allocator is not in the RTL and the root edit does not carry the
+  unlinked count. Rows 34, 36 to 45, 49 and 50 are open.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A change told to wait used to retry among all reserving contexts, later changes that fitted took
@@ -506,9 +511,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   none 16 cycles after the previous). The publisher now folds queued edits of one table into one
   flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
   about as long as before these changes (752,320 cycles against 755,329), so the publisher is not
-  what spaces the flips about 945 cycles apart. The changes queue on the cluster builder. In seed 1,
-  changes 170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it
-  on average. A rebuild holds it for the streamed read of its record's 192 position and child beats
+  what spaces the flips about 945 cycles apart. With the waiting set seed 1 took 758,857 cycles for
+  800 flips, none one write slot apart. The changes queue on the cluster builder. In seed 1, changes
+  170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it on
+  average. A rebuild holds it for the streamed read of its record's 192 position and child beats
   (446 cycles on average and up to 977, although the warm read had cached every beat) and for the
   264-cycle expansion. The record agent now streams a span of cached beats at one beat per cycle
   (192 cached beats in 198 cycles from acceptance to the last beat while three other clients read,
@@ -516,8 +522,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the flip
   leaves at most 17 cycles after that request. Two flips therefore come one write slot apart only
   when queued writes of its group hold the first flip in the scheduler for most of the next job,
-  which needs another VRF's edit ready at the publisher by then. Commits and configurations run
-  alone and cannot do it.
+  which needs another VRF's edit ready at the publisher by then. Configurations run alone and
+  commits go to the publisher one at a time, so they cannot do it.
 - `txn_flip_every_slot` fails: commits of four VRFs pushed back to back never flip one write slot
   apart. On seed 1, with a commit handing its flip to a waiter like any other publisher job, the
   four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
@@ -528,23 +534,23 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   every 2,700 to 4,000 cycles, a fifth retries its reservation and three more wait behind it, and
   the root publisher is idle. With the watchdog raised to 200,000 cycles in a copy of the testbench,
   seed 2 completes all 528 commands and fails only on the same cover point (shortest flip spacing 64
-  cycles). The missing cover point is caused by the dispatcher, which sends a commit only when every
-  change context is idle and `i_publisher_idle` is high and decides no later command before the
-  commit completes, so commits of different VRFs reach the publisher one at a time. Treating a
-  commit as a fence of its own VRF only would remove it. The root publisher's unit testbench, which
-  queues two commits itself, shows the second commit's flip requested while the first is still held
-  in the scheduler.
+  cycles). The dispatcher now treats begin and commit as fences of their own VRF, and seed 1 still
+  fails the same way (shortest spacing 64 cycles), because it sends one fence at a time to the
+  publisher: the publisher's done pulse does not say which VRF it is for. The root publisher's unit
+  testbench, which queues two commits itself, shows the second commit's flip requested while the
+  first is still held in the scheduler.
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
   which the specification orders with the changes of the child below it. It therefore accepts such
   a change and a change inside that child completing in either order (`node_header_pair` checks
   only the final lookups). The key table grows by one entry per cluster named and is never pruned.
 - `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
-  1 twelve /32 adds in different /24s of 10.1/16 pushed with four /24 modifies took 35,866 cycles,
-  1.35 changes in flight at once against a single change's 3,021 cycles, with at most one change
-  context busy. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran 0.50 at once
-  with one context busy, while sixteen /32 adds under sixteen /16s ran 2.40 at once with all eight
-  contexts busy. The dispatcher locks a change's whole /16 instead of the clusters on its path.
+  1, with the waiting set, twelve /32 adds in different /24s of 10.1/16 pushed with four /24
+  modifies took 37,117 cycles, 1.22 changes in flight at once against a single change's 2,830
+  cycles, with at most one change context busy. Sixteen /48 adds in sibling /40 clusters under
+  2001:db8::/32 ran 0.65 at once with one context busy, while sixteen /32 adds under sixteen /16s
+  ran 2.30 at once with all eight contexts busy. The dispatcher locks a change's whole /16 instead
+  of the clusters on its path.
 - `direct_txn_overlay_limit` fails because it expects more than the specification allows. It
   expects every staged edit of one transaction on an empty direct-root VRF to be accepted up to an
   overlay of 512 runs, but a staged edit is refused with `CAPACITY` once its transaction's chain
@@ -559,21 +565,23 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `cmd_burst_loaded`, `ipv6_cmd_burst_mix`, `cmd_burst_mixed` and `cmd_burst_one16` have not
-  finished. Seed 1 of each reached the test runner's 30-minute limit with 2,000 changes, and again
-  with 300 changes (`+BURST_CHANGES=300`, and `+LOAD_ROUTES=600` for the loaded table) after 25
-  minutes, on a machine whose load average was 30 to 38 on 8 cores. The 300-change runs had built
-  their tables (edge 65,860 to 66,947) and started the burst, and `cmd_burst_loaded` had not
-  finished loading. No burst figure is therefore measured, and whether 2,000 changes fit in 30
-  minutes on an idle machine is not known. `cmd_burst_loaded` loads 2,000 routes in the reference
-  paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
+- `cmd_burst_mixed` and `ipv6_cmd_burst_mix` fail. With the waiting set and per-VRF fences, seed 1
+  of `cmd_burst_mixed` takes 1,878 cycles per change over 2,000 IPv4 and IPv6 changes (3,756,606
+  cycles), above the target of 1,440, with no lookup slot lost beyond the write slot. Seed 1 of
+  `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with `CAPACITY`
+  where the model expects `OK` (the IPv6 capacity issue above, not probed further). On the same
+  run `cmd_burst_loaded` passed at 1,189 cycles per change over 1,665 loaded IPv4 routes and
+  `cmd_burst_one16` at 1,455 cycles per change under one /16 (no target), each within 20
+  minutes. `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K, because
+  the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
-  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass, but on a design that
-  still locks whole /16s, so they show the command order kept, not the per-cluster cases of the
-  review. The record-number check of `node_two_creators` was added after that run and has not been
-  run (the run showed one record number per new cluster). `node_txn_fence` slows its first change by
-  raising the host-memory model's read latency to 4,000 to 5,000 cycles for every read issued while
-  that change starts, because the model has no per-request latency.
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
+  and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
+  kept, not the per-cluster cases of the review. In `node_waiting_full` (seed 1) 11 of the 12
+  changes of other clusters (IPv4) and all 12 (IPv6) completed before the last change of the busy
+  cluster, and `node_two_creators` passed its record-number check. `node_txn_fence` slows its first
+  change by raising the host-memory model's read latency to 4,000 to 5,000 cycles for every read
+  issued while that change starts, because the model has no per-request latency.
 - The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
   the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
   VRF wait behind it. A drain that meets more uncorrectable entries than its rebuild list holds
@@ -630,9 +638,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 - Synthesis misses: the change engine does not finish as one run and is synthesized by part (eight
   contexts and the rest). The write-slot scheduler's row is from before the scrubber write-back
   change, and the rows of the root stage, the root publisher and the write-slot scheduler are from
-  before the compact roots of 512 runs, whose RTL has not been synthesized. The write-slot scheduler (189,192 cells), node allocator, root publisher (118,184), the
-  change engine's rest (80,228) and the record agent (63,783) are over the 40,000-cell layout
-  limit, and `make pnr` does not exist yet (see the layout plan above).
+  before the compact roots of 512 runs, whose RTL has not been synthesized. The write-slot scheduler
+  (189,192 cells), node allocator, root publisher (118,184), the change engine's rest (80,228) and
+  the record agent (63,783) are over the 40,000-cell layout limit, and `make pnr` does not exist yet
+  (see the layout plan above).
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
