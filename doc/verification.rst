@@ -825,7 +825,7 @@ permanent and not removed.
        and one not. Adds after the stop complete ``FATAL`` unpublished, and the unit audit at the
        end finds no leak.
    * - ``cmd_failed_add_subrecord``
-     - A compact root filled to 256 runs. A /24 and a /12 under new /8s, and then four /24s under
+     - A compact root filled to 512 runs. A /24 and a /12 under new /8s, and then four /24s under
        one new /8 pushed together, fail with ``CAPACITY``. Records in use return to their count,
        and after the record agent has written its cache back, the top record in host memory links
        none of the three /8s. With room made, four adds under another new /8 pushed together

@@ -391,7 +391,9 @@ class kl_tb_test_cmd_failed_add_subrecord extends kl_tb_command_test;
 
     configure_vrf(560, ACTION_DROP);
     start_traffic('{560}, 100, 100);
-    for (int unsigned i = 0; i < 128; i++) add(560, ipv4(20, 2 * i + 1, 5, 0), 24, 17'(1 + i));
+    // a /24 in every other /16 adds two runs each, so 256 of them fill the compact root
+    for (int unsigned i = 0; i < 256; i++)
+      add(560, ipv4(20 + i / 128, 2 * (i % 128) + 1, 5, 0), 24, 17'(1 + i));
     env.commands.wait_idle();
     records_in_use(held_first);
 
