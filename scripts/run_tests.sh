@@ -31,7 +31,9 @@ run_one() {
 export -f run_one
 export LOGDIR="$logdir" TEST_TIMEOUT="$limit"
 
-grep -hEv '^\s*(#|$)' "$@" | while read -r name known cmd; do
+# known issues start first, because several of them run to the time limit
+grep -hEv '^\s*(#|$)' "$@" | awk '$2 == "known" { print; next } { rest[n++] = $0 }
+  END { for (i = 0; i < n; i++) print rest[i] }' | while read -r name known cmd; do
   printf '%s\0%s\0%s\0' "$name" "$known" "$cmd"
 done | xargs -0 -n 3 -P "$jobs" bash -c 'run_one "$@"' _
 
