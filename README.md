@@ -331,10 +331,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 959 with the waiting set and the earlier record agent, 1,042 with the record agent's beat-state RAM and without the waiting set (977 before both, 948 before group publication and the flip waiters); the two together not measured yet | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,034 (959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,189 beside a loaded table, 1,878 over both families, 1,455 under one /16; the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,189 before the record agent's beat-state RAM was merged and a failure after it; the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -452,12 +452,6 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   the builder and its job slot while it waits as before. So near a full root class an edit can
   still wait while holding them. The unit testbench answers wait and refuses bounds at random; no
   top-level test fills a root class.
-- `ecc_random` seed 1 fails: a lookup of VRF 501 punts with the ECC flag, but the scoreboard's
-  walks of it read no uncorrectable word (at edge 475,138 for 199.175.50.214 with the record
-  agent's beat-state RAM, at edge 552,302 for 199.175.246.224 with the change contexts' error paths
-  and the earlier record agent). The test's changes, injections and lookups follow the design's
-  timing, so a change in any unit's timing runs another sequence, and neither unit is shown to be
-  the cause. It was seen with the scoreboard's earlier ECC window, before the timed walk.
 - The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
   edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
   words a lookup uses. The ECC counters are checked exactly only with lookups alone and errors in
@@ -565,15 +559,16 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `cmd_burst_mixed` and `ipv6_cmd_burst_mix` fail. With the waiting set and per-VRF fences, seed 1
-  of `cmd_burst_mixed` takes 1,878 cycles per change over 2,000 IPv4 and IPv6 changes (3,756,606
-  cycles), above the target of 1,440, with no lookup slot lost beyond the write slot. Seed 1 of
-  `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with `CAPACITY`
-  where the model expects `OK` (the IPv6 capacity issue above, not probed further). On the same
-  run `cmd_burst_loaded` passed at 1,189 cycles per change over 1,665 loaded IPv4 routes and
-  `cmd_burst_one16` at 1,455 cycles per change under one /16 (no target), each within 20
-  minutes. `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K, because
-  the testbench's stage memories hold only a few thousand.
+- `cmd_burst_mixed`, `ipv6_cmd_burst_mix` and `cmd_burst_loaded` fail. With the waiting set and
+  per-VRF fences, seed 1 of `cmd_burst_mixed` takes 1,878 cycles per change over 2,000 IPv4 and IPv6
+  changes (3,756,606 cycles), above the target of 1,440, with no lookup slot lost beyond the write
+  slot. Seed 1 of `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with
+  `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
+  Before the record agent's beat-state RAM was merged, `cmd_burst_loaded` passed at 1,189 cycles per
+  change over 1,665 loaded IPv4 routes. With both merged it ended with a failure after 927 seconds,
+  and its log was lost before it was read, so the cause is not known. `cmd_burst_one16` passes at
+  1,476 cycles per change under one /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the
+  reference paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
   and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
@@ -595,10 +590,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   repeated write-back burst reads every cached beat of its span from the record cache RAM, clean
   ones included, and writes it to host memory again. An event of the beat-state RAM and one of the
   record cache RAM in the same cycle are reported as one, so the ECC counters can then miss one.
-- `cmd_burst` seed 1 takes 1,042 cycles per change with the record agent's beat-state RAM, against
-  977 before it. The burst draws its changes from the random stream that the lookup traffic and
-  the host-memory model also draw from, so the two runs did not apply the same changes (1,301 adds
-  against 1,284), and how much of the difference the record agent causes has not been measured.
+- `cmd_burst` seed 1 takes 1,034 cycles per change with the record agent's beat-state RAM and the
+  waiting set, against 959 with the waiting set and the earlier record agent. The burst draws its
+  changes from the random stream that the lookup traffic and the host-memory model also draw from,
+  so such runs do not apply the same changes, and how much of the difference the record agent
+  causes has not been measured.
 - A change whose record write fails at the fatal host-memory stop completes with `FATAL` while it
   stays published, so the records no longer follow the tables and the block must be reset and
   reloaded. The run lines named by an uncorrectable word of a replaced node's fence line, and the
