@@ -334,7 +334,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,034 (959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,189 before the record agent's beat-state RAM was merged and a failure after it; the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,511 (1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -565,10 +565,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   slot. Seed 1 of `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   Before the record agent's beat-state RAM was merged, `cmd_burst_loaded` passed at 1,189 cycles per
-  change over 1,665 loaded IPv4 routes. With both merged it ended with a failure after 927 seconds,
-  and its log was lost before it was read, so the cause is not known. `cmd_burst_one16` passes at
-  1,476 cycles per change under one /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the
-  reference paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
+  change over 1,665 loaded IPv4 routes. With both merged, seed 1 takes 1,511 cycles per change over
+  1,639 loaded routes (3,022,230 cycles), above the target, with no lookup slot lost beyond the
+  write slot. The two runs did not apply the same changes, and whether the beat-state RAM causes the
+  difference has not been measured. `cmd_burst_one16` passes at 1,476 cycles per change under one
+  /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K,
+  because the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
   and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
