@@ -372,46 +372,25 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   unlinked count. Rows 34, 36 to 45, 49 and 50 are open.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
-  A change told to wait used to retry among all reserving contexts, later changes that fitted took
-  the lines it waited for, and deferred units freed after the last flip stayed in the open epoch
-  until another flip. The waiting context is now served before any new reservation, and a wait
-  closes the epoch (see the epochs section of the microarchitecture). With only those changes
-  (before group publication and the scrubber write-back change were merged), `ipv6_cmd_churn` seed 2
-  hung at cycle 1,723,386 instead of 636,932 and `ipv6_cmd_flip_every_slot` at 2,455,346 instead of
-  548,224. On the design as submitted (`make test`), the command watchdog finds no completion for
-  30,000 cycles in `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` (68 commands outstanding, the
-  oldest an add of a /128 queued at edge 172,571; before these changes both ran about 2.9 million
-  cycles and failed on a `CAPACITY` completion), in `ipv6_cmd_churn` seed 2 (the oldest an add of a
-  /123 queued at edge 69,289) and in `ipv6_cmd_flip_every_slot` (the oldest an add of a /121 queued
-  at edge 1,027,658), and `ipv6_cmd_churn` seed 1 reaches the testbench's cycle watchdog at
-  4,000,000 cycles. A probe of `ipv6_cmd_full_rate` and `ipv6_cmd_churn` seed 2 on this design found
-  no deadlock: the oldest change was still moving when the watchdog fired. A deep IPv6 change takes
-  45,000 to 60,000 cycles once three or four contexts share the cluster builder and the record path
-  (waits for the builder's grant and for record reads dominate), past the testbench's limit of
-  30,000 cycles without a completion. In churn seed 2 a context waited for 16 stage-1 leaf-backed
-  lines while all 128 were reserved, none yet allocated, by four contexts building levels, and the
-  exclusive offer held the other contexts' reservations back meanwhile. A bound monitor on the
-  dispatcher and the contexts (not committed) shows that the head waits as the lock rules require.
-  In `ipv6_cmd_full_rate` and `ipv6_cmd_backpressure` seed 1 the head issues nothing from edge
-  222,846 to the watchdog at 264,072, and five contexts are idle from edge 234,034. The head holds
-  an add of an IPv6 /39 under VRF 622 and 805b::/16, and its lock key is held by an add of a /128
-  under the same /16, issued at edge 219,638 and still writing its records at the watchdog. Every
-  later command waits behind the head whatever its /16, because the lock is granted in command
-  order. That /128 took 3,219 cycles to reserve, 12,004 to walk the records, 26,234 for its 14
-  levels (976 to 3,028 each) and 84 to publish. The oldest command spent 44,934 cycles in the
-  command FIFO and 989 at the head waiting for a free context, then 1,155 reserving, 3,492 walking,
-  29,274 on 14 levels and 172 publishing, and at the watchdog it had spent 11,484 cycles writing
-  back its records one word at a time (42 words, about 270 cycles each). In churn seed 2 the head
-  waits from edge 204,515 for a free context: four contexts build levels of deep changes at 1,000 to
-  4,900 cycles a level, one has retried its reservation since edge 185,197, and three wait behind
-  that reservation. The oldest command there spent 105,527 cycles in the FIFO, was issued at once,
-  and then took 3 cycles to reserve, 18,791 to walk and 40,925 on its 14 levels, the last still
-  running at the watchdog. Why the merged design is slower than the reservation changes alone has
-  not been measured. `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete`, `ipv6_cmd_both_families` and
-  `ipv6_cmd_ecc_second_pass` pass.
-- `ipv6_cmd_levels` runs past the test runner's 30-minute limit. `ipv6_cmd_burst` fails at edge
-  2,939,275: an add of an IPv6 /48 completes with `CAPACITY` where the model expects `OK` (before
-  the reservation changes it failed in the same way on an ECMP /111). The IPv6 burst figure is
+  A waiting reservation is served before any new one, and a wait closes the epoch (see the epochs
+  section of the microarchitecture). With the waiting set, the per-VRF fences, the record agent's
+  beat-state RAM and the error paths merged (`make test`, seed 1 unless named), `ipv6_cmd_full_rate`
+  and `ipv6_cmd_backpressure` fail at edge 2,674,322 on an add of a /128 that completes with
+  `CAPACITY` where the model expects `OK`, `ipv6_cmd_churn` seeds 1 and 2 reach the testbench's
+  cycle watchdog at 4,000,000 cycles, `ipv6_cmd_flip_every_slot` stops on the command watchdog (no
+  completion for 30,000 cycles with 73 commands outstanding, the oldest an add of a /107 queued at
+  edge 67,003), and `ipv6_cmd_levels` stops at edge 1,070,529 because a lookup's response matches
+  none of the 20,000 table versions that the scoreboard searches. Whether those `CAPACITY`
+  completions come from the quarter classes of the next entry, and whether the `ipv6_cmd_levels`
+  response is wrong or only beyond the search, have not been probed. Earlier probes, before the
+  waiting set, found a deep IPv6 change taking 45,000 to 60,000 cycles once three or four contexts
+  share the cluster builder and the record path (waits for the builder's grant and for record reads
+  dominate), and record write-back of one word at a time (42 words at about 270 cycles each), which
+  the burst write-back now replaces. `ipv6_cmd_neighbours`, `ipv6_cmd_default_delete`,
+  `ipv6_cmd_both_families` and `ipv6_cmd_ecc_second_pass` pass.
+- `ipv6_cmd_burst` fails with `CAPACITY` where the model expects `OK`: in the last run at edge
+  2,628,488 on an add of a /32, earlier at edge 2,939,275 on an add of a /48 (and before the
+  reservation changes on an ECMP /111). The IPv6 burst figure is
   therefore not measured. The test now audits the allocator every 250 changes (see the unit audit in
   the verification document). Seed 1 still fails, at edge 2,939,045 on an add of a /48, after the
   audit of change 750 found every class in use equal to the units that the tables hold (2,004
