@@ -53,7 +53,6 @@ module kl_cmd_waiting
   logic [WAIT_INDEX_W-1:0] running_index;
 
   logic candidate_valid_r;
-  logic candidate_eligible;
   logic [WAIT_INDEX_W-1:0] candidate_index_r;
   logic choice_valid;
   logic [WAIT_INDEX_W-1:0] choice_index;
@@ -170,9 +169,7 @@ module kl_cmd_waiting
   end
 
   // behind bits cannot be set again, so a chosen entry stays eligible unless examined
-  assign candidate_eligible = valid_r[candidate_index_r] && !running_r[candidate_index_r] &&
-      !blocked_r[candidate_index_r] && (behind_r[candidate_index_r] == '0);
-  assign o_candidate_valid = candidate_valid_r && candidate_eligible;
+  assign o_candidate_valid = candidate_valid_r && eligible[candidate_index_r];
   assign o_candidate = entry_r[candidate_index_r];
 
   // entry state
