@@ -1459,7 +1459,10 @@ or when it is the target of an add or delete whose full-length prefix sits over 
 attached leaf of that address changes). Otherwise it is copied. Before a rebuild the context reads
 the record's 192 position and child beats once without the builder, so that the streamed read that
 follows finds them cached, and holds the builder only from that read to the node's last line. A
-copy reads the old lines one at a time through the ancestor port while it holds the builder. A run
+cluster whose record the change opened new starts empty, so its rebuild reads nothing: the context
+clears the builder and loads only the beats of the changed position word and child word. A copy
+holds the builder's copy path instead of the builder, so a copy of one context and a rebuild of
+another proceed together. It reads the old lines one at a time through the ancestor port. A run
 line below ``STAGE_LEAF_LINES`` is replaced by a new leaf-backed run line and its leaf line is
 copied unchanged. A copy that the builder answers with a rebuild, or a leaf line with an
 uncorrectable word, hands its new units to a rebuild of the node from its record. The rebuild takes
@@ -1506,9 +1509,11 @@ fence node with 16 run lines at each of 14 levels. The unlinked list therefore h
 numbers of an add of a /128. A list is written while the change builds and read back one entry per
 three cycles when it frees. An entry read uncorrectable is skipped, so its unit stays allocated
 and ``UNIT_LEAKS`` counts one. The error is reported with memory number 52 and line {context, list,
-entry} (list 1 for the unlinked units). The builder, the node port, the allocator's unit requests in
-the walk memories and the mutex with the record numbers are each held by one context at a time,
-granted round robin.
+entry} (list 1 for the unlinked units). The builder, its copy path, the allocator's unit requests
+in the walk memories and the mutex with the record numbers are each held by one context at a time,
+granted round robin. A rebuild holds the builder and a copy the copy path until the node's last line
+has left, and either holds the allocator only while it takes the node's units. The node port is
+granted for one line at a time among the holders of the builder and the copy path.
 
 Root publisher
 ~~~~~~~~~~~~~~
@@ -2400,6 +2405,8 @@ enables set. The leaf of every entry that is not a child with leaf is written as
 node is emitted as one line with the enables of its quarters.
 
 An ancestor copy keeps the kind of every entry and replaces the pointer of the child or child-with-
-leaf entry at the changed address. The builder never emits a leaf line for a copy, so the engine
-copies the leaf line of every leaf-backed source run line into the leaf-backed line it allocated for
-the copy, and the flip waits for that write like any other.
+leaf entry at the changed address. The copy path has a line queue of its own and sends the copied
+lines on ``o_copied_valid``, apart from the emitted lines, so a copy is accepted during an
+expansion or an emission and neither waits for it. The builder never emits a leaf line for a copy,
+so the engine copies the leaf line of every leaf-backed source run line into the leaf-backed line
+it allocated for the copy, and the flip waits for that write like any other.
