@@ -55,6 +55,9 @@ module kl_change_context
     input  logic i_mutex_grant,
     output logic o_builder_request,
     input  logic i_builder_grant,
+    output logic o_copy_request,
+    input  logic i_copy_grant,
+    output logic o_alloc_request,
 
     // guard of a new /8 sub-record, against the other contexts
     output logic                 o_sub_pending,
@@ -314,7 +317,7 @@ module kl_change_context
       .i_beat_data             (beat_data),
       .o_mutex_request         (o_mutex_request),
       .i_mutex_grant           (i_mutex_grant),
-      .i_builder_grant         (i_builder_grant),
+      .i_builder_grant         (i_builder_grant || i_copy_grant),
       .o_sub_pending           (o_sub_pending),
       .o_top_window            (o_top_window),
       .o_sub_key               (o_sub_key),
@@ -469,6 +472,9 @@ module kl_change_context
       .o_free_unit          (level_free_unit),
       .o_builder_request    (o_builder_request),
       .i_builder_grant      (i_builder_grant),
+      .o_copy_request       (o_copy_request),
+      .i_copy_grant         (i_copy_grant),
+      .o_alloc_request      (o_alloc_request),
       .o_clear              (o_clear),
       .o_position_valid     (o_position_valid),
       .o_position_beat      (o_position_beat),

@@ -140,6 +140,9 @@ module kl_change_engine
   chain_entry_t [CONTEXTS-1:0] chain;
   logic [CONTEXTS-1:0] mutex_request;
   logic [CONTEXTS-1:0] builder_request;
+  logic [CONTEXTS-1:0] copy_request;
+  logic [CONTEXTS-1:0] alloc_request;
+  logic [CONTEXTS-1:0][NUM_CLASSES-1:0] unit_valid;
   logic [CONTEXTS-1:0] ancestor_valid;
   slot_memory_e [CONTEXTS-1:0] ancestor_memory;
   logic [CONTEXTS-1:0][SLOT_ADDR_W-1:0] ancestor_addr;
@@ -204,6 +207,13 @@ module kl_change_engine
   logic [ENTRIES_PER_LINE-1:0] result_leaf_lines;
   logic emit_ready;
   logic copy_ready;
+  logic copied_valid;
+  logic copied_fence;
+  logic [LINE_W-1:0] copied_number;
+  logic [RUN_LINE_W-1:0] copied_data;
+  logic [QUARTERS-1:0] copied_wmask;
+  logic copied_last;
+  logic copied_rebuild;
   logic line_valid;
   logic line_fence;
   logic line_leaf;
@@ -228,6 +238,15 @@ module kl_change_engine
   logic builder_owned;
   logic [CONTEXT_W-1:0] builder_owner;
   logic [CONTEXTS-1:0] builder_grant;
+  logic copy_owned;
+  logic [CONTEXT_W-1:0] copy_owner;
+  logic [CONTEXTS-1:0] copy_grant;
+  logic alloc_owned;
+  logic [CONTEXT_W-1:0] alloc_owner;
+  logic [CONTEXTS-1:0] alloc_grant;
+  logic node_any;
+  logic [CONTEXT_W-1:0] node_index;
+  logic [CONTEXTS-1:0] node_grant;
   logic mutex_owned;
   logic [CONTEXT_W-1:0] mutex_owner;
   logic [CONTEXTS-1:0] mutex_grant;
@@ -271,6 +290,83 @@ module kl_change_engine
       .o_index   (builder_owner),
       .o_grant   (builder_grant)
   );
+
+  // A copy holds the copy path beside the builder, and either may allocate walk units or write a
+  // line, so the allocator and the node port are granted apart.
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_copy_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (copy_request),
+      .i_transfer(1'b0),
+      .o_valid   (copy_owned),
+      .o_index   (copy_owner),
+      .o_grant   (copy_grant)
+  );
+
+  kl_change_arbiter #(
+      .N(CONTEXTS)
+  ) u_alloc_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (alloc_request),
+      .i_transfer(1'b0),
+      .o_valid   (alloc_owned),
+      .o_index   (alloc_owner),
+      .o_grant   (alloc_grant)
+  );
+
+  // The node port's writer is picked into a register, so the request to the scheduler is selected
+  // by a register and not through two rounds of arbitration. A writer keeps the port until its
+  // line is taken.
+  logic node_owned_r;
+  logic [CONTEXT_W-1:0] node_owner_r;
+  logic [CONTEXT_W-1:0] node_pointer_r;
+  logic [CONTEXT_W-1:0] node_pick;
+  logic node_reselect;
+
+  always_comb begin
+    node_pick = '0;
+    for (int unsigned k = CONTEXTS; k > 0; k--) begin
+      if (node_valid[k-1]) node_pick = CONTEXT_W'(k - 1);
+    end
+    for (int unsigned k = CONTEXTS; k > 0; k--) begin
+      if (node_valid[k-1] && (CONTEXT_W'(k - 1) >= node_pointer_r)) node_pick = CONTEXT_W'(k - 1);
+    end
+  end
+
+  assign node_any = node_owned_r && node_valid[node_owner_r];
+  assign node_index = node_owner_r;
+  assign node_reselect = !node_any || i_node_ready;
+
+  always_comb begin
+    node_grant = '0;
+    node_grant[node_owner_r] = node_owned_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_owned_r <= 1'b0;
+      node_owner_r <= '0;
+      node_pointer_r <= '0;
+    end else if (node_reselect) begin
+      node_owned_r <= (node_valid != '0);
+      node_owner_r <= node_pick;
+      if (node_valid != '0) begin
+        node_pointer_r <= (node_pick == CONTEXT_W'(CONTEXTS - 1)) ? '0 : node_pick + 1'b1;
+      end
+    end
+  end
+
+  // walk units go only to the allocation holder, record numbers to the mutex holder
+  localparam logic [NUM_CLASSES-1:0] WALK_CLASSES = {
+    {(NUM_CLASSES - ROOT_CLASS_BASE) {1'b0}}, {ROOT_CLASS_BASE{1'b1}}
+  };
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_unit_valid
+    assign unit_valid[c] = alloc_grant[c] ? i_unit_valid : (i_unit_valid & ~WALK_CLASSES);
+  end
 
   kl_change_arbiter #(
       .N(CONTEXTS)
@@ -447,6 +543,9 @@ module kl_change_engine
         .i_mutex_grant(mutex_grant[c]),
         .o_builder_request(builder_request[c]),
         .i_builder_grant(builder_grant[c]),
+        .o_copy_request(copy_request[c]),
+        .i_copy_grant(copy_grant[c]),
+        .o_alloc_request(alloc_request[c]),
         .o_sub_pending(sub_pending[c]),
         .o_top_window(top_window[c]),
         .o_sub_key(sub_key[c]),
@@ -481,7 +580,7 @@ module kl_change_engine
         .o_emit_quarter(emit_quarter[c]),
         .o_emit_run_line(emit_run_line[c]),
         .o_copy_valid(copy_valid[c]),
-        .i_copy_ready(copy_ready && builder_grant[c]),
+        .i_copy_ready(copy_ready && copy_grant[c]),
         .o_copy_last(copy_last[c]),
         .o_copy_fence(copy_fence[c]),
         .o_copy_format(copy_format[c]),
@@ -492,17 +591,17 @@ module kl_change_engine
         .o_copy_line(copy_line[c]),
         .o_copy_data(copy_data[c]),
         .o_copy_rerror(copy_rerror[c]),
-        .i_line_valid(line_valid && builder_grant[c]),
+        .i_line_valid((line_valid && builder_grant[c]) || (copied_valid && copy_grant[c])),
         .o_line_ready(line_ready[c]),
-        .i_line_fence(line_fence),
-        .i_line_leaf(line_leaf),
-        .i_line_number(line_number),
-        .i_line_data(line_data),
-        .i_line_wmask(line_wmask),
-        .i_line_last(line_last),
-        .i_line_rebuild(line_rebuild),
+        .i_line_fence(copy_request[c] ? copied_fence : line_fence),
+        .i_line_leaf(line_leaf && !copy_request[c]),
+        .i_line_number(copy_request[c] ? copied_number : line_number),
+        .i_line_data(copy_request[c] ? copied_data : line_data),
+        .i_line_wmask(copy_request[c] ? copied_wmask : line_wmask),
+        .i_line_last(copy_request[c] ? copied_last : line_last),
+        .i_line_rebuild(copy_request[c] ? copied_rebuild : line_rebuild),
         .o_node_valid(node_valid[c]),
-        .i_node_ready(i_node_ready && builder_grant[c]),
+        .i_node_ready(i_node_ready && node_any && node_grant[c]),
         .o_node_memory(node_memory[c]),
         .o_node_addr(node_addr[c]),
         .o_node_data(node_data[c]),
@@ -526,7 +625,7 @@ module kl_change_engine
         .o_return_valid(return_valid[c]),
         .i_return_ready(return_grant[c]),
         .o_return_count(return_count[c]),
-        .i_unit_valid(i_unit_valid),
+        .i_unit_valid(unit_valid[c]),
         .i_unit(i_unit),
         .o_alloc(alloc[c]),
         .o_free_valid(free_valid[c]),
@@ -579,14 +678,14 @@ module kl_change_engine
   // write-slot scheduler
   always_comb begin
     o_node_req = '0;
-    o_node_req.memory = node_memory[builder_owner];
+    o_node_req.memory = node_memory[node_index];
     o_node_req.write = 1'b1;
-    o_node_req.addr = node_addr[builder_owner];
-    o_node_req.wmask = SLOT_WORDS'(node_wmask[builder_owner]);
-    o_node_req.wdata = SLOT_DATA_W'(node_data[builder_owner]);
+    o_node_req.addr = node_addr[node_index];
+    o_node_req.wmask = SLOT_WORDS'(node_wmask[node_index]);
+    o_node_req.wdata = SLOT_DATA_W'(node_data[node_index]);
   end
 
-  assign o_node_valid = i_rst_n && builder_owned && node_valid[builder_owner];
+  assign o_node_valid = i_rst_n && node_any;
 
   always_comb begin
     o_ancestor_req = '0;
@@ -598,7 +697,7 @@ module kl_change_engine
 
   assign o_ancestor_valid = i_rst_n && ancestor_any;
 
-  // cluster builder, driven by its owner
+  // cluster builder driven by its owner, and its copy path by the copy owner
   logic owner_clear;
   logic owner_position_valid;
   logic owner_child_valid;
@@ -612,7 +711,7 @@ module kl_change_engine
   assign owner_child_valid = builder_owned && child_valid[builder_owner];
   assign owner_start_valid = builder_owned && start_valid[builder_owner];
   assign owner_emit_valid = builder_owned && emit_valid[builder_owner];
-  assign owner_copy_valid = builder_owned && copy_valid[builder_owner];
+  assign owner_copy_valid = copy_owned && copy_valid[copy_owner];
   assign owner_line_ready = builder_owned && line_ready[builder_owner];
 
   kl_cluster_builder u_builder (
@@ -650,18 +749,26 @@ module kl_change_engine
       .i_emit_run_line      (emit_run_line[builder_owner]),
       .i_copy_valid         (owner_copy_valid),
       .o_copy_ready         (copy_ready),
-      .i_copy_last          (copy_last[builder_owner]),
-      .i_copy_fence         (copy_fence[builder_owner]),
-      .i_copy_format        (copy_format[builder_owner]),
-      .i_copy_source_quarter(copy_source_quarter[builder_owner]),
-      .i_copy_target_quarter(copy_target_quarter[builder_owner]),
-      .i_copy_address       (copy_address[builder_owner]),
+      .i_copy_last          (copy_last[copy_owner]),
+      .i_copy_fence         (copy_fence[copy_owner]),
+      .i_copy_format        (copy_format[copy_owner]),
+      .i_copy_source_quarter(copy_source_quarter[copy_owner]),
+      .i_copy_target_quarter(copy_target_quarter[copy_owner]),
+      .i_copy_address       (copy_address[copy_owner]),
       .i_copy_remove        (1'b0),
-      .i_copy_child         (copy_child[builder_owner]),
-      .i_copy_line          (copy_line[builder_owner]),
-      .i_copy_run_line      (emit_run_line[builder_owner]),
-      .i_copy_data          (copy_data[builder_owner]),
-      .i_copy_rerror        (copy_rerror[builder_owner]),
+      .i_copy_child         (copy_child[copy_owner]),
+      .i_copy_line          (copy_line[copy_owner]),
+      .i_copy_run_line      (emit_run_line[copy_owner]),
+      .i_copy_data          (copy_data[copy_owner]),
+      .i_copy_rerror        (copy_rerror[copy_owner]),
+      .o_copied_valid       (copied_valid),
+      .i_copied_ready       (copy_owned && line_ready[copy_owner]),
+      .o_copied_fence       (copied_fence),
+      .o_copied_number      (copied_number),
+      .o_copied_data        (copied_data),
+      .o_copied_wmask       (copied_wmask),
+      .o_copied_last        (copied_last),
+      .o_copied_rebuild     (copied_rebuild),
       .o_line_valid         (line_valid),
       .i_line_ready         (owner_line_ready),
       .o_line_fence         (line_fence),
@@ -741,7 +848,7 @@ module kl_change_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_change_valid && o_change_ready |-> !busy[i_change_context]);
 
-  // the builder's owner takes walk classes and the mutex holder record numbers, so no class is
+  // the allocation holder takes walk classes and the mutex holder record numbers, so no class is
   // taken by two contexts at once
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_alloc_check
     logic [CONTEXTS-1:0] takers;
@@ -756,6 +863,21 @@ module kl_change_engine
 
   a_lines_have_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_valid |-> builder_owned);
+
+  a_walk_units_to_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_alloc & WALK_CLASSES) != '0 |-> alloc_owned &&
+    ((alloc[alloc_owner] & WALK_CLASSES) == (o_alloc & WALK_CLASSES)));
+
+  a_copied_have_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copied_valid |-> copy_owned);
+
+  a_one_path_each :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (builder_grant & copy_grant) == '0);
+
+  a_node_writer_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_node_valid |-> (node_grant & (builder_grant | copy_grant)) != '0);
 
   a_node_request_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

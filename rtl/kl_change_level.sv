@@ -47,6 +47,7 @@ module kl_change_level
     // allocation, unit lists and immediate frees
     input  logic [NUM_CLASSES-1:0]             i_unit_valid,
     input  logic [NUM_CLASSES-1:0][UNIT_W-1:0] i_unit,
+    output logic                               o_alloc_request,
     output logic                               o_alloc_valid,
     output logic [    CLASS_W-1:0]             o_alloc_class,
     output logic                               o_created_push,
@@ -60,9 +61,11 @@ module kl_change_level
     output logic [    CLASS_W-1:0]             o_free_class,
     output logic [     UNIT_W-1:0]             o_free_unit,
 
-    // cluster builder, driven while granted
+    // cluster builder and its copy path, driven while granted
     output logic                                            o_builder_request,
     input  logic                                            i_builder_grant,
+    output logic                                            o_copy_request,
+    input  logic                                            i_copy_grant,
     output logic                                            o_clear,
     output logic                                            o_position_valid,
     output logic         [                 6:0]             o_position_beat,
@@ -165,6 +168,8 @@ module kl_change_level
   logic [CLASS_W-1:0] sequence_alloc_class;
   logic rebuild_alloc_valid;
   logic [CLASS_W-1:0] rebuild_alloc_class;
+  logic sequence_alloc_request;
+  logic rebuild_alloc_request;
 
   // old node, unlink, copy and commit
   kl_change_level_sequence u_sequence (
@@ -220,6 +225,9 @@ module kl_change_level
       .o_unlinked_unit      (o_unlinked_unit),
       .o_builder_request    (o_builder_request),
       .i_builder_grant      (i_builder_grant),
+      .o_copy_request       (o_copy_request),
+      .i_copy_grant         (i_copy_grant),
+      .o_alloc_request      (sequence_alloc_request),
       .o_copy_valid         (o_copy_valid),
       .i_copy_ready         (i_copy_ready),
       .o_copy_last          (o_copy_last),
@@ -308,6 +316,7 @@ module kl_change_level
       .i_beat_data          (i_beat_data),
       .i_unit_valid         (i_unit_valid),
       .i_unit               (i_unit),
+      .o_alloc_request      (rebuild_alloc_request),
       .o_alloc_valid        (rebuild_alloc_valid),
       .o_alloc_class        (rebuild_alloc_class),
       .o_free_valid         (o_free_valid),
@@ -342,6 +351,7 @@ module kl_change_level
   );
 
   // one of the two allocates at a time
+  assign o_alloc_request = sequence_alloc_request || rebuild_alloc_request;
   assign o_alloc_valid = sequence_alloc_valid || rebuild_alloc_valid;
   assign o_alloc_class = rebuild_alloc_valid ? rebuild_alloc_class : sequence_alloc_class;
 
@@ -356,7 +366,13 @@ module kl_change_level
 
   a_builder_use_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_start_valid || o_emit_valid || o_copy_valid) |-> i_builder_grant);
+    (o_start_valid || o_emit_valid) |-> i_builder_grant);
+
+  a_copy_use_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_valid |-> i_copy_grant);
+
+  a_alloc_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> o_alloc_request);
 
   a_one_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -70,6 +70,7 @@ module kl_change_level_rebuild
     // allocation and immediate frees
     input  logic [NUM_CLASSES-1:0]             i_unit_valid,
     input  logic [NUM_CLASSES-1:0][UNIT_W-1:0] i_unit,
+    output logic                               o_alloc_request,
     output logic                               o_alloc_valid,
     output logic [    CLASS_W-1:0]             o_alloc_class,
     output logic                               o_free_valid,
@@ -391,6 +392,7 @@ module kl_change_level_rebuild
     end
   end
 
+  assign o_alloc_request = (state_r == ST_ALLOC);
   assign o_format = i_result_format;
   assign o_node = unit_pointer(i_bases, i_format, take_unit);
   assign o_run_index = item_run;

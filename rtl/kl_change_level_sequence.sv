@@ -68,9 +68,12 @@ module kl_change_level_sequence
     output logic [    CLASS_W-1:0]             o_unlinked_class,
     output logic [     UNIT_W-1:0]             o_unlinked_unit,
 
-    // cluster builder, driven while granted
+    // cluster builder and its copy path, driven while granted
     output logic                           o_builder_request,
     input  logic                           i_builder_grant,
+    output logic                           o_copy_request,
+    input  logic                           i_copy_grant,
+    output logic                           o_alloc_request,
     output logic                           o_copy_valid,
     input  logic                           i_copy_ready,
     output logic                           o_copy_last,
@@ -142,6 +145,8 @@ module kl_change_level_sequence
   logic empty_nxt;
   logic builder_hold_r;
   logic builder_hold_nxt;
+  logic copy_path_r;
+  logic copy_path_nxt;
   logic rebuild_r;
   logic rebuild_nxt;
   logic copy_bad_r;
@@ -277,14 +282,19 @@ module kl_change_level_sequence
   assign o_copy_data = buffer_r;
   assign o_copy_rerror = buffer_error_r;
 
+  // a copy holds the copy path and a rebuild the builder
+  logic granted;
+
+  assign granted = builder_hold_r && (copy_path_r ? i_copy_grant : i_builder_grant);
+
   // node port: builder lines first, then leaf-line copies
   logic leaf_write;
   logic line_take;
 
   assign leaf_write = (state_r == ST_CP_LEAF_WRITE) && !i_line_valid;
-  assign line_take = builder_hold_r && i_builder_grant && i_line_valid && i_node_ready;
-  assign o_line_ready = builder_hold_r && i_builder_grant && i_node_ready;
-  assign o_node_valid = builder_hold_r && i_builder_grant && (i_line_valid || leaf_write);
+  assign line_take = granted && i_line_valid && i_node_ready;
+  assign o_line_ready = granted && i_node_ready;
+  assign o_node_valid = granted && (i_line_valid || leaf_write);
 
   always_comb begin
     o_node_memory = slot_memory_walk_run(32'(i_stage));
@@ -339,6 +349,7 @@ module kl_change_level_sequence
     node_nxt = node_r;
     empty_nxt = empty_r;
     builder_hold_nxt = builder_hold_r;
+    copy_path_nxt = copy_path_r;
     rebuild_nxt = rebuild_r;
     copy_bad_nxt = copy_bad_r;
     line_done_nxt = line_done_r;
@@ -424,7 +435,10 @@ module kl_change_level_sequence
           line_done_nxt = 1'b0;
           line_rebuild_nxt = 1'b0;
         end
-        if (i_hold_set) builder_hold_nxt = 1'b1;
+        if (i_hold_set) begin
+          builder_hold_nxt = 1'b1;
+          copy_path_nxt = 1'b0;
+        end
         if (i_hold_clear) builder_hold_nxt = 1'b0;
         if (i_format_valid) new_format_nxt = i_format;
         if (i_node_valid) begin
@@ -449,10 +463,11 @@ module kl_change_level_sequence
       // copy from node memory with one pointer replaced
       ST_CP_GRANT: begin
         builder_hold_nxt = 1'b1;
+        copy_path_nxt = 1'b1;
         line_done_nxt = 1'b0;
         line_rebuild_nxt = 1'b0;
         new_format_nxt = i_old.node.format;
-        if (builder_hold_r && i_builder_grant) begin
+        if (granted) begin
           item_nxt  = '0;
           state_nxt = ST_CP_ALLOC;
         end
@@ -571,6 +586,7 @@ module kl_change_level_sequence
       state_r <= ST_IDLE;
       status_r <= STATUS_OK;
       builder_hold_r <= 1'b0;
+      copy_path_r <= 1'b0;
       item_r <= '0;
       line_done_r <= 1'b0;
       line_rebuild_r <= 1'b0;
@@ -578,6 +594,7 @@ module kl_change_level_sequence
       state_r <= state_nxt;
       status_r <= (state_r == ST_IDLE) ? STATUS_OK : status_nxt;
       builder_hold_r <= builder_hold_nxt;
+      copy_path_r <= copy_path_nxt;
       item_r <= item_nxt;
       line_done_r <= line_done_nxt;
       line_rebuild_r <= line_rebuild_nxt;
@@ -616,7 +633,9 @@ module kl_change_level_sequence
   assign o_unlinked_push = unlinked_push;
   assign o_unlinked_class = unlinked_push_class;
   assign o_unlinked_unit = unlinked_push_unit;
-  assign o_builder_request = builder_hold_r;
+  assign o_builder_request = builder_hold_r && !copy_path_r;
+  assign o_copy_request = builder_hold_r && copy_path_r;
+  assign o_alloc_request = (state_r == ST_CP_ALLOC);
 
   // assertions
 `ifndef SYNTHESIS
@@ -624,15 +643,19 @@ module kl_change_level_sequence
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
 
   a_copy_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copy_valid |-> i_builder_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_copy_valid |-> copy_path_r && i_copy_grant);
 
   a_alloc_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    alloc_now |-> i_builder_grant && i_unit_valid[alloc_class]);
+    alloc_now |-> copy_path_r && i_copy_grant && i_unit_valid[alloc_class]);
 
   a_lines_only_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_node_valid |-> granted);
+
+  a_one_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_node_valid |-> builder_hold_r && i_builder_grant);
+    !(o_builder_request && i_copy_grant) && !(o_copy_request && i_builder_grant));
 
   a_builder_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> !builder_hold_r);

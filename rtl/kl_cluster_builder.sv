@@ -69,6 +69,16 @@ module kl_cluster_builder
     input  logic         [      RUN_LINE_W-1:0]             i_copy_data,
     input  logic         [        QUARTERS-1:0]             i_copy_rerror,
 
+    // copied lines
+    output logic                  o_copied_valid,
+    input  logic                  i_copied_ready,
+    output logic                  o_copied_fence,
+    output logic [    LINE_W-1:0] o_copied_number,
+    output logic [RUN_LINE_W-1:0] o_copied_data,
+    output logic [  QUARTERS-1:0] o_copied_wmask,
+    output logic                  o_copied_last,
+    output logic                  o_copied_rebuild,
+
     // node lines
     output logic                  o_line_valid,
     input  logic                  i_line_ready,
@@ -145,8 +155,8 @@ module kl_cluster_builder
   state_e state_r;
   state_e state_nxt;
   logic running_r;
-  logic copy_busy;
   logic [QUEUE_LEVEL_W-1:0] queue_level;
+  logic [QUEUE_LEVEL_W-1:0] copy_level;
   logic load_open;
   logic start_open;
   logic emit_open;
@@ -161,11 +171,10 @@ module kl_cluster_builder
     end
   end
 
-  assign load_open = running_r && (state_r != STATE_EXPAND);
+  assign load_open  = running_r && (state_r != STATE_EXPAND);
   assign start_open = running_r && (state_r == STATE_IDLE);
-  assign emit_open = running_r && (state_r == STATE_RESULT) && !copy_busy;
-  assign copy_open = running_r && (queue_level < QUEUE_LEVEL_W'(QUEUE_DEPTH)) &&
-      (state_r != STATE_EMIT) && ((state_r != STATE_RESULT) || copy_busy);
+  assign emit_open  = running_r && (state_r == STATE_RESULT);
+  assign copy_open  = running_r && (copy_level < QUEUE_LEVEL_W'(QUEUE_DEPTH));
 
   logic clear;
   logic position_write;
@@ -524,44 +533,40 @@ module kl_cluster_builder
       .i_data    (i_copy_data),
       .i_rerror  (i_copy_rerror),
       .o_data    (copy_data),
-      .o_rebuild (copy_rebuild),
-      .o_busy    (copy_busy)
+      .o_rebuild (copy_rebuild)
+  );
+
+  // copied lines have a queue of their own, so a copy runs beside an expansion or an emission
+  logic copied_leaf;
+
+  kl_line_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_copy_queue (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_push   (copy_accept),
+      .i_fence  (i_copy_fence),
+      .i_leaf   (1'b0),
+      .i_number (i_copy_line),
+      .i_data   (rotate_line(copy_data, copy_shift)),
+      .i_wmask  (rotate_mask(copy_used, copy_shift)),
+      .i_last   (i_copy_last),
+      .i_rebuild(copy_rebuild),
+      .o_level  (copy_level),
+      .o_valid  (o_copied_valid),
+      .i_ready  (i_copied_ready),
+      .o_fence  (o_copied_fence),
+      .o_leaf   (copied_leaf),
+      .o_number (o_copied_number),
+      .o_data   (o_copied_data),
+      .o_wmask  (o_copied_wmask),
+      .o_last   (o_copied_last),
+      .o_rebuild(o_copied_rebuild)
   );
 
   // line queue, small nodes turned into their quarters on the way in
-  logic queue_in_fence;
-  logic queue_in_leaf;
-  logic [LINE_W-1:0] queue_in_number;
-  logic [RUN_LINE_W-1:0] queue_in_data;
-  logic [QUARTERS-1:0] queue_in_quarters;
-  logic [QUARTER_W-1:0] queue_in_shift;
-  logic queue_in_last;
-  logic queue_in_rebuild;
-
-  assign queue_push = emit_decode_valid_r || copy_accept;
+  assign queue_push = emit_decode_valid_r;
   assign queue_pop  = o_line_valid && i_line_ready;
-
-  always_comb begin
-    if (emit_decode_valid_r) begin
-      queue_in_fence = emit_out_fence;
-      queue_in_leaf = emit_out_leaf;
-      queue_in_number = emit_out_number;
-      queue_in_data = emit_out_data;
-      queue_in_quarters = emit_out_quarters;
-      queue_in_shift = emit_out_shift;
-      queue_in_last = emit_last;
-      queue_in_rebuild = emit_last && (emit_error_r || emit_line_error);
-    end else begin
-      queue_in_fence = i_copy_fence;
-      queue_in_leaf = 1'b0;
-      queue_in_number = i_copy_line;
-      queue_in_data = copy_data;
-      queue_in_quarters = copy_used;
-      queue_in_shift = copy_shift;
-      queue_in_last = i_copy_last;
-      queue_in_rebuild = copy_rebuild;
-    end
-  end
 
   kl_line_queue #(
       .DEPTH(QUEUE_DEPTH)
@@ -569,13 +574,13 @@ module kl_cluster_builder
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_push   (queue_push),
-      .i_fence  (queue_in_fence),
-      .i_leaf   (queue_in_leaf),
-      .i_number (queue_in_number),
-      .i_data   (rotate_line(queue_in_data, queue_in_shift)),
-      .i_wmask  (rotate_mask(queue_in_quarters, queue_in_shift)),
-      .i_last   (queue_in_last),
-      .i_rebuild(queue_in_rebuild),
+      .i_fence  (emit_out_fence),
+      .i_leaf   (emit_out_leaf),
+      .i_number (emit_out_number),
+      .i_data   (rotate_line(emit_out_data, emit_out_shift)),
+      .i_wmask  (rotate_mask(emit_out_quarters, emit_out_shift)),
+      .i_last   (emit_last),
+      .i_rebuild(emit_last && (emit_error_r || emit_line_error)),
       .o_level  (queue_level),
       .o_valid  (o_line_valid),
       .i_ready  (i_line_ready),
@@ -706,6 +711,7 @@ module kl_cluster_builder
         i_start_valid,
         i_emit_valid,
         i_copy_valid,
+        i_copied_ready,
         i_line_ready
       }
   ));
@@ -731,22 +737,27 @@ module kl_cluster_builder
 
   always_ff @(posedge i_clk) begin
     if (queue_push) begin
-      previous_run_r <= !queue_in_fence && !queue_in_leaf;
-      previous_number_r <= queue_in_number;
+      previous_run_r <= !emit_out_fence && !emit_out_leaf;
+      previous_number_r <= emit_out_number;
     end
   end
 
   a_leaf_after_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_push && queue_in_leaf |-> previous_run_r && (previous_number_r == queue_in_number));
+      queue_push && emit_out_leaf |-> previous_run_r && (previous_number_r == emit_out_number));
 
   // queue and read credits
   a_queue_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (CREDIT_W'(queue_level) + CREDIT_W'(emit_in_flight_r)) <= CREDIT_W'(QUEUE_DEPTH));
 
-  a_queue_single_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(emit_decode_valid_r && copy_accept));
+  a_copied_not_leaf :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copied_valid |-> !copied_leaf);
+
+  a_copied_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_copied_valid |-> !$isunknown(
+      {o_copied_fence, o_copied_number, o_copied_wmask, o_copied_last, o_copied_rebuild}
+  ));
 
   // at most 256 runs always fill at most 16 run lines, so entry count never refuses a node
   a_no_capacity :
@@ -787,11 +798,6 @@ module kl_cluster_builder
       emit_decode_valid_r && (emit_decode_item_r == EMIT_RUN) && emit_small && header_valid_r |->
       (layout_run_data[RUN_LINE_W-1-:WALK_ENTRY_W] == '0));
 
-  // copy and emission share the line stream without interleaving
-  a_copy_not_emitting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      copy_accept |-> (state_r != STATE_EMIT) && !emit_accept);
-
   a_emit_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r != STATE_EMIT) |-> (emit_in_flight_r == '0) && !emit_fetch_valid_r &&
@@ -799,7 +805,7 @@ module kl_cluster_builder
 
   a_state_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {state_r, expand_busy, copy_busy, queue_level, emit_in_flight_r}
+      {state_r, expand_busy, queue_level, copy_level, emit_in_flight_r}
   ));
 `endif
 

@@ -20,8 +20,7 @@ module kl_cluster_copy
 
     // copied line in the source quarters, and the node's verdict with its last line
     output logic [RUN_LINE_W-1:0] o_data,
-    output logic                  o_rebuild,
-    output logic                  o_busy
+    output logic                  o_rebuild
 );
 
   localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / QUARTERS;
@@ -63,7 +62,6 @@ module kl_cluster_copy
   logic found_r;
   logic duplicate_r;
   logic error_r;
-  logic busy_r;
   logic line_found;
   logic found_total;
   logic duplicate_total;
@@ -84,22 +82,18 @@ module kl_cluster_copy
       found_r <= 1'b0;
       duplicate_r <= 1'b0;
       error_r <= 1'b0;
-      busy_r <= 1'b0;
     end else if (i_accept) begin
       found_r <= found_total && !i_last;
       duplicate_r <= duplicate_total && !i_last;
       error_r <= error_total && !i_last;
-      busy_r <= !i_last;
     end
   end
 
-  assign o_busy = busy_r;
-
   // assertions
 `ifndef SYNTHESIS
-  a_status_clear_when_idle :
+  a_status_clear_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !busy_r |-> !found_r && !duplicate_r && !error_r);
+      i_accept && i_last |=> !found_r && !duplicate_r && !error_r);
 
   a_fence_line_matches_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fence |-> (match == '0));

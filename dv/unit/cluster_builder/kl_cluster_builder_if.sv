@@ -60,6 +60,16 @@ interface kl_cluster_builder_if (
   logic [RUN_LINE_W-1:0] copy_data;
   logic [QUARTERS-1:0] copy_rerror;
 
+  // copied lines
+  logic copied_valid;
+  logic copied_ready;
+  logic copied_fence;
+  logic [LINE_W-1:0] copied_number;
+  logic [RUN_LINE_W-1:0] copied_data;
+  logic [QUARTERS-1:0] copied_wmask;
+  logic copied_last;
+  logic copied_rebuild;
+
   // node lines
   logic line_valid;
   logic line_ready;

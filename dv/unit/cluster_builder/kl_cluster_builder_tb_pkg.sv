@@ -526,6 +526,7 @@ package kl_cluster_builder_tb_pkg;
   class kl_cb_driver;
     virtual kl_cluster_builder_if vif;
     line_out_t lines[$];
+    line_out_t copied[$];
     int unsigned ready_percent;
     int unsigned idle_percent;
     int unsigned stalls;
@@ -595,18 +596,24 @@ package kl_cluster_builder_tb_pkg;
       vif.child_node = '0;
     endtask
 
-    // the line stream, with random backpressure; nothing transfers in reset
+    // the line streams, with random backpressure; nothing transfers in reset
     task automatic sink();
       bit pending;
+      bit copied_pending;
       line_out_t line;
+      line_out_t copied_line;
       pending = 1'b0;
+      copied_pending = 1'b0;
       forever begin
         @(negedge vif.clk);
         if (pending && vif.rst_n) lines.push_back(line);
+        if (copied_pending && vif.rst_n) copied.push_back(copied_line);
         corrected_events += vif.rst_n && vif.ecc_corrected;
         uncorrectable_events += vif.rst_n && vif.ecc_uncorrectable;
         vif.line_ready = chance(ready_percent);
+        vif.copied_ready = chance(ready_percent);
         pending = vif.rst_n && vif.line_valid && vif.line_ready;
+        copied_pending = vif.rst_n && vif.copied_valid && vif.copied_ready;
         line.fence = vif.line_fence;
         line.leaf = vif.line_leaf;
         line.number = vif.line_number;
@@ -614,19 +621,32 @@ package kl_cluster_builder_tb_pkg;
         line.wmask = vif.line_wmask;
         line.last = vif.line_last;
         line.rebuild = vif.line_rebuild;
+        copied_line.fence = vif.copied_fence;
+        copied_line.leaf = 1'b0;
+        copied_line.number = vif.copied_number;
+        copied_line.data = vif.copied_data;
+        copied_line.wmask = vif.copied_wmask;
+        copied_line.last = vif.copied_last;
+        copied_line.rebuild = vif.copied_rebuild;
       end
     endtask
 
-    task automatic collect(int unsigned count, output line_out_t got[$], output bit timeout);
+    // emitted lines, or with from_copy the lines of the copy path
+    task automatic collect(int unsigned count, output line_out_t got[$], output bit timeout,
+                           input bit from_copy = 1'b0);
       int unsigned cycles;
       got.delete();
       cycles = 0;
-      while ((lines.size() < count) && (cycles < 2000)) begin
+      while (((from_copy ? copied.size() : lines.size()) < count) && (cycles < 2000)) begin
         @(negedge vif.clk);
         cycles++;
       end
-      timeout = (lines.size() < count);
-      while ((got.size() < count) && (lines.size() != 0)) got.push_back(lines.pop_front());
+      timeout = ((from_copy ? copied.size() : lines.size()) < count);
+      if (from_copy) begin
+        while ((got.size() < count) && (copied.size() != 0)) got.push_back(copied.pop_front());
+      end else begin
+        while ((got.size() < count) && (lines.size() != 0)) got.push_back(lines.pop_front());
+      end
     endtask
 
     // present the prefixes and children of a cluster, in random order and pieces, after a clear
@@ -845,11 +865,12 @@ package kl_cluster_builder_tb_pkg;
       for (int unsigned i = 0; i < cycles; i++) begin
         @(negedge vif.clk);
         if (vif.load_ready || vif.start_ready || vif.emit_ready || vif.copy_ready ||
-            vif.line_valid || vif.result_valid) begin
+            vif.line_valid || vif.copied_valid || vif.result_valid) begin
           errors.push_back("a port is open in reset");
         end
       end
       lines.delete();
+      copied.delete();
       vif.rst_n = 1'b1;
     endtask
   endclass
@@ -1184,7 +1205,7 @@ package kl_cluster_builder_tb_pkg;
       fork
         driver.copy(sources, node.format, node.quarter, copy.quarter, address, kind == COPY_REMOVE,
                     child, run_lines);
-        driver.collect(want.size(), got, timeout);
+        driver.collect(want.size(), got, timeout, 1'b1);
       join
       check_lines(got, want, timeout, 1'b0);
       if (!expect_rebuild) begin
@@ -1704,7 +1725,7 @@ package kl_cluster_builder_tb_pkg;
       end
     endtask
 
-    // random clusters, with the next load and a copy overlapping the current build
+    // random clusters, with the next load and a copy beside the current build
     task automatic random_clusters(int unsigned count);
       kl_cb_cluster cluster;
       kl_cb_cluster previous;
@@ -1723,28 +1744,34 @@ package kl_cluster_builder_tb_pkg;
         kl_cb_cluster next;
         bit overlap_load;
         bit overlap_copy;
+        bit copy_with_emission;
         string name;
 
         name = $sformatf("random %0d", n);
         driver.ready_percent = $urandom_range(20, 100);
         overlap_copy = previous_usable && (previous.child_count() != 0) && driver.chance(40);
+        copy_with_emission = overlap_copy && driver.chance(50);
         copy_done = 1'b0;
         if (!loaded) driver.load(cluster);
         fork
           analyse(cluster, 1'b1, want, got, usable);
-          if (overlap_copy) copy_node(previous, previous_node, COPY_REPLACE, copy_done);
+          if (overlap_copy && !copy_with_emission) begin
+            copy_node(previous, previous_node, COPY_REPLACE, copy_done);
+          end
         join
         next = random_cluster($sformatf("random %0d", n + 1));
         overlap_load = driver.chance(50);
         fork
           place(cluster, usable, node);
           if (overlap_load) driver.load(next);
+          if (copy_with_emission) copy_node(previous, previous_node, COPY_REPLACE, copy_done);
         join
         name = $sformatf("%s (%s, %0d entries", name, format_name(want.format), want.entries);
         if (want.capacity) name = {name, ", capacity"};
         if (want.leaf) name = {name, $sformatf(", leaf lines %h", want.leaf_lines)};
         if (cluster.header_valid) name = {name, ", header"};
-        if (overlap_copy) name = {name, ", copy overlapped"};
+        if (copy_with_emission) name = {name, ", copy beside the emission"};
+        else if (overlap_copy) name = {name, ", copy beside the expansion"};
         close({name, ")"});
         loaded = overlap_load;
         previous = cluster;
@@ -1757,6 +1784,7 @@ package kl_cluster_builder_tb_pkg;
     task automatic run(int unsigned count);
       driver.quiet_inputs();
       driver.vif.line_ready = 1'b0;
+      driver.vif.copied_ready = 1'b0;
       driver.vif.rst_n = 1'b0;
       fork
         driver.sink();
