@@ -228,6 +228,7 @@ module kl_change_context
   stage_bases_t level_bases;
   logic [STRIDE_BITS-1:0] level_address;
   node_word_t level_old;
+  logic level_new;
   logic level_force;
   logic level_child_replace;
   logic level_child_present;
@@ -328,6 +329,7 @@ module kl_change_context
       .o_level_bases           (level_bases),
       .o_level_address         (level_address),
       .o_level_old             (level_old),
+      .o_level_new             (level_new),
       .o_level_force           (level_force),
       .o_level_child_replace   (level_child_replace),
       .o_level_child_present   (level_child_present),
@@ -432,6 +434,7 @@ module kl_change_context
       .i_bases              (level_bases),
       .i_address            (level_address),
       .i_old                (level_old),
+      .i_record_new         (level_new),
       .i_force_rebuild      (level_force),
       .i_child_replace      (level_child_replace),
       .i_child_present      (level_child_present),

@@ -65,6 +65,7 @@ module kl_change_control
     output stage_bases_t                     o_level_bases,
     output logic           [STRIDE_BITS-1:0] o_level_address,
     output node_word_t                       o_level_old,
+    output logic                             o_level_new,
     output logic                             o_level_force,
     output logic                             o_level_child_replace,
     output logic                             o_level_child_present,
@@ -334,6 +335,7 @@ module kl_change_control
   assign o_level_bases = bases;
   assign o_level_address = byte_here;
   assign o_level_old = walk_old[level_r];
+  assign o_level_new = walk_record_new[level_r];
 
   // A full-length prefix that appears or disappears over a child moves the attached leaf of its
   // own address, so only a modify leaves the target node to a copy then.

@@ -13,6 +13,7 @@ module kl_change_level
 
     // one node of the change, from its context
     input  logic                             i_start,
+    input  logic                             i_record_new,
     input  logic           [    LEVEL_W-1:0] i_stage,
     input  stage_bases_t                     i_bases,
     input  logic           [STRIDE_BITS-1:0] i_address,
@@ -269,6 +270,7 @@ module kl_change_level
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_start              (rebuild_start),
+      .i_record_new         (i_record_new),
       .i_stage              (i_stage),
       .i_bases              (i_bases),
       .i_address            (i_address),

@@ -15,6 +15,7 @@ module kl_change_level_rebuild
 
     // node of the level
     input  logic                             i_start,
+    input  logic                             i_record_new,
     input  logic           [    LEVEL_W-1:0] i_stage,
     input  stage_bases_t                     i_bases,
     input  logic           [STRIDE_BITS-1:0] i_address,
@@ -117,6 +118,8 @@ module kl_change_level_rebuild
     ST_GRANT,
     ST_STREAM,
     ST_STREAM_WAIT,
+    ST_FILL_POSITION,
+    ST_FILL_CHILD,
     ST_START,
     ST_RESULT,
     ST_ALLOC,
@@ -180,6 +183,27 @@ module kl_change_level_rebuild
   assign o_free_class = stage_class(i_stage, 32'(spare_kind_r[free_pick]));
   assign o_free_unit = spare_unit_r[free_pick];
 
+  // A new record starts empty, so its load is the clear and the beats of the changed words, and
+  // the record is not read.
+  logic load_valid;
+  logic [BEAT_W-1:0] load_beat;
+  logic [BEAT_DATA_W-1:0] load_data;
+
+  always_comb begin
+    load_valid = (state_r == ST_STREAM_WAIT) && i_beat_valid;
+    load_beat  = i_beat;
+    load_data  = i_beat_data;
+    if (state_r == ST_FILL_POSITION) begin
+      load_valid = i_position_replace;
+      load_beat  = BEAT_W'(i_position >> 2);
+      load_data  = '0;
+    end else if (state_r == ST_FILL_CHILD) begin
+      load_valid = i_child_replace;
+      load_beat  = CHILD_NODE_BEAT + BEAT_W'(i_address >> 2);
+      load_data  = '0;
+    end
+  end
+
   // builder load with the changed position and child substituted
   logic stream_position;
   logic stream_child;
@@ -194,17 +218,17 @@ module kl_change_level_rebuild
   always_comb begin
     position_word_t position;
     node_word_t child;
-    stream_position = (state_r == ST_STREAM_WAIT) && i_beat_valid && (i_beat < POSITION_BEATS);
-    stream_child = (state_r == ST_STREAM_WAIT) && i_beat_valid && (i_beat >= POSITION_BEATS);
-    stream_mask = (i_beat == '0) ? 4'b1100 : 4'b1111;
+    stream_position = load_valid && (load_beat < POSITION_BEATS);
+    stream_child = load_valid && (load_beat >= POSITION_BEATS);
+    stream_mask = (load_beat == '0) ? 4'b1100 : 4'b1111;
     for (int unsigned k = 0; k < 4; k++) begin
-      position = position_word_t'(beat_word(i_beat_data, 2'(k)));
-      child = node_word_t'(beat_word(i_beat_data, 2'(k)));
-      if (i_position_replace && (i_beat == BEAT_W'(i_position >> 2)) &&
+      position = position_word_t'(beat_word(load_data, 2'(k)));
+      child = node_word_t'(beat_word(load_data, 2'(k)));
+      if (i_position_replace && (load_beat == BEAT_W'(i_position >> 2)) &&
           (i_position[1:0] == 2'(k))) begin
         position = i_position_word;
       end
-      if (i_child_replace && (i_beat == CHILD_NODE_BEAT + BEAT_W'(i_address >> 2)) &&
+      if (i_child_replace && (load_beat == CHILD_NODE_BEAT + BEAT_W'(i_address >> 2)) &&
           (i_address[1:0] == 2'(k))) begin
         child.present = i_child_present;
         child.node = i_child;
@@ -220,12 +244,12 @@ module kl_change_level_rebuild
 
   assign o_clear = (state_r == ST_STREAM);
   assign o_position_valid = stream_position;
-  assign o_position_beat = 7'(i_beat);
+  assign o_position_beat = 7'(load_beat);
   assign o_position_mask = stream_mask;
   assign o_position_present = stream_present;
   assign o_position_result = stream_result;
   assign o_child_valid = stream_child;
-  assign o_child_beat = 6'(i_beat - CHILD_NODE_BEAT);
+  assign o_child_beat = 6'(load_beat - CHILD_NODE_BEAT);
   assign o_child_mask = '1;
   assign o_child_present = stream_present;
   assign o_child_node = stream_node;
@@ -287,11 +311,16 @@ module kl_change_level_rebuild
         if (i_start) state_nxt = ST_WARM;
       end
       ST_WARM: begin
-        o_job_valid = 1'b1;
-        o_job_beat = '0;
-        o_job_last = STREAM_LAST_BEAT;
-        o_job_keep_open = 1'b1;
-        state_nxt = ST_WARM_WAIT;
+        if (i_record_new) begin
+          o_hold_set = 1'b1;
+          state_nxt  = ST_GRANT;
+        end else begin
+          o_job_valid = 1'b1;
+          o_job_beat = '0;
+          o_job_last = STREAM_LAST_BEAT;
+          o_job_keep_open = 1'b1;
+          state_nxt = ST_WARM_WAIT;
+        end
       end
       ST_WARM_WAIT: begin
         if (i_job_done) begin
@@ -312,11 +341,23 @@ module kl_change_level_rebuild
         if (i_builder_grant) state_nxt = ST_STREAM;
       end
       ST_STREAM: begin
-        o_job_valid = 1'b1;
-        o_job_beat = '0;
-        o_job_last = STREAM_LAST_BEAT;
-        o_job_use_open = 1'b1;
-        state_nxt = ST_STREAM_WAIT;
+        if (i_record_new) begin
+          state_nxt = ST_FILL_POSITION;
+        end else begin
+          o_job_valid = 1'b1;
+          o_job_beat = '0;
+          o_job_last = STREAM_LAST_BEAT;
+          o_job_use_open = 1'b1;
+          state_nxt = ST_STREAM_WAIT;
+        end
+      end
+      ST_FILL_POSITION: begin
+        if (stream_any) any_present_nxt = 1'b1;
+        state_nxt = ST_FILL_CHILD;
+      end
+      ST_FILL_CHILD: begin
+        if (stream_any) any_present_nxt = 1'b1;
+        state_nxt = ST_START;
       end
       ST_STREAM_WAIT: begin
         if (stream_any) any_present_nxt = 1'b1;
@@ -427,6 +468,9 @@ module kl_change_level_rebuild
   a_alloc_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_alloc_valid |-> i_builder_grant && i_unit_valid[o_alloc_class]);
+
+  a_new_record_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> !i_record_new);
 
   a_spare_write_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
