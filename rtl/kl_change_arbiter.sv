@@ -1,6 +1,7 @@
 module kl_change_arbiter #(
-    parameter  int unsigned N       = 8,
-    localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
+    parameter  int unsigned N          = 8,
+    parameter  bit          REGISTERED = 1'b0,
+    localparam int unsigned INDEX_W    = (N > 1) ? $clog2(N) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,9 +31,11 @@ module kl_change_arbiter #(
     end
   end
 
+  // A registered arbiter grants only the owner it picked in an earlier cycle, so its index comes
+  // from a register, at the cost of a cycle whenever the grant moves.
   assign keep = owner_valid_r && i_request[owner_r];
-  assign o_index = keep ? owner_r : pick;
-  assign o_valid = (i_request != '0);
+  assign o_index = (keep || REGISTERED) ? owner_r : pick;
+  assign o_valid = REGISTERED ? keep : (i_request != '0);
 
   always_comb begin
     o_grant = '0;
@@ -44,10 +47,14 @@ module kl_change_arbiter #(
       owner_valid_r <= 1'b0;
       owner_r <= '0;
       pointer_r <= '0;
-    end else begin
+    end else if (!REGISTERED) begin
       owner_valid_r <= o_valid && !i_transfer;
       owner_r <= o_index;
       if (o_valid) pointer_r <= (o_index == INDEX_W'(N - 1)) ? '0 : o_index + 1'b1;
+    end else if (!o_valid || i_transfer) begin
+      owner_valid_r <= (i_request != '0);
+      owner_r <= pick;
+      if (i_request != '0) pointer_r <= (pick == INDEX_W'(N - 1)) ? '0 : pick + 1'b1;
     end
   end
 

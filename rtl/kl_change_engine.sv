@@ -318,46 +318,20 @@ module kl_change_engine
   );
 
   // The node port's writer is picked into a register, so the request to the scheduler is selected
-  // by a register and not through two rounds of arbitration. A writer keeps the port until its
-  // line is taken.
-  logic node_owned_r;
-  logic [CONTEXT_W-1:0] node_owner_r;
-  logic [CONTEXT_W-1:0] node_pointer_r;
-  logic [CONTEXT_W-1:0] node_pick;
-  logic node_reselect;
-
-  always_comb begin
-    node_pick = '0;
-    for (int unsigned k = CONTEXTS; k > 0; k--) begin
-      if (node_valid[k-1]) node_pick = CONTEXT_W'(k - 1);
-    end
-    for (int unsigned k = CONTEXTS; k > 0; k--) begin
-      if (node_valid[k-1] && (CONTEXT_W'(k - 1) >= node_pointer_r)) node_pick = CONTEXT_W'(k - 1);
-    end
-  end
-
-  assign node_any = node_owned_r && node_valid[node_owner_r];
-  assign node_index = node_owner_r;
-  assign node_reselect = !node_any || i_node_ready;
-
-  always_comb begin
-    node_grant = '0;
-    node_grant[node_owner_r] = node_owned_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      node_owned_r <= 1'b0;
-      node_owner_r <= '0;
-      node_pointer_r <= '0;
-    end else if (node_reselect) begin
-      node_owned_r <= (node_valid != '0);
-      node_owner_r <= node_pick;
-      if (node_valid != '0) begin
-        node_pointer_r <= (node_pick == CONTEXT_W'(CONTEXTS - 1)) ? '0 : node_pick + 1'b1;
-      end
-    end
-  end
+  // by a register and not after two rounds of arbitration. A writer keeps the port until its line
+  // is taken.
+  kl_change_arbiter #(
+      .N         (CONTEXTS),
+      .REGISTERED(1'b1)
+  ) u_node_arbiter (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_request (node_valid),
+      .i_transfer(node_any && i_node_ready),
+      .o_valid   (node_any),
+      .o_index   (node_index),
+      .o_grant   (node_grant)
+  );
 
   // walk units go only to the allocation holder, record numbers to the mutex holder
   localparam logic [NUM_CLASSES-1:0] WALK_CLASSES = {
@@ -601,7 +575,7 @@ module kl_change_engine
         .i_line_last(copy_request[c] ? copied_last : line_last),
         .i_line_rebuild(copy_request[c] ? copied_rebuild : line_rebuild),
         .o_node_valid(node_valid[c]),
-        .i_node_ready(i_node_ready && node_any && node_grant[c]),
+        .i_node_ready(i_node_ready && node_grant[c]),
         .o_node_memory(node_memory[c]),
         .o_node_addr(node_addr[c]),
         .o_node_data(node_data[c]),

@@ -298,11 +298,12 @@ module kl_change_level_rebuild
     o_node_valid = 1'b0;
     o_run_valid = 1'b0;
 
-    o_job_valid = 1'b0;
+    // the warm read keeps the slot open for the streamed read into the builder
+    o_job_valid = !i_record_new && ((state_r == ST_WARM) || (state_r == ST_STREAM));
     o_job_beat = '0;
-    o_job_last = '0;
-    o_job_use_open = 1'b0;
-    o_job_keep_open = 1'b0;
+    o_job_last = STREAM_LAST_BEAT;
+    o_job_use_open = (state_r == ST_STREAM);
+    o_job_keep_open = (state_r == ST_WARM);
     o_alloc_valid = 1'b0;
     o_alloc_class = stage_class(i_stage, CLASS_LINE);
 
@@ -311,16 +312,8 @@ module kl_change_level_rebuild
         if (i_start) state_nxt = ST_WARM;
       end
       ST_WARM: begin
-        if (i_record_new) begin
-          o_hold_set = 1'b1;
-          state_nxt  = ST_GRANT;
-        end else begin
-          o_job_valid = 1'b1;
-          o_job_beat = '0;
-          o_job_last = STREAM_LAST_BEAT;
-          o_job_keep_open = 1'b1;
-          state_nxt = ST_WARM_WAIT;
-        end
+        o_hold_set = i_record_new;
+        state_nxt  = i_record_new ? ST_GRANT : ST_WARM_WAIT;
       end
       ST_WARM_WAIT: begin
         if (i_job_done) begin
@@ -341,15 +334,7 @@ module kl_change_level_rebuild
         if (i_builder_grant) state_nxt = ST_STREAM;
       end
       ST_STREAM: begin
-        if (i_record_new) begin
-          state_nxt = ST_FILL_POSITION;
-        end else begin
-          o_job_valid = 1'b1;
-          o_job_beat = '0;
-          o_job_last = STREAM_LAST_BEAT;
-          o_job_use_open = 1'b1;
-          state_nxt = ST_STREAM_WAIT;
-        end
+        state_nxt = i_record_new ? ST_FILL_POSITION : ST_STREAM_WAIT;
       end
       ST_FILL_POSITION: begin
         if (stream_any) any_present_nxt = 1'b1;
