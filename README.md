@@ -105,9 +105,9 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 118,184 | 156 | +1,046.7 ps | `i_record_rsp_valid` to a `u_builder` list RAM macro, 11 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
-| Change context, one of eight (`change_context`) | 35,641 | 2 | +679.1 ps | `i_unit_valid[5]` to `o_alloc[34]`, 11 (22) |
-| Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 80,228 | 60 | +143.6 ps | `g_context[5].u_context` (`o_builder_request`) to `o_node_req[162]`, 8 (37) |
-| Change engine, eight contexts and the rest | 365,356 | 76 | +143.6 ps | as the row above |
+| Change context, one of eight (`change_context`) | 36,019 | 2 | +592.0 ps | `u_control.level_r[1]` to `o_start_header_result[15]`, 5 (43) |
+| Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
+| Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
 | Change engine as one run (`change_engine`) | did not finish (stopped in gate mapping after 110 minutes) | | | |
 
 The update-side units take the sizes that `kl_lpm` gives them. All nine were timed (the change
@@ -162,11 +162,12 @@ builder with its RAMs is about 40,000 gates.
 `make synth` therefore runs the change engine by part, from the same configuration and constraints.
 `make synth-unit-change_context` synthesizes one context (`kl_change_context` with the sizes that
 `kl_change_engine` gives its contexts and index 0). The eight contexts differ only in the index
-constants of their edit and error words. One context maps to 35,641 cells with two
+constants of their edit and error words. One context maps to 36,019 cells with two
 `fakeram7_256x32` macros (its created and unlinked unit lists). Its worst data path runs from the
-allocator's unit-valid input (`i_unit_valid[5]`) through 11 logic cells and 11 buffers to the
-allocation request output (`o_alloc[34]`), with +679.1 ps. Before the context and its level builder
-were split into files by concern it mapped to 35,253 cells with +718.4 ps. `make synth-unit-change_engine_rest`
+level register of its control (`u_control.level_r[1]`) through 5 logic cells and 38 buffers to the
+header result it offers the builder (`o_start_header_result[15]`), with +592.0 ps. Before ancestor
+copies took a path of their own it mapped to 35,641 cells with +679.1 ps, and before the context and
+its level builder were split into files by concern to 35,253 cells with +718.4 ps. `make synth-unit-change_engine_rest`
 synthesizes `kl_change_engine` with its eight contexts kept as black boxes. OpenROAD reads each
 context as a macro whose inputs must arrive a quarter period before the clock and whose outputs are
 valid a quarter period after it, the budgets that the context's own run gives its ports, so a path
@@ -174,13 +175,17 @@ between a context and the rest of the engine is timed in two halves like a path 
 The engine is the sum of eight contexts and that run, with the macros of the contexts' unit lists
 and the cluster builder's 60 `fakeram7_64x28` and without the eight black boxes.
 
-The engine without its contexts maps in 18 minutes of flow synthesis to 80,228 cells. Its worst
-path starts at context 5's builder request with the full input budget of 695 ps and passes the
-builder arbitration and the fanout tree of its grant to the node request output, with +143.6 ps.
-The bound for a path between two units is negative here (the context's worst output slack
-+718.4 ps plus +143.6 ps, less 1,390 ps), but the two worst halves are on different pins. The
-builder request is driven directly by a register in the level builder (`builder_hold_r`), so the
-real path is shorter than its budget by about 600 ps.
+The engine without its contexts maps in 5 minutes of flow synthesis to 108,144 cells (80,228, with
++143.6 ps, before ancestor copies took a path of their own beside the builder). Its worst path
+starts at context 0's copy-path request with the full output budget of 695 ps, passes the copy
+arbitration and the fanout tree of its grant, which selects the copied or emitted line for every
+context, and ends at the same context's line-valid input, with +263.0 ps. The bound for a path
+between two units is negative here (the context's worst output slack +592.0 ps plus +263.0 ps, less
+1,390 ps), but the two worst halves are on different pins. The copy-path request is the AND of two
+registers of the level builder (`builder_hold_r` and `copy_path_r`), so the real path is shorter
+than its budget by about 600 ps. The node port's writer is picked into a register, so the node
+request output is selected by that register and not after the builder's and the copy path's
+arbitration.
 
 Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
@@ -255,8 +260,8 @@ RAM.
 The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in
 the 1K-line build. The command dispatcher, result writer and the two multiplexers are under the
 limit as units. The change engine is laid out as `make synth` runs it: one change-context layout
-(35,641 cells at full size), placed eight times as a macro. The engine without its contexts
-(80,228 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
+(36,019 cells at full size), placed eight times as a macro. The engine without its contexts
+(108,144 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
 its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The
 root publisher (118,184 cells) is laid out one level down: the root builder logic (21,841 generic
 gates), each of the builder's two list RAM wrappers (17,539, one layout) and the root copy unit
@@ -343,7 +348,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +143.6 ps (the change engine without its contexts), worst of the 9 units, the change engine by part; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +250.5 ps (the node allocator), worst of the 9 units, the change engine by part; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 62 rows: 56 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 1 does not build | `make mutants` |
 
@@ -616,7 +621,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   contexts and the rest). The write-slot scheduler's row is from before the scrubber write-back
   change, and the rows of the root stage, the root publisher and the write-slot scheduler are from
   before the compact roots of 512 runs, whose RTL has not been synthesized. The write-slot scheduler
-  (189,192 cells), node allocator, root publisher (118,184), the change engine's rest (80,228) and
+  (189,192 cells), node allocator, root publisher (118,184), the change engine's rest (108,144) and
   the record agent (63,783) are over the 40,000-cell layout limit, and `make pnr` does not exist yet
   (see the layout plan above).
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
