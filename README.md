@@ -336,10 +336,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,034 (959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 938 (1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,511 (1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,434 over both families, 1,415 under one /16 and 1,311 beside a loaded table (1,878, 1,476 and 1,511 before ancestor copies took a path of their own and new records were built without a read; beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -485,23 +485,27 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   run before, finished in the last run with no error after 1,728,883 states (221 s), as expected,
   on a machine shared with other runs. The other 22 variants, the twelve node-lock variants
   included, report their expected checks.
-- `cmd_flip_every_slot` fails: no two flips come one write slot apart (796 flips for 800 changes,
-  none 16 cycles after the previous). The publisher now folds queued edits of one table into one
-  flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
-  about as long as before these changes (752,320 cycles against 755,329), so the publisher is not
-  what spaces the flips about 945 cycles apart. With the waiting set seed 1 took 758,857 cycles for
-  800 flips, none one write slot apart. The changes queue on the cluster builder. In seed 1, changes
-  170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it on
-  average. A rebuild holds it for the streamed read of its record's 192 position and child beats
-  (446 cycles on average and up to 977, although the warm read had cached every beat) and for the
-  264-cycle expansion. The record agent now streams a span of cached beats at one beat per cycle
-  (192 cached beats in 198 cycles from acceptance to the last beat while three other clients read,
-  `make test` (`record_agent_1`)), and `cmd_flip_every_slot` has not been run again since. The
-  publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the flip
-  leaves at most 17 cycles after that request. Two flips therefore come one write slot apart only
-  when queued writes of its group hold the first flip in the scheduler for most of the next job,
-  which needs another VRF's edit ready at the publisher by then. Configurations run alone and
-  commits go to the publisher one at a time, so they cannot do it.
+- `cmd_flip_every_slot` fails: no two flips come one write slot apart. The publisher folds queued
+  edits of one table into one flip and starts the next VRF's job while up to two flips wait in the
+  scheduler, but the run took about as long as before those changes (752,320 cycles against
+  755,329), so the publisher is not what spaces the flips. A monitor of the cluster builder in the
+  testbench (not kept) counted, over the first 700,000 cycles of seed 1, 416,986 cycles with the
+  builder held before ancestor copies had a path of their own. Its 820 rebuilds held it for 508
+  cycles on average (up to 894): 237 for the streamed read of the record's 192 position and child
+  beats (up to 623), 262 for the expansion, 2 for the allocator and 5 for the node port. A rebuild
+  waited 132 cycles for the builder on average and a copy 227. With the copy path and new records
+  built without a read, 865 rebuilds (102 of new records) held it for 480 cycles on average, a
+  rebuild waited 124 cycles and a copy none, and the run took 702,592 cycles for 968 commands and
+  792 flips (723,239 for 779 before), none one write slot apart. The streamed read of a record that
+  the warm read has just cached takes 235 cycles on average for its 192 beats in that run, so under
+  the load of eight contexts and the publisher the record agent does not stream cached beats at one
+  beat per cycle (192 beats in 198 cycles with three other clients in `make test`
+  (`record_agent_1`)). Where the stream loses its cycles has not been probed. The publisher takes
+  245 cycles on average (82 at least) from an edit to its flip request, and the flip leaves at most
+  17 cycles after that request. Two flips therefore come one write slot apart only when queued
+  writes of its group hold the first flip in the scheduler for most of the next job, which needs
+  another VRF's edit ready at the publisher by then. Configurations run alone and commits go to the
+  publisher one at a time, so they cannot do it.
 - `txn_flip_every_slot` fails: commits of four VRFs pushed back to back never flip one write slot
   apart. On seed 1, with a commit handing its flip to a waiter like any other publisher job, the
   four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
@@ -543,18 +547,19 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `cmd_burst_mixed`, `ipv6_cmd_burst_mix` and `cmd_burst_loaded` fail. With the waiting set and
-  per-VRF fences, seed 1 of `cmd_burst_mixed` takes 1,878 cycles per change over 2,000 IPv4 and IPv6
-  changes (3,756,606 cycles), above the target of 1,440, with no lookup slot lost beyond the write
-  slot. Seed 1 of `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with
+- `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
-  Before the record agent's beat-state RAM was merged, `cmd_burst_loaded` passed at 1,189 cycles per
-  change over 1,665 loaded IPv4 routes. With both merged, seed 1 takes 1,511 cycles per change over
-  1,639 loaded routes (3,022,230 cycles), above the target, with no lookup slot lost beyond the
-  write slot. The two runs did not apply the same changes, and whether the beat-state RAM causes the
-  difference has not been measured. `cmd_burst_one16` passes at 1,476 cycles per change under one
-  /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K,
-  because the testbench's stage memories hold only a few thousand.
+  `cmd_burst_mixed` passes on seed 1 at 1,434 cycles per change, 6 below the target of 1,440, so a
+  slower host-memory draw or another seed may fail it. `cmd_burst_loaded` loads 2,000 routes in the
+  reference paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
+- The cluster builder is held for about 490 cycles per rebuild of a record that is read: the
+  262-cycle expansion and the streamed read of the record's 192 position and child beats, which
+  takes 224 cycles on average in `cmd_burst` seed 1 and 228 in `cmd_burst_mixed` (new records are
+  not read), up to 473. With one change at a time, under one /16 in `cmd_burst_one16`, it takes 205
+  cycles on average and at most 209, so the cycles are lost while other clients use the record
+  agent. Where they are lost has not been probed. The read of one rebuild and the expansion of
+  another do not overlap, because the builder has one set of prefix and child memories. These
+  figures come from a monitor in the testbench that was not kept.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
   and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
