@@ -55,6 +55,9 @@ module kl_change_context
     input  logic i_mutex_grant,
     output logic o_builder_request,
     input  logic i_builder_grant,
+    output logic o_copy_request,
+    input  logic i_copy_grant,
+    output logic o_alloc_request,
 
     // guard of a new /8 sub-record, against the other contexts
     output logic                 o_sub_pending,
@@ -225,6 +228,7 @@ module kl_change_context
   stage_bases_t level_bases;
   logic [STRIDE_BITS-1:0] level_address;
   node_word_t level_old;
+  logic level_new;
   logic level_force;
   logic level_child_replace;
   logic level_child_present;
@@ -314,7 +318,7 @@ module kl_change_context
       .i_beat_data             (beat_data),
       .o_mutex_request         (o_mutex_request),
       .i_mutex_grant           (i_mutex_grant),
-      .i_builder_grant         (i_builder_grant),
+      .i_builder_grant         (i_builder_grant || i_copy_grant),
       .o_sub_pending           (o_sub_pending),
       .o_top_window            (o_top_window),
       .o_sub_key               (o_sub_key),
@@ -325,6 +329,7 @@ module kl_change_context
       .o_level_bases           (level_bases),
       .o_level_address         (level_address),
       .o_level_old             (level_old),
+      .o_level_new             (level_new),
       .o_level_force           (level_force),
       .o_level_child_replace   (level_child_replace),
       .o_level_child_present   (level_child_present),
@@ -429,6 +434,7 @@ module kl_change_context
       .i_bases              (level_bases),
       .i_address            (level_address),
       .i_old                (level_old),
+      .i_record_new         (level_new),
       .i_force_rebuild      (level_force),
       .i_child_replace      (level_child_replace),
       .i_child_present      (level_child_present),
@@ -469,6 +475,9 @@ module kl_change_context
       .o_free_unit          (level_free_unit),
       .o_builder_request    (o_builder_request),
       .i_builder_grant      (i_builder_grant),
+      .o_copy_request       (o_copy_request),
+      .i_copy_grant         (i_copy_grant),
+      .o_alloc_request      (o_alloc_request),
       .o_clear              (o_clear),
       .o_position_valid     (o_position_valid),
       .o_position_beat      (o_position_beat),

@@ -105,9 +105,9 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 118,184 | 156 | +1,046.7 ps | `i_record_rsp_valid` to a `u_builder` list RAM macro, 11 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
-| Change context, one of eight (`change_context`) | 35,641 | 2 | +679.1 ps | `i_unit_valid[5]` to `o_alloc[34]`, 11 (22) |
-| Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 80,228 | 60 | +143.6 ps | `g_context[5].u_context` (`o_builder_request`) to `o_node_req[162]`, 8 (37) |
-| Change engine, eight contexts and the rest | 365,356 | 76 | +143.6 ps | as the row above |
+| Change context, one of eight (`change_context`) | 36,019 | 2 | +592.0 ps | `u_control.level_r[1]` to `o_start_header_result[15]`, 5 (43) |
+| Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
+| Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
 | Change engine as one run (`change_engine`) | did not finish (stopped in gate mapping after 110 minutes) | | | |
 
 The update-side units take the sizes that `kl_lpm` gives them. All nine were timed (the change
@@ -162,11 +162,12 @@ builder with its RAMs is about 40,000 gates.
 `make synth` therefore runs the change engine by part, from the same configuration and constraints.
 `make synth-unit-change_context` synthesizes one context (`kl_change_context` with the sizes that
 `kl_change_engine` gives its contexts and index 0). The eight contexts differ only in the index
-constants of their edit and error words. One context maps to 35,641 cells with two
+constants of their edit and error words. One context maps to 36,019 cells with two
 `fakeram7_256x32` macros (its created and unlinked unit lists). Its worst data path runs from the
-allocator's unit-valid input (`i_unit_valid[5]`) through 11 logic cells and 11 buffers to the
-allocation request output (`o_alloc[34]`), with +679.1 ps. Before the context and its level builder
-were split into files by concern it mapped to 35,253 cells with +718.4 ps. `make synth-unit-change_engine_rest`
+level register of its control (`u_control.level_r[1]`) through 5 logic cells and 38 buffers to the
+header result it offers the builder (`o_start_header_result[15]`), with +592.0 ps. Before ancestor
+copies took a path of their own it mapped to 35,641 cells with +679.1 ps, and before the context and
+its level builder were split into files by concern to 35,253 cells with +718.4 ps. `make synth-unit-change_engine_rest`
 synthesizes `kl_change_engine` with its eight contexts kept as black boxes. OpenROAD reads each
 context as a macro whose inputs must arrive a quarter period before the clock and whose outputs are
 valid a quarter period after it, the budgets that the context's own run gives its ports, so a path
@@ -174,13 +175,17 @@ between a context and the rest of the engine is timed in two halves like a path 
 The engine is the sum of eight contexts and that run, with the macros of the contexts' unit lists
 and the cluster builder's 60 `fakeram7_64x28` and without the eight black boxes.
 
-The engine without its contexts maps in 18 minutes of flow synthesis to 80,228 cells. Its worst
-path starts at context 5's builder request with the full input budget of 695 ps and passes the
-builder arbitration and the fanout tree of its grant to the node request output, with +143.6 ps.
-The bound for a path between two units is negative here (the context's worst output slack
-+718.4 ps plus +143.6 ps, less 1,390 ps), but the two worst halves are on different pins. The
-builder request is driven directly by a register in the level builder (`builder_hold_r`), so the
-real path is shorter than its budget by about 600 ps.
+The engine without its contexts maps in 5 minutes of flow synthesis to 108,144 cells (80,228, with
++143.6 ps, before ancestor copies took a path of their own beside the builder). Its worst path
+starts at context 0's copy-path request with the full output budget of 695 ps, passes the copy
+arbitration and the fanout tree of its grant, which selects the copied or emitted line for every
+context, and ends at the same context's line-valid input, with +263.0 ps. The bound for a path
+between two units is negative here (the context's worst output slack +592.0 ps plus +263.0 ps, less
+1,390 ps), but the two worst halves are on different pins. The copy-path request is the AND of two
+registers of the level builder (`builder_hold_r` and `copy_path_r`), so the real path is shorter
+than its budget by about 600 ps. The node port's writer is picked into a register, so the node
+request output is selected by that register and not after the builder's and the copy path's
+arbitration.
 
 Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
 the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
@@ -255,8 +260,8 @@ RAM.
 The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in
 the 1K-line build. The command dispatcher, result writer and the two multiplexers are under the
 limit as units. The change engine is laid out as `make synth` runs it: one change-context layout
-(35,641 cells at full size), placed eight times as a macro. The engine without its contexts
-(80,228 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
+(36,019 cells at full size), placed eight times as a macro. The engine without its contexts
+(108,144 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
 its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The
 root publisher (118,184 cells) is laid out one level down: the root builder logic (21,841 generic
 gates), each of the builder's two list RAM wrappers (17,539, one layout) and the root copy unit
@@ -331,10 +336,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,034 (959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 938 (1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,511 (1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,434 over both families, 1,415 under one /16 and 1,311 beside a loaded table (1,878, 1,476 and 1,511 before ancestor copies took a path of their own and new records were built without a read; beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -343,7 +348,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +143.6 ps (the change engine without its contexts), worst of the 9 units, the change engine by part; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +250.5 ps (the node allocator), worst of the 9 units, the change engine by part; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 62 rows: 56 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 1 does not build | `make mutants` |
 
@@ -480,23 +485,27 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   run before, finished in the last run with no error after 1,728,883 states (221 s), as expected,
   on a machine shared with other runs. The other 22 variants, the twelve node-lock variants
   included, report their expected checks.
-- `cmd_flip_every_slot` fails: no two flips come one write slot apart (796 flips for 800 changes,
-  none 16 cycles after the previous). The publisher now folds queued edits of one table into one
-  flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
-  about as long as before these changes (752,320 cycles against 755,329), so the publisher is not
-  what spaces the flips about 945 cycles apart. With the waiting set seed 1 took 758,857 cycles for
-  800 flips, none one write slot apart. The changes queue on the cluster builder. In seed 1, changes
-  170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it on
-  average. A rebuild holds it for the streamed read of its record's 192 position and child beats
-  (446 cycles on average and up to 977, although the warm read had cached every beat) and for the
-  264-cycle expansion. The record agent now streams a span of cached beats at one beat per cycle
-  (192 cached beats in 198 cycles from acceptance to the last beat while three other clients read,
-  `make test` (`record_agent_1`)), and `cmd_flip_every_slot` has not been run again since. The
-  publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the flip
-  leaves at most 17 cycles after that request. Two flips therefore come one write slot apart only
-  when queued writes of its group hold the first flip in the scheduler for most of the next job,
-  which needs another VRF's edit ready at the publisher by then. Configurations run alone and
-  commits go to the publisher one at a time, so they cannot do it.
+- `cmd_flip_every_slot` fails: no two flips come one write slot apart. The publisher folds queued
+  edits of one table into one flip and starts the next VRF's job while up to two flips wait in the
+  scheduler, but the run took about as long as before those changes (752,320 cycles against
+  755,329), so the publisher is not what spaces the flips. A monitor of the cluster builder in the
+  testbench (not kept) counted, over the first 700,000 cycles of seed 1, 416,986 cycles with the
+  builder held before ancestor copies had a path of their own. Its 820 rebuilds held it for 508
+  cycles on average (up to 894): 237 for the streamed read of the record's 192 position and child
+  beats (up to 623), 262 for the expansion, 2 for the allocator and 5 for the node port. A rebuild
+  waited 132 cycles for the builder on average and a copy 227. With the copy path and new records
+  built without a read, 865 rebuilds (102 of new records) held it for 480 cycles on average, a
+  rebuild waited 124 cycles and a copy none, and the run took 702,592 cycles for 968 commands and
+  792 flips (723,239 for 779 before), none one write slot apart. The streamed read of a record that
+  the warm read has just cached takes 235 cycles on average for its 192 beats in that run, so under
+  the load of eight contexts and the publisher the record agent does not stream cached beats at one
+  beat per cycle (192 beats in 198 cycles with three other clients in `make test`
+  (`record_agent_1`)). Where the stream loses its cycles has not been probed. The publisher takes
+  245 cycles on average (82 at least) from an edit to its flip request, and the flip leaves at most
+  17 cycles after that request. Two flips therefore come one write slot apart only when queued
+  writes of its group hold the first flip in the scheduler for most of the next job, which needs
+  another VRF's edit ready at the publisher by then. Configurations run alone and commits go to the
+  publisher one at a time, so they cannot do it.
 - `txn_flip_every_slot` fails: commits of four VRFs pushed back to back never flip one write slot
   apart. On seed 1, with a commit handing its flip to a waiter like any other publisher job, the
   four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
@@ -538,18 +547,19 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `cmd_burst_mixed`, `ipv6_cmd_burst_mix` and `cmd_burst_loaded` fail. With the waiting set and
-  per-VRF fences, seed 1 of `cmd_burst_mixed` takes 1,878 cycles per change over 2,000 IPv4 and IPv6
-  changes (3,756,606 cycles), above the target of 1,440, with no lookup slot lost beyond the write
-  slot. Seed 1 of `ipv6_cmd_burst_mix` fails at edge 2,747,308: an add of an IPv6 /56 completes with
+- `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
-  Before the record agent's beat-state RAM was merged, `cmd_burst_loaded` passed at 1,189 cycles per
-  change over 1,665 loaded IPv4 routes. With both merged, seed 1 takes 1,511 cycles per change over
-  1,639 loaded routes (3,022,230 cycles), above the target, with no lookup slot lost beyond the
-  write slot. The two runs did not apply the same changes, and whether the beat-state RAM causes the
-  difference has not been measured. `cmd_burst_one16` passes at 1,476 cycles per change under one
-  /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K,
-  because the testbench's stage memories hold only a few thousand.
+  `cmd_burst_mixed` passes on seed 1 at 1,434 cycles per change, 6 below the target of 1,440, so a
+  slower host-memory draw or another seed may fail it. `cmd_burst_loaded` loads 2,000 routes in the
+  reference paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
+- The cluster builder is held for about 490 cycles per rebuild of a record that is read: the
+  262-cycle expansion and the streamed read of the record's 192 position and child beats, which
+  takes 224 cycles on average in `cmd_burst` seed 1 and 228 in `cmd_burst_mixed` (new records are
+  not read), up to 473. With one change at a time, under one /16 in `cmd_burst_one16`, it takes 205
+  cycles on average and at most 209, so the cycles are lost while other clients use the record
+  agent. Where they are lost has not been probed. The read of one rebuild and the expansion of
+  another do not overlap, because the builder has one set of prefix and child memories. These
+  figures come from a monitor in the testbench that was not kept.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
   and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
@@ -616,7 +626,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   contexts and the rest). The write-slot scheduler's row is from before the scrubber write-back
   change, and the rows of the root stage, the root publisher and the write-slot scheduler are from
   before the compact roots of 512 runs, whose RTL has not been synthesized. The write-slot scheduler
-  (189,192 cells), node allocator, root publisher (118,184), the change engine's rest (80,228) and
+  (189,192 cells), node allocator, root publisher (118,184), the change engine's rest (108,144) and
   the record agent (63,783) are over the 40,000-cell layout limit, and `make pnr` does not exist yet
   (see the layout plan above).
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
