@@ -28,12 +28,13 @@ module kl_root_publisher
     input  chain_entry_t i_chain,
 
     // vrf configuration and transactions from the dispatcher
-    input  logic     i_control_valid,
-    output logic     o_control_ready,
-    input  control_t i_control,
-    output logic     o_control_done,
-    output status_e  o_control_status,
-    output logic     o_idle,
+    input  logic                 i_control_valid,
+    output logic                 o_control_ready,
+    input  control_t             i_control,
+    output logic                 o_control_done,
+    output logic     [VRF_W-1:0] o_control_vrf,
+    output status_e              o_control_status,
+    output logic                 o_idle,
 
     // record agent client (run-list records)
     output logic                               o_record_valid,
@@ -456,6 +457,7 @@ module kl_root_publisher
       .o_edit_done(o_edit_done),
       .o_edit_context(o_edit_context),
       .o_control_done(o_control_done),
+      .o_report_vrf(o_control_vrf),
       .o_status(o_edit_status),
       .i_main_free_valid(main_free_valid),
       .o_main_free_ready(main_free_ready),

@@ -237,9 +237,10 @@ module kl_root_sequencer
   // intake, one job at a time
   // Ports are gated with the reset as well, so nothing transfers in the first cycle of a reset
   // before the registers have cleared. A job of a vrf whose flip is still outstanding waits,
-  // because its pending bank is about to become the active one.
+  // because its pending bank is about to become the active one. A job of another vrf goes ahead
+  // of a due rewrite, so that its flip request can still join the next descriptor slot.
   assign active = running_r && i_rst_n;
-  assign intake_open = active && (state_r == STATE_IDLE) && !drain_pending_r && !i_rewrite_due;
+  assign intake_open = active && (state_r == STATE_IDLE) && !drain_pending_r;
   assign o_edit_ready = (intake_open && !i_edit_vrf_busy) || fold_ready;
   assign o_control_ready = intake_open && !i_edit_valid && !i_control_vrf_busy;
   assign edit_take = i_edit_valid && intake_open && !i_edit_vrf_busy;
@@ -356,16 +357,7 @@ module kl_root_sequencer
           group_last_r <= '0;
           group_refused_r <= '0;
           group_context_r[0] <= i_edit.context_index;
-          if (i_rewrite_due) begin
-            rewrite_back_r <= 1'b0;
-            descriptor_family_r <= 1'b0;
-            state_r <= STATE_REWRITE;
-          end else if (drain_pending_r) begin
-            if (!i_drain_vrf_busy) begin
-              job_r   <= JOB_DRAIN;
-              state_r <= STATE_COPY_READ;
-            end
-          end else if (edit_take) begin
+          if (edit_take) begin
             job_r   <= JOB_EDIT;
             state_r <= STATE_COPY_READ;
           end else if (control_take) begin
@@ -374,6 +366,13 @@ module kl_root_sequencer
               CONTROL_COMMIT: job_r <= JOB_COMMIT;
               default: job_r <= JOB_CONFIGURE;
             endcase
+            state_r <= STATE_COPY_READ;
+          end else if (i_rewrite_due) begin
+            rewrite_back_r <= 1'b0;
+            descriptor_family_r <= 1'b0;
+            state_r <= STATE_REWRITE;
+          end else if (drain_pending_r && !i_drain_vrf_busy) begin
+            job_r   <= JOB_DRAIN;
             state_r <= STATE_COPY_READ;
           end
         end
@@ -411,14 +410,18 @@ module kl_root_sequencer
               else if (i_chain_full) status_r <= STATUS_BUSY;
               state_r <= STATE_REPORT;
             end
+            // The staged edits wrote the pending descriptors and the last flip's rewrite wrote the
+            // rest, so a commit writes them only to poison a word that the copy read uncorrectable.
             JOB_COMMIT: begin
               if (!i_chain_hit) begin
                 status_r <= STATUS_TXN_ORDER;
                 state_r  <= STATE_REPORT;
-              end else begin
+              end else if (current_error != '0) begin
                 descriptor_family_r <= 1'b0;
                 descriptor_both_r <= 1'b1;
                 state_r <= STATE_DESCRIPTOR;
+              end else begin
+                state_r <= STATE_FLIP;
               end
             end
             JOB_DRAIN: begin

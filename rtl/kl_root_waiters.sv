@@ -58,6 +58,7 @@ module kl_root_waiters
     output logic                    o_edit_done,
     output logic    [CONTEXT_W-1:0] o_edit_context,
     output logic                    o_control_done,
+    output logic    [    VRF_W-1:0] o_report_vrf,
     output status_e                 o_status,
 
     // free port, a waiter's walk ahead of the running job's frees
@@ -137,6 +138,7 @@ module kl_root_waiters
   logic report_edit_r;
   logic report_control_r;
   logic [CONTEXT_W-1:0] report_context_r;
+  logic [VRF_W-1:0] report_vrf_r;
   status_e report_status_r;
 
   always_comb begin
@@ -337,9 +339,11 @@ module kl_root_waiters
   always_ff @(posedge i_clk) begin
     if (i_main_post) begin
       report_context_r <= i_group_context[member_r];
-      report_status_r  <= i_group_refused[member_r] ? STATUS_CAPACITY : i_main_status;
+      report_vrf_r <= i_vrf;
+      report_status_r <= i_group_refused[member_r] ? STATUS_CAPACITY : i_main_status;
     end else if (waiter_report) begin
       report_context_r <= waiter_context_r[waiter_report_index][member_r];
+      report_vrf_r <= waiter_vrf_r[waiter_report_index];
       report_status_r  <= waiter_refused_r[waiter_report_index][member_r] ? STATUS_CAPACITY :
           STATUS_OK;
     end
@@ -347,6 +351,7 @@ module kl_root_waiters
 
   assign o_edit_done = report_edit_r && i_rst_n;
   assign o_edit_context = report_context_r;
+  assign o_report_vrf = report_vrf_r;
   assign o_status = report_status_r;
   assign o_member_last = member_last;
   assign o_control_done = report_control_r && i_rst_n;

@@ -22,6 +22,7 @@ interface kl_root_publisher_if (
   logic control_ready;
   control_t control;
   logic control_done;
+  logic [VRF_W-1:0] control_vrf;
   status_e control_status;
   logic idle;
 

@@ -32,6 +32,7 @@ module kl_root_publisher_tb;
       .o_control_ready    (vif.control_ready),
       .i_control          (vif.control),
       .o_control_done     (vif.control_done),
+      .o_control_vrf      (vif.control_vrf),
       .o_control_status   (vif.control_status),
       .o_idle             (vif.idle),
       .o_record_valid     (vif.record_valid),

@@ -626,9 +626,11 @@ package kl_root_publisher_tb_pkg;
       if (vif.control_done && (control_taken.size() != 0)) begin
         control_t done_item;
         done_item = control_taken.pop_front();
+        if (vif.control_vrf != done_item.vrf) fail("control done names the wrong vrf");
         queued_control_result.push_back(vif.control_status);
         queued_control_flips.push_back(flips_of(done_item.vrf));
       end else if (vif.control_done) begin
+        if (vif.control_vrf != control_item.vrf) fail("control done names the wrong vrf");
         control_finished = 1;
         control_result   = vif.control_status;
       end
