@@ -31,13 +31,15 @@ module kl_cmd_dispatch
     input  logic    [CONTEXT_W-1:0] i_done_context,
     input  status_e                 i_done_status,
 
-    // vrf configuration and transactions (kl_root_publisher), one at a time
-    output logic     o_control_valid,
-    input  logic     i_control_ready,
-    output control_t o_control,
-    input  logic     i_control_done,
-    input  status_e  i_control_status,
-    input  logic     i_publisher_idle,
+    // vrf configuration and transactions (kl_root_publisher): a configuration alone, fences of
+    // different vrfs at once, each done pulse naming its vrf
+    output logic                 o_control_valid,
+    input  logic                 i_control_ready,
+    output control_t             o_control,
+    input  logic                 i_control_done,
+    input  logic     [VRF_W-1:0] i_control_vrf,
+    input  status_e              i_control_status,
+    input  logic                 i_publisher_idle,
 
     // next-hop and ecmp writes (kl_result_writer), one at a time
     output logic            o_result_valid,
@@ -136,14 +138,17 @@ module kl_cmd_dispatch
   logic candidate_vrf_busy;
   logic unblock;
   logic running_valid;
+  logic [WAIT_INDEX_W:0] running_count;
   logic [15:0] running_tag;
   opcode_e running_opcode;
-  logic [VRF_W-1:0] running_vrf;
   logic wait_push;
   completion_t wait_cpl;
 
   // fences
   logic fence_send_r;
+  logic fence_free;
+  control_op_e fence_op_r;
+  logic [VRF_W-1:0] fence_vrf_r;
   logic fence_done;
   completion_t fence_cpl;
 
@@ -196,6 +201,7 @@ module kl_cmd_dispatch
   logic [CPL_INDEX_W-1:0] cpl_read_r;
   logic [CPL_COUNT_W-1:0] cpl_count_r;
   logic [CPL_COUNT_W-1:0] cpl_kept;
+  logic [WAIT_INDEX_W:0] kept_wide;
   logic [CPL_COUNT_W-1:0] cpl_pushes;
   logic [CPL_INDEX_W-1:0] fence_slot;
   logic [CPL_INDEX_W-1:0] wait_slot;
@@ -252,10 +258,11 @@ module kl_cmd_dispatch
       .i_candidate_block (candidate_block),
       .i_unblock         (unblock),
       .o_running_valid   (running_valid),
+      .o_running_count   (running_count),
       .o_running_tag     (running_tag),
       .o_running_opcode  (running_opcode),
-      .o_running_vrf     (running_vrf),
-      .i_running_done    (fence_done)
+      .i_running_done    (fence_done),
+      .i_running_done_vrf(i_control_vrf)
   );
 
   // lock table
@@ -299,11 +306,13 @@ module kl_cmd_dispatch
   assign alone_quiet = all_quiet && waiting_empty;
   assign issue_free = !issue_valid_r || i_change_ready;
 
-  // completion room: one entry kept for the done pulse of a fence or a command run alone
-  assign cpl_kept = CPL_COUNT_W'(running_valid || (head_state_r == HEAD_CONTROL) ||
-                                 (head_state_r == HEAD_CONTROL_WAIT) ||
-                                 (head_state_r == HEAD_RESULT) ||
-                                 (head_state_r == HEAD_RESULT_WAIT));
+  // completion room: one entry kept for the done pulse of each fence or a command run alone
+  // A fence is sent only with room for three pushes besides the kept entries, so at most six run.
+  assign kept_wide = running_count + (WAIT_INDEX_W + 1)'((head_state_r == HEAD_CONTROL) ||
+                                                          (head_state_r == HEAD_CONTROL_WAIT) ||
+                                                          (head_state_r == HEAD_RESULT) ||
+                                                          (head_state_r == HEAD_RESULT_WAIT));
+  assign cpl_kept = CPL_COUNT_W'(kept_wide);
   assign cpl_room_done = (cpl_count_r + cpl_kept) < CPL_FULL;
   assign cpl_room_push = (cpl_count_r + cpl_kept) <= (CPL_FULL - CPL_COUNT_W'(3));
 
@@ -340,10 +349,11 @@ module kl_cmd_dispatch
         wait_issue = 1'b1;
       end
     end
+    // a fence that finds the request register taken is examined again, not blocked
     if (candidate_valid && candidate.fence) begin
-      if (candidate_vrf_busy || running_valid) begin
+      if (candidate_vrf_busy) begin
         candidate_block = 1'b1;
-      end else if (cpl_room_push) begin
+      end else if (fence_free && cpl_room_push) begin
         if (candidate_order_fault) begin
           candidate_remove = 1'b1;
           wait_push = 1'b1;
@@ -516,7 +526,7 @@ module kl_cmd_dispatch
   // A change at the head is not behind a fence that completes in the same cycle, so it takes the
   // open bit that the fence leaves.
   assign issue_staged = (fence_done && (i_control_status == STATUS_OK) &&
-                         (running_vrf == issue_source.vrf)) ? (running_opcode == OP_TXN_BEGIN) :
+                         (i_control_vrf == issue_source.vrf)) ? (running_opcode == OP_TXN_BEGIN) :
       open_r[issue_source.vrf];
   assign unused_fence = issue_source.fence;
 
@@ -563,8 +573,11 @@ module kl_cmd_dispatch
     end
   end
 
-  // fences: one at the publisher at a time, sent from the waiting set
+  // Fences, sent from the waiting set through one request register. Fences of different vrfs can
+  // be at the publisher together, and a configuration never meets one, because it waits for an
+  // empty waiting set.
   assign fence_done = i_control_done && running_valid;
+  assign fence_free = !fence_send_r || i_control_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -573,6 +586,13 @@ module kl_cmd_dispatch
       fence_send_r <= 1'b1;
     end else if (i_control_ready) begin
       fence_send_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (candidate_run) begin
+      fence_op_r  <= (candidate.opcode == OP_TXN_BEGIN) ? CONTROL_BEGIN : CONTROL_COMMIT;
+      fence_vrf_r <= candidate.vrf;
     end
   end
 
@@ -591,7 +611,7 @@ module kl_cmd_dispatch
       enable_nxt[{head_command_r.vrf, head_command_r.family}] = head_command_r.operand_lo[0];
     end
     if (fence_done && (i_control_status == STATUS_OK)) begin
-      open_nxt[running_vrf] = (running_opcode == OP_TXN_BEGIN);
+      open_nxt[i_control_vrf] = (running_opcode == OP_TXN_BEGIN);
     end
   end
 
@@ -675,9 +695,9 @@ module kl_cmd_dispatch
 
   always_comb begin
     o_control = '0;
-    if (running_valid) begin
-      o_control.op  = (running_opcode == OP_TXN_BEGIN) ? CONTROL_BEGIN : CONTROL_COMMIT;
-      o_control.vrf = running_vrf;
+    if (fence_send_r) begin
+      o_control.op  = fence_op_r;
+      o_control.vrf = fence_vrf_r;
     end else begin
       o_control.op = CONTROL_CONFIGURE;
       o_control.vrf = head_command_r.vrf;
@@ -789,6 +809,11 @@ module kl_cmd_dispatch
     i_control_done |-> (running_valid || (head_state_r == HEAD_CONTROL_WAIT) ||
                         ((head_state_r == HEAD_CONTROL) && i_control_ready)));
 
+  a_configure_without_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (head_state_r == HEAD_CONTROL) || (head_state_r == HEAD_CONTROL_WAIT) |->
+      !running_valid && !fence_send_r);
+
   a_result_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_result_done |-> ((head_state_r == HEAD_RESULT_WAIT) ||
@@ -805,9 +830,11 @@ module kl_cmd_dispatch
 
   // changes of the vrf wait behind the fence, so none can start while it runs
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_fence_assertions
-    a_fence_vrf_quiet :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (running_valid && held[c]) |-> (context_vrf_r[c] != running_vrf));
+    for (genvar e = 0; e < WAIT_ENTRIES; e++) begin : g_entry
+      a_fence_vrf_quiet :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (u_waiting.running_r[e] && held[c]) |-> (context_vrf_r[c] != u_waiting.entry_r[e].vrf));
+    end
   end
 
   a_fence_sent_once :
@@ -821,7 +848,8 @@ module kl_cmd_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_count_r + cpl_pushes) <= CPL_FULL);
 
   a_cpl_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_count_r + cpl_kept) <= CPL_FULL);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(cpl_count_r) + 32'(kept_wide)) <= 32'(CPL_FULL));
 
   a_cpl_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,7 +1,9 @@
 module kl_cmd_waiting
   import kl_pkg::*;
   import kl_update_pkg::*;
-(
+#(
+    localparam int unsigned COUNT_W = WAIT_INDEX_W + 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -21,15 +23,15 @@ module kl_cmd_waiting
     input  logic             i_candidate_block,
     input  logic             i_unblock,
 
-    // the fence at the publisher
-    output logic                o_running_valid,
-    output logic    [     15:0] o_running_tag,
-    output opcode_e             o_running_opcode,
-    output logic    [VRF_W-1:0] o_running_vrf,
-    input  logic                i_running_done
+    // fences at the publisher, and the one whose done pulse names its vrf
+    output logic                  o_running_valid,
+    output logic    [COUNT_W-1:0] o_running_count,
+    output logic    [       15:0] o_running_tag,
+    output opcode_e               o_running_opcode,
+    input  logic                  i_running_done,
+    input  logic    [  VRF_W-1:0] i_running_done_vrf
 );
 
-  localparam int unsigned COUNT_W = WAIT_INDEX_W + 1;
   localparam int unsigned LEVELS = WAIT_INDEX_W;
 
   waiting_command_t entry_r[WAIT_ENTRIES];
@@ -50,6 +52,7 @@ module kl_cmd_waiting
   logic [WAIT_INDEX_W-1:0] free_index;
   logic [WAIT_ENTRIES-1:0] eligible;
   logic [WAIT_ENTRIES-1:0] choosable;
+  logic [WAIT_ENTRIES-1:0] done_match;
   logic [WAIT_INDEX_W-1:0] running_index;
 
   logic candidate_valid_r;
@@ -104,18 +107,20 @@ module kl_cmd_waiting
   assign o_full  = (valid_r == '1);
   assign o_empty = (valid_r == '0);
 
-  // the fence at the publisher
+  // Fences at the publisher. Each vrf has at most one, because a fence is behind every entry of
+  // its vrf, so the vrf of a done pulse names the entry.
   always_comb begin
     running_index = '0;
     for (int e = WAIT_ENTRIES - 1; e >= 0; e--) begin
-      if (running_r[e]) running_index = WAIT_INDEX_W'(e);
+      done_match[e] = running_r[e] && (entry_r[e].vrf == i_running_done_vrf);
+      if (done_match[e]) running_index = WAIT_INDEX_W'(e);
     end
   end
 
   assign o_running_valid = |running_r;
+  assign o_running_count = COUNT_W'($countones(running_r));
   assign o_running_tag = entry_r[running_index].tag;
   assign o_running_opcode = entry_r[running_index].opcode;
-  assign o_running_vrf = entry_r[running_index].vrf;
 
   // The entry under examination is left out of the next choice, because its outcome is only
   // seen at the next edge.
@@ -233,8 +238,8 @@ module kl_cmd_waiting
       {i_candidate_remove, i_candidate_run, i_candidate_block}
   ));
 
-  a_one_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(running_r));
+  a_done_names_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_running_done |-> $onehot(done_match));
 
   a_running_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (running_r & ~valid_r) == '0);
@@ -255,6 +260,12 @@ module kl_cmd_waiting
 
     a_not_behind_itself :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[e] |-> !behind_r[e][e]);
+
+    for (genvar f = e + 1; f < WAIT_ENTRIES; f++) begin : g_pair
+      a_one_running_per_vrf :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        running_r[e] && running_r[f] |-> (entry_r[e].vrf != entry_r[f].vrf));
+    end
   end
 `endif
 

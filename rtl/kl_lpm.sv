@@ -216,6 +216,7 @@ module kl_lpm
   logic control_ready;
   control_t control;
   logic control_done;
+  logic [VRF_W-1:0] control_vrf;
   status_e control_status;
   logic publisher_idle;
   logic result_valid;
@@ -821,6 +822,7 @@ module kl_lpm
     .i_control_ready (control_ready),
     .o_control       (control),
     .i_control_done  (control_done),
+    .i_control_vrf   (control_vrf),
     .i_control_status(control_status),
     .i_publisher_idle(publisher_idle),
     .o_result_valid  (result_valid),
@@ -932,6 +934,7 @@ module kl_lpm
     .o_control_ready    (control_ready),
     .i_control          (control),
     .o_control_done     (control_done),
+    .o_control_vrf      (control_vrf),
     .o_control_status   (control_status),
     .o_idle             (publisher_idle),
     .o_record_valid     (record_valid[CONTEXTS]),

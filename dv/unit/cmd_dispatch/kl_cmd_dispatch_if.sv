@@ -33,6 +33,7 @@ interface kl_cmd_dispatch_if (
   logic control_ready;
   control_t control;
   logic control_done;
+  logic [VRF_W-1:0] control_vrf;
   status_e control_status;
   logic publisher_idle;
 

@@ -47,6 +47,7 @@ module kl_cmd_dispatch_tb;
       .i_control_ready (vif.control_ready),
       .o_control       (vif.control),
       .i_control_done  (vif.control_done),
+      .i_control_vrf   (vif.control_vrf),
       .i_control_status(vif.control_status),
       .i_publisher_idle(vif.publisher_idle),
       .o_result_valid  (vif.result_valid),

@@ -423,12 +423,13 @@ package kl_cmd_dispatch_tb_pkg;
     int unsigned running;
     int unsigned max_running;
 
-    // publisher and result writer models
-    bit publisher_busy;
-    longint unsigned publisher_due;
-    longint unsigned publisher_flip_at;
+    // publisher and result writer models: jobs report in order of acceptance, and fences of
+    // different vrfs can be at the publisher together
+    kl_item publisher_jobs[$];
+    longint unsigned publisher_due[$];
+    longint unsigned publisher_flip_at[$];
     longint unsigned publisher_idle_at;
-    kl_item publisher_item;
+    int unsigned max_fences;
     bit writer_busy;
     longint unsigned writer_due;
     kl_item writer_item;
@@ -474,6 +475,7 @@ package kl_cmd_dispatch_tb_pkg;
       fence_overtakes = 0;
       max_aside = 0;
       max_running = 0;
+      max_fences = 0;
       release_pending = 0;
       clear();
     endfunction
@@ -492,7 +494,9 @@ package kl_cmd_dispatch_tb_pkg;
       foreach (context_state[c]) context_state[c] = CONTEXT_IDLE;
       done_presenting = 0;
       running = 0;
-      publisher_busy = 0;
+      publisher_jobs.delete();
+      publisher_due.delete();
+      publisher_flip_at.delete();
       publisher_idle_at = 0;
       writer_busy = 0;
       flight.delete();
@@ -592,10 +596,11 @@ package kl_cmd_dispatch_tb_pkg;
 
       // publisher
       vif.control_ready  = chance(unit_ready_percent);
-      vif.control_done   = publisher_busy && (publisher_due == edge_number);
-      vif.control_status = vif.control_done ? publisher_item.unit_status : STATUS_OK;
-      vif.publisher_idle = !publisher_busy && (edge_number >= publisher_idle_at);
-      if (publisher_busy && (publisher_flip_at == edge_number)) flip = 1;
+      vif.control_done = (publisher_jobs.size() != 0) && (publisher_due[0] <= edge_number);
+      vif.control_vrf = vif.control_done ? publisher_jobs[0].cmd.vrf : VRF_W'($urandom());
+      vif.control_status = vif.control_done ? publisher_jobs[0].unit_status : STATUS_OK;
+      vif.publisher_idle = (publisher_jobs.size() == 0) && (edge_number >= publisher_idle_at);
+      foreach (publisher_flip_at[i]) if (publisher_flip_at[i] == edge_number) flip = 1;
 
       // result writer
       vif.result_ready = chance(unit_ready_percent);
@@ -647,9 +652,10 @@ package kl_cmd_dispatch_tb_pkg;
           if (is_fence(publisher_expected[i].cmd.opcode)) fence_overtakes++;
         end
       end
-      if (publisher_busy && is_fence(publisher_item.cmd.opcode) &&
-          (publisher_item.cmd.vrf != item.cmd.vrf)) begin
-        fence_overtakes++;
+      foreach (publisher_jobs[i]) begin
+        if (is_fence(publisher_jobs[i].cmd.opcode) && (publisher_jobs[i].cmd.vrf != item.cmd.vrf)) begin
+          fence_overtakes++;
+        end
       end
       if (passed) overtakes++;
       if (!fatal) aside--;
@@ -686,7 +692,7 @@ package kl_cmd_dispatch_tb_pkg;
                       "%s %0d handed over with a busy context", what, item.seq));
       kl_tally::check(vif.publisher_idle, $sformatf(
                       "%s %0d handed over while the publisher is busy", what, item.seq));
-      kl_tally::check(!publisher_busy && !writer_busy, $sformatf(
+      kl_tally::check((publisher_jobs.size() == 0) && !writer_busy, $sformatf(
                       "%s %0d handed over while another runs alone", what, item.seq));
       // changes left behind by a fatal status are never issued
       while (fatal && (engine_expected.size() != 0) && (engine_expected[0].seq < item.seq)) begin
@@ -723,6 +729,7 @@ package kl_cmd_dispatch_tb_pkg;
       completion_t cpl;
       int unsigned c;
       kl_lookup lookup;
+      longint unsigned due;
 
       // command taken
       if (vif.cmd_valid && vif.cmd_ready) begin
@@ -738,11 +745,13 @@ package kl_cmd_dispatch_tb_pkg;
         c = 32'(vif.change_context);
         kl_tally::check(context_state[c] == CONTEXT_IDLE, $sformatf(
                         "change issued to busy context %0d", c));
-        kl_tally::check(!(publisher_busy && !is_fence(publisher_item.cmd.opcode)) && !writer_busy,
-                        "change issued while a command runs alone");
-        kl_tally::check(!(publisher_busy && is_fence(publisher_item.cmd.opcode) &&
-                          (publisher_item.cmd.vrf == vif.change.vrf)),
-                        "change issued while a fence of its vrf is at the publisher");
+        kl_tally::check(!writer_busy, "change issued while a command runs alone");
+        foreach (publisher_jobs[i]) begin
+          kl_tally::check(is_fence(publisher_jobs[i].cmd.opcode),
+                          "change issued while a command runs alone");
+          kl_tally::check(publisher_jobs[i].cmd.vrf != vif.change.vrf,
+                          "change issued while a fence of its vrf is at the publisher");
+        end
         item = null;
         foreach (engine_expected[i]) begin
           if (engine_expected[i].cmd.tag == vif.change.tag) begin
@@ -846,17 +855,22 @@ package kl_cmd_dispatch_tb_pkg;
                 $sformatf("configure %0d fields", item.seq));
           end
           item.issued = 1;
-          publisher_item = item;
-          publisher_busy = 1;
-          publisher_due = edge_number + 64'($urandom_range(30, 1));
-          publisher_flip_at = chance(60) ?
-              edge_number + 64'($urandom_range(32'(publisher_due - edge_number), 1)) : 0;
+          due = edge_number + 64'($urandom_range(30, 1));
+          if ((publisher_due.size() != 0) && (due <= publisher_due[$])) due = publisher_due[$] + 1;
+          publisher_jobs.push_back(item);
+          publisher_due.push_back(due);
+          publisher_flip_at.push_back(chance(60) ?
+              edge_number + 64'($urandom_range(32'(due - edge_number), 1)) : 0);
+          if (publisher_jobs.size() > max_fences) max_fences = publisher_jobs.size();
         end
       end
       if (vif.control_done) begin
-        publisher_item.unit_done = 1;
-        if (is_fence(publisher_item.cmd.opcode) && !fatal) aside--;
-        publisher_busy = 0;
+        kl_tally::check(vif.control_vrf == publisher_jobs[0].cmd.vrf, "done pulse vrf");
+        publisher_jobs[0].unit_done = 1;
+        if (is_fence(publisher_jobs[0].cmd.opcode) && !fatal) aside--;
+        void'(publisher_jobs.pop_front());
+        void'(publisher_due.pop_front());
+        void'(publisher_flip_at.pop_front());
         publisher_idle_at = edge_number + 64'($urandom_range(8));
       end
 
@@ -1282,6 +1296,7 @@ package kl_cmd_dispatch_tb_pkg;
       env.traffic(1500);
       env.drain();
       kl_tally::check(env.fence_overtakes > 0, "no command passed a fence of another vrf");
+      kl_tally::check(env.max_fences > 1, "no two fences were at the publisher together");
     endtask
 
     // result writes between changes whose flips precede them
@@ -1383,6 +1398,7 @@ package kl_cmd_dispatch_tb_pkg;
                env.barrier_checks, env.max_running, env.fatal_completions);
       $display("%0d changes passed a waiting one, %0d passed a fence, %0d at most aside",
                env.overtakes, env.fence_overtakes, env.max_aside);
+      $display("%0d fences at most at the publisher together", env.max_fences);
       $display("%0d checks, %0d failed checks", kl_tally::checks, kl_tally::errors);
       $display("%0d passed, %0d failed", passed, failed);
     endtask
