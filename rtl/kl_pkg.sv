@@ -385,7 +385,8 @@ package kl_pkg;
     MEM_PUBLISHER_LIST = 8'd45,
     MEM_PUBLISHER_CHAIN = 8'd46,
     MEM_CHANGE_LIST = 8'd52,
-    MEM_RECORD_STATE = 8'd53
+    MEM_RECORD_STATE = 8'd53,
+    MEM_PUBLISHER_DRAIN = 8'd54
   } memory_id_e;
 
   // walk stage k fence is 8 + 2(k - 1), its run memory 9 + 2(k - 1); direct root i is 3 + i

@@ -4,18 +4,37 @@ module kl_root_drain
   import kl_root_pkg::*;
 #(
     localparam int unsigned SLOTS = 2,
-    localparam int unsigned SLOT_INDEX_W = 1
+    localparam int unsigned SLOT_INDEX_W = 1,
+    localparam int unsigned USED_W = ROOT_BITS + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    // overriding runs, each with the last entry it covers
-    input  logic                            i_run_valid,
-    output logic                            o_run_ready,
-    input  root_entry_t                     i_run,
-    input  logic        [    ROOT_BITS-1:0] i_run_end,
-    input  logic        [DIRECT_ROOT_W-1:0] i_root,
-    output logic                            o_busy,
+    // overlay captured by the capture job, in boundary order
+    input logic                            i_capture_start,
+    input logic        [DIRECT_ROOT_W-1:0] i_capture_root,
+    input logic        [  RUN_COUNT_W-1:0] i_capture_runs,
+    input logic                            i_capture_valid,
+    input root_entry_t                     i_capture_run,
+    input logic                            i_capture_end,
+    input logic                            i_capture_ok,
+
+    // grace period of the last flip before the capture
+    input logic   i_flip_valid,
+    input epoch_t i_epoch,
+    input logic   i_drain_epoch_valid,
+    input epoch_t i_drain_epoch,
+
+    // walk over the captured runs, again from i_resume on i_again, until i_release
+    input  logic                     i_again,
+    input  logic [    ROOT_BITS-1:0] i_resume,
+    input  logic                     i_release,
+    output logic                     o_walk_done,
+    output logic                     o_walk_failed,
+    output logic [DIRECT_ROOT_W-1:0] o_root,
+
+    // direct roots whose entries are all empty, as far as the drain's writes tell
+    output logic [NUM_DIRECT_ROOTS-1:0] o_root_clean,
 
     // write-slot scheduler, direct-root entries by read-modify-write
     output logic           o_drain_valid,
@@ -32,11 +51,23 @@ module kl_root_drain
     output logic        [ROOT_BITS-1:0] o_rebuild_entry,
     output root_entry_t                 o_rebuild_run,
 
-    // entry errors
+    // entry errors, and errors of the captured runs
     output logic                 o_ecc_corrected,
     output logic                 o_ecc_uncorrectable,
-    output logic [ROOT_BITS-1:0] o_ecc_entry
+    output logic [ROOT_BITS-1:0] o_ecc_entry,
+    output logic                 o_run_ecc_corrected,
+    output logic                 o_run_ecc_uncorrectable
 );
+
+  localparam logic [ROOT_BITS-1:0] FULL_RANGE = '1;
+
+  typedef enum logic [2:0] {
+    DRAIN_IDLE,
+    DRAIN_CAPTURE,
+    DRAIN_GRACE,
+    DRAIN_WALK,
+    DRAIN_DONE
+  } drain_state_e;
 
   typedef enum logic [1:0] {
     SLOT_FREE,
@@ -45,15 +76,44 @@ module kl_root_drain
     SLOT_SENT
   } slot_state_e;
 
+  drain_state_e state_r;
+  logic [DIRECT_ROOT_W-1:0] root_r;
+  logic [RUN_COUNT_W-1:0] runs_r;
+  logic failed_r;
+
+  // grace
+  logic flip_drained_r;
+  epoch_t flip_epoch_r;
+  logic grace_done_r;
+  epoch_t grace_epoch_r;
+
+  // captured runs
+  logic [RUN_COUNT_W-1:0] write_index_r;
+  logic [RUN_COUNT_W-1:0] read_index_r;
+  logic ram_read;
+  logic [1:0] read_pipe_r;
+  root_entry_t ram_entry;
+  logic ram_corrected;
+  logic ram_uncorrectable;
+  logic walk_read;
+  logic run_arrives;
+  logic previous_valid_r;
+  root_entry_t previous_r;
+  logic walk_end;
+  logic offer_load;
+  root_entry_t offer_run;
+  logic [ROOT_BITS-1:0] offer_end;
+
   // verilator lint_off UNUSEDSIGNAL
   // the boundary, kind and reserved bits of a run are not needed once it is taken
   root_entry_t run_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic running_r;
+  logic offer_valid_r;
+  root_entry_t offer_r;
+  logic [ROOT_BITS-1:0] offer_end_r;
   logic active_r;
   logic [ROOT_BITS-1:0] next_r;
   logic [ROOT_BITS-1:0] end_r;
-  logic [DIRECT_ROOT_W-1:0] root_r;
   logic run_take;
 
   // entries in flight
@@ -68,7 +128,15 @@ module kl_root_drain
   logic [SLOT_INDEX_W-1:0] write_index;
   logic [SLOT_INDEX_W-1:0] response_index;
   direct_entry_t response_entry;
+  direct_entry_t response_new;
   logic response_error;
+  logic apply_busy;
+
+  // used entries per root
+  logic [NUM_DIRECT_ROOTS-1:0][USED_W-1:0] used_r;
+  logic [NUM_DIRECT_ROOTS-1:0] unknown_r;
+  logic old_used;
+  logic new_used;
 
   // request register
   logic request_valid_r;
@@ -77,13 +145,152 @@ module kl_root_drain
   logic issue_write;
   logic issue_read;
 
+  // drain sequence
   always_ff @(posedge i_clk) begin
-    running_r <= i_rst_n;
+    if (!i_rst_n) begin
+      state_r  <= DRAIN_IDLE;
+      failed_r <= 1'b0;
+    end else begin
+      case (state_r)
+        DRAIN_IDLE: begin
+          if (i_capture_start) begin
+            state_r  <= DRAIN_CAPTURE;
+            failed_r <= 1'b0;
+          end
+        end
+        DRAIN_CAPTURE: begin
+          if (i_capture_end) state_r <= i_capture_ok ? DRAIN_GRACE : DRAIN_IDLE;
+        end
+        DRAIN_GRACE: begin
+          if (grace_done_r) state_r <= DRAIN_WALK;
+        end
+        DRAIN_WALK: begin
+          if (walk_end) state_r <= DRAIN_DONE;
+          if (run_arrives && ram_uncorrectable) failed_r <= 1'b1;
+        end
+        DRAIN_DONE: begin
+          if (i_again) state_r <= DRAIN_WALK;
+        end
+        default: state_r <= DRAIN_IDLE;
+      endcase
+      if (i_release) state_r <= DRAIN_IDLE;
+    end
   end
 
-  // run intake
-  assign o_run_ready = running_r && i_rst_n && !active_r;
-  assign run_take = i_run_valid && o_run_ready;
+  always_ff @(posedge i_clk) begin
+    if (i_capture_start) begin
+      root_r <= i_capture_root;
+      runs_r <= i_capture_runs;
+    end
+  end
+
+  // The captured runs were published by the last flip seen at the capture's end at the latest,
+  // so once that flip's epoch drains no lookup can pair an older overlay with a drained entry.
+  // Later flips do not move the target.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) flip_drained_r <= 1'b1;
+    else if (i_flip_valid) flip_drained_r <= 1'b0;
+    else if (i_drain_epoch_valid && (i_drain_epoch == flip_epoch_r)) flip_drained_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_flip_valid) flip_epoch_r <= i_epoch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grace_done_r <= 1'b0;
+    end else if ((state_r == DRAIN_CAPTURE) && i_capture_end) begin
+      grace_done_r <= (flip_drained_r || (i_drain_epoch_valid && (i_drain_epoch == flip_epoch_r))) &&
+          !i_flip_valid;
+      grace_epoch_r <= i_flip_valid ? i_epoch : flip_epoch_r;
+    end else if (i_drain_epoch_valid && (i_drain_epoch == grace_epoch_r)) begin
+      grace_done_r <= 1'b1;
+    end
+  end
+
+  // captured runs, written in order and read back one at a time
+  assign walk_read = (state_r == DRAIN_WALK) && (read_pipe_r == '0) && !run_arrives &&
+      (read_index_r != runs_r) && !offer_valid_r && !failed_r;
+  assign ram_read = walk_read;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pipe_r <= '0;
+    end else begin
+      read_pipe_r <= {read_pipe_r[0], ram_read};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_capture_start) write_index_r <= '0;
+    else if (i_capture_valid) write_index_r <= write_index_r + RUN_COUNT_W'(1);
+  end
+
+  kl_ram #(
+      .DEPTH (MAX_RUNS),
+      .WORDS (1),
+      .WORD_W(ROOT_ENTRY_W)
+  ) u_run_ram (
+      .i_clk(i_clk),
+      .i_en(i_capture_valid || ram_read),
+      .i_we(i_capture_valid),
+      .i_addr(i_capture_valid ? write_index_r[RUN_COUNT_W-2:0] : read_index_r[RUN_COUNT_W-2:0]),
+      .i_wdata(i_capture_run),
+      .i_wmask(1'b1),
+      .i_poison(1'b0),
+      .o_rdata(ram_entry),
+      .o_corrected(ram_corrected),
+      .o_uncorrectable(ram_uncorrectable)
+  );
+
+  // A run's range ends at the next run's boundary, so a run is offered once the next one has
+  // arrived, or at the end of the list. A later pass starts at i_resume.
+  assign run_arrives = read_pipe_r[1];
+  assign walk_end = ((read_index_r == runs_r) || failed_r) && (read_pipe_r == '0) &&
+      !previous_valid_r && !offer_valid_r && !apply_busy;
+
+  always_comb begin
+    offer_load = 1'b0;
+    offer_run  = previous_r;
+    offer_end  = FULL_RANGE;
+    if (run_arrives && previous_valid_r && !ram_uncorrectable) begin
+      offer_load = 1'b1;
+      offer_end  = ram_entry.boundary - ROOT_BITS'(1);
+    end else if ((state_r == DRAIN_WALK) && (read_index_r == runs_r) && (read_pipe_r == '0) &&
+                 previous_valid_r && !offer_valid_r) begin
+      offer_load = 1'b1;
+    end
+    if (offer_run.boundary < i_resume) offer_run.boundary = i_resume;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      previous_valid_r <= 1'b0;
+      offer_valid_r <= 1'b0;
+    end else begin
+      if ((state_r == DRAIN_CAPTURE) || ((state_r == DRAIN_DONE) && i_again)) begin
+        read_index_r <= '0;
+        previous_valid_r <= 1'b0;
+      end
+      if (walk_read) read_index_r <= read_index_r + RUN_COUNT_W'(1);
+      if (run_arrives) begin
+        previous_valid_r <= !ram_uncorrectable;
+        previous_r <= ram_entry;
+      end else if (offer_load) begin
+        previous_valid_r <= 1'b0;
+      end
+      if (run_take) offer_valid_r <= 1'b0;
+      if (offer_load && (previous_r.kind == ROOT_OVERRIDE) && (offer_end >= i_resume)) begin
+        offer_valid_r <= 1'b1;
+        offer_r <= offer_run;
+        offer_end_r <= offer_end;
+      end
+    end
+  end
+
+  // read-modify-write of the entries of one run, two entries in flight
+  assign run_take = offer_valid_r && !active_r;
 
   always_comb begin
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -102,6 +309,7 @@ module kl_root_drain
   assign response_index = i_drain_rsp.tag[SLOT_INDEX_W-1:0];
   assign response_entry = i_drain_rsp.rdata[DIRECT_ENTRY_W-1:0];
   assign response_error = i_drain_rsp.rerror[0];
+  assign response_new = apply_run(response_entry, slot_run_r[response_index]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -111,10 +319,9 @@ module kl_root_drain
     end else begin
       if (run_take) begin
         active_r <= 1'b1;
-        run_r <= i_run;
-        next_r <= i_run.boundary;
-        end_r <= i_run_end;
-        root_r <= i_root;
+        run_r <= offer_r;
+        next_r <= offer_r.boundary;
+        end_r <= offer_end_r;
       end
 
       if (request_take) begin
@@ -151,11 +358,39 @@ module kl_root_drain
       // it is rebuilt from the records, and it is never turned into a good word from a guess.
       if (i_drain_rsp_valid) begin
         slot_state_r[response_index]  <= SLOT_WRITE;
-        slot_data_r[response_index]   <= apply_run(response_entry, slot_run_r[response_index]);
+        slot_data_r[response_index]   <= response_new;
         slot_poison_r[response_index] <= response_error;
       end
     end
   end
+
+  assign apply_busy = active_r || (slot_free != '1) || request_valid_r;
+
+  // Entries holding a leaf or a child are counted per root from the drain's own reads and writes,
+  // which are the only writes after reset. An uncorrectable read leaves the count unknown.
+  assign old_used   = response_entry.leaf_valid || response_entry.child_valid;
+  assign new_used   = response_new.leaf_valid || response_new.child_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      unknown_r <= '0;
+    end else if (i_drain_rsp_valid) begin
+      if (response_error) unknown_r[root_r] <= 1'b1;
+      else if (new_used && !old_used) used_r[root_r] <= used_r[root_r] + USED_W'(1);
+      else if (!new_used && old_used) used_r[root_r] <= used_r[root_r] - USED_W'(1);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_DIRECT_ROOTS; r++) begin
+      o_root_clean[r] = (used_r[r] == '0) && !unknown_r[r];
+    end
+  end
+
+  assign o_walk_done = state_r == DRAIN_DONE;
+  assign o_walk_failed = failed_r;
+  assign o_root = root_r;
 
   assign o_rebuild_valid = i_drain_rsp_valid && response_error;
   assign o_rebuild_entry = slot_entry_r[response_index];
@@ -163,16 +398,19 @@ module kl_root_drain
 
   assign o_drain_valid = request_valid_r && i_rst_n;
   assign o_drain_req = request_r;
-  assign o_busy = active_r || (slot_free != '1) || request_valid_r;
 
-  // entry errors
+  // errors
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_ecc_corrected <= 1'b0;
       o_ecc_uncorrectable <= 1'b0;
+      o_run_ecc_corrected <= 1'b0;
+      o_run_ecc_uncorrectable <= 1'b0;
     end else begin
       o_ecc_corrected <= i_drain_rsp_valid && i_drain_rsp.rcorrected[0] && !response_error;
       o_ecc_uncorrectable <= i_drain_rsp_valid && response_error;
+      o_run_ecc_corrected <= run_arrives && ram_corrected && !ram_uncorrectable;
+      o_run_ecc_uncorrectable <= run_arrives && ram_uncorrectable;
     end
     o_ecc_entry <= slot_entry_r[response_index];
   end
@@ -192,7 +430,26 @@ module kl_root_drain
 
   a_run_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      run_take |-> (i_run.kind == ROOT_OVERRIDE) && (i_run.boundary <= i_run_end));
+      run_take |-> (offer_r.kind == ROOT_OVERRIDE) && (offer_r.boundary <= offer_end_r));
+
+  a_capture_in_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_capture_valid |-> (state_r == DRAIN_CAPTURE) && (write_index_r < RUN_COUNT_W'(MAX_RUNS)));
+
+  a_capture_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DRAIN_CAPTURE) && i_capture_end && i_capture_ok |-> (write_index_r == runs_r));
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_capture_start |-> (state_r == DRAIN_IDLE) && !apply_busy);
+
+  a_again_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_again |-> (state_r == DRAIN_DONE));
+
+  a_used_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain_rsp_valid && !response_error && !new_used && old_used |-> (used_r[root_r] != '0));
 `endif
 
 endmodule

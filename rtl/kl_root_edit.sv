@@ -1,5 +1,6 @@
 module kl_root_edit
   import kl_pkg::*;
+  import kl_root_pkg::DRAIN_MARK;
 #(
     localparam int unsigned MAX_RUNS = ROOT_MAX_RUNS,
     localparam int unsigned RUN_COUNT_W = $clog2(MAX_RUNS + 1)
@@ -12,6 +13,8 @@ module kl_root_edit
     input logic        [ROOT_BITS-1:0] i_first,
     input logic        [ROOT_BITS-1:0] i_last,
     input root_entry_t                 i_override,
+    input logic                        i_mark,
+    input logic                        i_settle,
 
     // current list in boundary order
     input  logic        i_entry_valid,
@@ -65,11 +68,12 @@ module kl_root_edit
   endfunction
 
   // Fields that a run does not use are cleared so that equal runs compare equal, and an override
-  // that changes nothing becomes a pass run.
+  // that changes nothing becomes a pass run. The drain mark is kept.
   function automatic root_entry_t canonical(root_entry_t run);
     root_entry_t result;
     result = run;
     result.reserved = '0;
+    result.reserved[DRAIN_MARK] = run.reserved[DRAIN_MARK];
     if (!run.leaf_valid) begin
       result.leaf_result = '0;
       result.leaf_length = '0;
@@ -97,6 +101,8 @@ module kl_root_edit
   logic [ROOT_BITS-1:0] first_r;
   logic [ROOT_BITS-1:0] last_r;
   root_entry_t override_r;
+  logic mark_r;
+  logic settle_r;
 
   // split stage
   logic failed_r;
@@ -138,6 +144,8 @@ module kl_root_edit
       first_r <= i_first;
       last_r <= i_last;
       override_r <= i_override;
+      mark_r <= i_mark;
+      settle_r <= i_settle;
     end
   end
 
@@ -202,10 +210,23 @@ module kl_root_edit
   // compose inside the range
   assign piece_inside = (piece_start_r >= first_r) && (piece_start_r <= last_r);
 
+  // Runs that an edit touches while their overlay drains are marked. Once the drain has written
+  // the entries, the settling pass turns every unmarked run into a pass run and clears the marks.
   always_comb begin
     run_nxt = as_override(piece_source_r);
-    if (piece_inside) run_nxt = compose(run_nxt, override_r);
+    if (piece_inside) begin
+      run_nxt = compose(run_nxt, override_r);
+      if (mark_r) run_nxt.reserved[DRAIN_MARK] = 1'b1;
+    end
     run_nxt.boundary = piece_start_r;
+    if (settle_r) begin
+      if (!run_nxt.reserved[DRAIN_MARK]) begin
+        run_nxt = '0;
+        run_nxt.kind = ROOT_PASS;
+        run_nxt.boundary = piece_start_r;
+      end
+      run_nxt.reserved[DRAIN_MARK] = 1'b0;
+    end
     run_nxt = canonical(run_nxt);
   end
 
@@ -303,6 +324,9 @@ module kl_root_edit
   a_override_child_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> i_override.child_mode != CHILD_RSVD);
+
+  a_settle_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start && i_settle |-> !i_mark);
 
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= RUN_COUNT_W'(MAX_RUNS + 2));

@@ -16,8 +16,6 @@ module kl_root_list_port
     input logic i_idle,
     input logic i_open,
     input logic i_load,
-    input logic i_drain,
-    input logic [ROOT_BITS-1:0] i_resume,
     input logic i_emit,
     input logic i_close,
 
@@ -26,7 +24,6 @@ module kl_root_list_port
     input logic                   i_family,
     input logic [RUN_COUNT_W-1:0] i_runs,
     input logic                   i_direct,
-    input logic                   i_status_ok,
 
     // new list, line by line from the builder
     input  node_format_e                                           i_new_format,
@@ -47,7 +44,7 @@ module kl_root_list_port
     output logic                                                   o_free_now,
     input  logic                                                   i_free_ready,
 
-    // list load into the builder
+    // list load into the builder, or into the drain for a capture
     output logic        o_load_valid,
     output root_entry_t o_load_entry,
     output logic        o_load_last,
@@ -56,13 +53,6 @@ module kl_root_list_port
     output logic                    o_run_line_valid,
     output logic [LINE_INDEX_W-1:0] o_run_line_index,
     output logic [ ROOT_LINE_W-1:0] o_run_line,
-
-    // overriding runs for the drain
-    output logic                        o_drain_run_valid,
-    input  logic                        i_drain_run_ready,
-    output root_entry_t                 o_drain_run,
-    output logic        [ROOT_BITS-1:0] o_drain_end,
-    output logic                        o_drain_runs_done,
 
     // outcome
     output logic    o_record_end,
@@ -148,13 +138,6 @@ module kl_root_list_port
   logic free_now_r;
   logic line_take;
 
-  // drain runs, each offered once the next one's boundary has been read
-  logic [RUN_COUNT_W-1:0] drain_index_r;
-  logic drain_next_valid_r;
-  root_entry_t drain_next_r;
-  logic drain_run_held_r;
-  root_entry_t drain_run_r;
-  logic [ROOT_BITS-1:0] drain_end_r;
 
   assign o_record_valid = record_valid_r && i_rst_n;
   assign o_record_op = record_op_r;
@@ -195,9 +178,6 @@ module kl_root_list_port
     if (i_load) begin
       access_valid  = (i_runs != '0) && !load_done_r && !read_issued_r;
       access_second = load_second_r;
-    end else if (i_drain) begin
-      access_valid  = i_status_ok && !drain_run_held_r && (drain_index_r != i_runs);
-      access_second = drain_index_r >= FIRST_RUNS;
     end else if (i_emit) begin
       access_valid  = hold_valid_r && !hold_done && hold_write && !record_failed_r;
       access_second = hold_index >= FIRST_RUNS;
@@ -225,9 +205,6 @@ module kl_root_list_port
       emitted_r <= '0;
       emit_done_r <= 1'b0;
       free_now_r <= 1'b0;
-      drain_index_r <= '0;
-      drain_next_valid_r <= 1'b0;
-      drain_run_held_r <= 1'b0;
     end else begin
       if (record_take) begin
         record_valid_r <= 1'b0;
@@ -252,9 +229,6 @@ module kl_root_list_port
         second_r <= 1'b0;
         emitted_r <= '0;
         emit_done_r <= 1'b0;
-        drain_index_r <= '0;
-        drain_next_valid_r <= 1'b0;
-        drain_run_held_r <= 1'b0;
       end
 
       // record switch
@@ -300,38 +274,6 @@ module kl_root_list_port
         end else if (record_op_r == RECORD_READ) begin
           load_second_r <= 1'b1;
           read_issued_r <= 1'b0;
-        end
-      end
-
-      // one run at a time for the drain
-      if (i_drain) begin
-        if (access_ready) begin
-          record_valid_r <= 1'b1;
-          record_quiet_r <= 1'b0;
-          record_op_r <= RECORD_READ;
-          record_new_r <= 1'b0;
-          record_beat_r <= BEAT_W'(drain_index_r);
-          record_last_r <= BEAT_W'(drain_index_r);
-        end
-        if (i_record_rsp_valid && record_busy_r && (record_op_r == RECORD_READ) &&
-            (i_record_rsp_status == RECORD_OK)) begin
-          if (drain_next_valid_r) begin
-            drain_run_held_r <= 1'b1;
-            drain_run_r <= drain_next_r;
-            drain_end_r <= record_entry.boundary - ROOT_BITS'(1);
-          end
-          drain_next_valid_r <= 1'b1;
-          drain_next_r <= record_entry;
-          drain_index_r <= drain_index_r + RUN_COUNT_W'(1);
-        end
-        if (drain_run_held_r && (!o_drain_run_valid || i_drain_run_ready)) begin
-          drain_run_held_r <= 1'b0;
-        end else if (!drain_run_held_r && drain_next_valid_r && (drain_index_r == i_runs) &&
-                     record_free) begin
-          drain_run_held_r <= 1'b1;
-          drain_run_r <= drain_next_r;
-          drain_end_r <= FULL_RANGE;
-          drain_next_valid_r <= 1'b0;
         end
       end
 
@@ -425,24 +367,10 @@ module kl_root_list_port
   end
 
   // run line numbers
-  assign o_run_line_valid = (i_load || i_drain) && i_record_rsp_valid && record_busy_r &&
+  assign o_run_line_valid = i_load && i_record_rsp_valid && record_busy_r &&
       (record_op_r == RECORD_READ) && !second_r && (i_record_rsp_beat < BEAT_W'(ROOT_FENCE_ENTRIES));
   assign o_run_line_index = i_record_rsp_beat[LINE_INDEX_W-1:0];
   assign o_run_line = i_record_rsp_data[ROOT_ENTRY_W+:ROOT_LINE_W];
-
-  // drain runs
-  // a later pass of the drain starts at the first entry the rebuild list had no room for
-  assign o_drain_run_valid = i_drain && drain_run_held_r && (drain_run_r.kind == ROOT_OVERRIDE) &&
-      (drain_end_r >= i_resume);
-
-  always_comb begin
-    o_drain_run = drain_run_r;
-    if (drain_run_r.boundary < i_resume) o_drain_run.boundary = i_resume;
-  end
-
-  assign o_drain_end = drain_end_r;
-  assign o_drain_runs_done = (((drain_index_r == i_runs) && !drain_next_valid_r) || !i_status_ok) &&
-      !drain_run_held_r && record_free;
 
   // outcome
   assign o_record_end = (record_end && (!record_quiet_r || (i_record_rsp_status != RECORD_OK))) ||
@@ -468,7 +396,7 @@ module kl_root_list_port
 
   a_one_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_idle, i_open, i_load, i_drain, i_emit, i_close}
+      {i_idle, i_open, i_load, i_emit, i_close}
   ));
 `endif
 

@@ -21,6 +21,10 @@ package kl_root_pkg;
   localparam int unsigned FOLD = 4;
   localparam int unsigned FOLD_W = $clog2(FOLD);
 
+  // A run of an overlay whose drain is in progress carries this reserved bit once an edit has
+  // touched it, so the drain's publication keeps it and passes the untouched runs.
+  localparam int unsigned DRAIN_MARK = 0;
+
   typedef enum logic [4:0] {
     STATE_IDLE,
     STATE_COPY_READ,
@@ -40,8 +44,6 @@ package kl_root_pkg;
     STATE_REWRITE,
     STATE_REPORT,
     STATE_RETIRE,
-    STATE_GRACE,
-    STATE_DRAIN,
     STATE_REBUILD
   } publisher_state_e;
 
@@ -50,6 +52,7 @@ package kl_root_pkg;
     JOB_CONFIGURE,
     JOB_BEGIN,
     JOB_COMMIT,
+    JOB_CAPTURE,
     JOB_DRAIN
   } job_e;
 

@@ -257,12 +257,20 @@ module kl_root_publisher
   logic chain_ecc_uncorrectable;
 
   // overlay drain
-  root_entry_t drain_run;
-  logic [ROOT_BITS-1:0] drain_end;
-  logic drain_run_valid;
-  logic drain_run_ready;
-  logic drain_runs_done;
-  logic drain_busy;
+  logic capture_start;
+  logic capture_end;
+  logic capture_ok;
+  logic capture_valid;
+  logic drain_walk_done;
+  logic drain_walk_failed;
+  logic drain_again;
+  logic drain_release;
+  logic edit_mark;
+  logic edit_settle;
+  logic [NUM_DIRECT_ROOTS-1:0] root_clean;
+  logic [DIRECT_ROOT_W-1:0] drain_root;
+  logic run_ecc_corrected;
+  logic run_ecc_uncorrectable;
   logic drain_ecc_corrected;
   logic drain_ecc_uncorrectable;
   logic [ROOT_BITS-1:0] drain_ecc_entry;
@@ -393,18 +401,22 @@ module kl_root_publisher
       .o_return_all       (return_all),
       .o_flip_req_valid   (o_flip_req_valid),
       .i_flip_req_ready   (i_flip_req_ready),
-      .i_flip_valid       (i_flip_valid),
-      .i_epoch            (i_epoch),
-      .i_drain_epoch_valid(i_drain_epoch_valid),
-      .i_drain_epoch      (i_drain_epoch),
       .i_chain_hit        (chain_hit),
       .i_chain_full       (chain_full),
       .i_chain_index      (chain_index),
       .i_chain_level      (chain_level),
       .o_chain_index      (job_chain_index),
       .o_chain_open       (chain_open),
-      .i_drain_runs_done  (drain_runs_done),
-      .i_drain_busy       (drain_busy),
+      .o_capture_start    (capture_start),
+      .o_capture_end      (capture_end),
+      .o_capture_ok       (capture_ok),
+      .i_drain_walk_done  (drain_walk_done),
+      .i_drain_walk_failed(drain_walk_failed),
+      .o_drain_again      (drain_again),
+      .o_drain_release    (drain_release),
+      .o_edit_mark        (edit_mark),
+      .o_edit_settle      (edit_settle),
+      .i_root_clean       (root_clean),
       .i_rebuild_busy     (rebuild_busy),
       .i_drain_again      (drain_again_r)
   );
@@ -578,15 +590,12 @@ module kl_root_publisher
       .i_idle             ((state == STATE_IDLE) || (state == STATE_REBUILD)),
       .i_open             (state == STATE_OPEN),
       .i_load             (state == STATE_LOAD),
-      .i_drain            (state == STATE_DRAIN),
-      .i_resume           (resume_r),
       .i_emit             (state == STATE_EMIT),
       .i_close            (state == STATE_CLOSE),
       .i_vrf              (vrf),
       .i_family           (family),
       .i_runs             (current[family].runs),
       .i_direct           (current[family].descriptor.direct),
-      .i_status_ok        (status == STATUS_OK),
       .i_new_format       (new_format),
       .i_new_runs         (new_runs),
       .i_new_lines        (new_lines),
@@ -610,11 +619,6 @@ module kl_root_publisher
       .o_run_line_valid   (run_line_valid),
       .o_run_line_index   (run_line_index),
       .o_run_line         (run_line),
-      .o_drain_run_valid  (drain_run_valid),
-      .i_drain_run_ready  (drain_run_ready),
-      .o_drain_run        (drain_run),
-      .o_drain_end        (drain_end),
-      .o_drain_runs_done  (drain_runs_done),
       .o_record_end       (record_end),
       .o_record_error     (record_error),
       .o_record_failure   (record_failure),
@@ -647,10 +651,13 @@ module kl_root_publisher
       current[family].descriptor.direct
   ));
 
+  // a capture's list goes to the drain, not to the builder
+  assign capture_valid = load_valid && (job == JOB_CAPTURE);
+
   kl_root_builder u_builder (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_load_valid       (load_valid),
+      .i_load_valid       (load_valid && !capture_valid),
       .o_load_ready       (load_ready),
       .i_load_entry       (load_entry),
       .i_load_last        (load_last),
@@ -664,6 +671,8 @@ module kl_root_publisher
       .i_edit_leaf_length (edit.leaf_length),
       .i_edit_child_mode  (edit.child_mode),
       .i_edit_child       (edit.child),
+      .i_edit_mark        (edit_mark),
+      .i_edit_settle      (edit_settle),
       .o_edit_done        (builder_edit_done),
       .o_edit_capacity    (builder_capacity),
       .o_edit_error       (builder_error),
@@ -749,25 +758,39 @@ module kl_root_publisher
 
   // overlay drain
   kl_root_drain u_drain (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_run_valid        (drain_run_valid),
-      .o_run_ready        (drain_run_ready),
-      .i_run              (drain_run),
-      .i_run_end          (drain_end),
-      .i_root             (current[family].descriptor.direct_index),
-      .o_busy             (drain_busy),
-      .o_drain_valid      (drain_valid),
-      .i_drain_ready      (drain_ready),
-      .o_drain_req        (drain_req),
-      .i_drain_rsp_valid  (i_drain_rsp_valid),
-      .i_drain_rsp        (i_drain_rsp),
-      .o_rebuild_valid    (rebuild_push_valid),
-      .o_rebuild_entry    (rebuild_push_entry),
-      .o_rebuild_run      (rebuild_push_run),
-      .o_ecc_corrected    (drain_ecc_corrected),
-      .o_ecc_uncorrectable(drain_ecc_uncorrectable),
-      .o_ecc_entry        (drain_ecc_entry)
+      .i_clk                  (i_clk),
+      .i_rst_n                (i_rst_n),
+      .i_capture_start        (capture_start),
+      .i_capture_root         (current[family].descriptor.direct_index),
+      .i_capture_runs         (current[family].runs),
+      .i_capture_valid        (capture_valid),
+      .i_capture_run          (load_entry),
+      .i_capture_end          (capture_end),
+      .i_capture_ok           (capture_ok),
+      .i_flip_valid           (i_flip_valid),
+      .i_epoch                (i_epoch),
+      .i_drain_epoch_valid    (i_drain_epoch_valid),
+      .i_drain_epoch          (i_drain_epoch),
+      .i_again                (drain_again),
+      .i_resume               (resume_r),
+      .i_release              (drain_release),
+      .o_walk_done            (drain_walk_done),
+      .o_walk_failed          (drain_walk_failed),
+      .o_root                 (drain_root),
+      .o_root_clean           (root_clean),
+      .o_drain_valid          (drain_valid),
+      .i_drain_ready          (drain_ready),
+      .o_drain_req            (drain_req),
+      .i_drain_rsp_valid      (i_drain_rsp_valid),
+      .i_drain_rsp            (i_drain_rsp),
+      .o_rebuild_valid        (rebuild_push_valid),
+      .o_rebuild_entry        (rebuild_push_entry),
+      .o_rebuild_run          (rebuild_push_run),
+      .o_ecc_corrected        (drain_ecc_corrected),
+      .o_ecc_uncorrectable    (drain_ecc_uncorrectable),
+      .o_ecc_entry            (drain_ecc_entry),
+      .o_run_ecc_corrected    (run_ecc_corrected),
+      .o_run_ecc_uncorrectable(run_ecc_uncorrectable)
   );
 
   // rebuild of entries read uncorrectable, once the run-list record is closed
@@ -793,7 +816,7 @@ module kl_root_publisher
   assign rebuild_overflow = rebuild_push_valid && (stale_r == '0) && rebuild_full;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (state == STATE_IDLE)) begin
+    if (!i_rst_n || capture_start) begin
       drain_again_r <= 1'b0;
       resume_r <= '0;
     end else if ((state == STATE_REBUILD) && !rebuild_busy) begin
@@ -810,7 +833,7 @@ module kl_root_publisher
   kl_root_rebuild u_rebuild (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_clear            (state == STATE_IDLE),
+      .i_clear            (capture_start),
       .i_push_valid       (rebuild_push_valid && (stale_r == '0)),
       .i_push_entry       (rebuild_push_entry),
       .i_push_run         (rebuild_push_run),
@@ -883,7 +906,11 @@ module kl_root_publisher
       ecc_r.corrected <= drain_ecc_corrected;
       ecc_r.uncorrectable <= drain_ecc_uncorrectable;
       ecc_r.memory <= MEM_DIRECT;
-      ecc_r.line <= 24'({current[family].descriptor.direct_index, drain_ecc_entry});
+      ecc_r.line <= 24'({drain_root, drain_ecc_entry});
+    end else if (run_ecc_corrected || run_ecc_uncorrectable) begin
+      ecc_r.corrected <= run_ecc_corrected;
+      ecc_r.uncorrectable <= run_ecc_uncorrectable;
+      ecc_r.memory <= MEM_PUBLISHER_DRAIN;
     end else if (chain_ecc_corrected || chain_ecc_uncorrectable) begin
       ecc_r.corrected <= chain_ecc_corrected;
       ecc_r.uncorrectable <= chain_ecc_uncorrectable;
@@ -929,7 +956,8 @@ module kl_root_publisher
       (builder_edit_valid |-> builder_edit_ready) and (emit_valid |-> emit_ready));
 
   a_load_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_valid |-> load_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_valid && !capture_valid |-> load_ready);
 
   a_fence_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -945,7 +973,7 @@ module kl_root_publisher
 
   a_rebuild_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rebuild_active |-> !drain_busy && !drain_valid && (job == JOB_DRAIN));
+      rebuild_active |-> drain_walk_done && !drain_valid && (job == JOB_DRAIN));
 
   a_flip_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(waiter_flip));

@@ -103,13 +103,9 @@ module kl_root_sequencer
     output logic                   o_return_valid,
     output logic                   o_return_all,
 
-    // flips and grace periods
-    output logic   o_flip_req_valid,
-    input  logic   i_flip_req_ready,
-    input  logic   i_flip_valid,
-    input  epoch_t i_epoch,
-    input  logic   i_drain_epoch_valid,
-    input  epoch_t i_drain_epoch,
+    // flips
+    output logic o_flip_req_valid,
+    input  logic i_flip_req_ready,
 
     // transaction chains
     input  logic                     i_chain_hit,
@@ -119,11 +115,19 @@ module kl_root_sequencer
     output logic [CHAIN_INDEX_W-1:0] o_chain_index,
     output logic                     o_chain_open,
 
-    // overlay drain
-    input logic i_drain_runs_done,
-    input logic i_drain_busy,
-    input logic i_rebuild_busy,
-    input logic i_drain_again
+    // overlay drain: the capture job, the walk beside other jobs, and the publication
+    output logic                        o_capture_start,
+    output logic                        o_capture_end,
+    output logic                        o_capture_ok,
+    input  logic                        i_drain_walk_done,
+    input  logic                        i_drain_walk_failed,
+    output logic                        o_drain_again,
+    output logic                        o_drain_release,
+    output logic                        o_edit_mark,
+    output logic                        o_edit_settle,
+    input  logic [NUM_DIRECT_ROOTS-1:0] i_root_clean,
+    input  logic                        i_rebuild_busy,
+    input  logic                        i_drain_again
 );
 
   localparam logic [ROOT_BITS-1:0] FULL_RANGE = '1;
@@ -208,6 +212,7 @@ module kl_root_sequencer
   logic held_r;
   logic [RUN_COUNT_W-1:0] bound_runs_r;
   logic [RUN_COUNT_W+FOLD_W:0] bound_sum;
+  logic [RUN_COUNT_W-1:0] bound_runs;
   logic flip_valid_r;
 
   // retire list
@@ -223,9 +228,20 @@ module kl_root_sequencer
   logic drain_family_r;
   logic drain_other_r;
   logic [FAMILIES-1:0] commit_drain;
-  logic [NUM_DIRECT_ROOTS-1:0] direct_dirty_r;
-  epoch_t flip_epoch_r;
-  logic flip_drained_r;
+  logic drain_open_r;
+  logic [VRF_W-1:0] open_vrf_r;
+  logic open_family_r;
+  logic publish_blocked_r;
+  logic capture_ready;
+  logic publish_ready;
+  logic drain_job_ready;
+  logic drain_request;
+  logic request_family;
+  logic request_other;
+  logic [FAMILIES-1:0] family_draining;
+  logic [FAMILIES-1:0] overlay_held;
+  logic drain_kept_r;
+  root_edit_t settle_edit;
 
   assign current = i_current;
   assign current_error = i_current_error;
@@ -240,7 +256,7 @@ module kl_root_sequencer
   // because its pending bank is about to become the active one. A job of another vrf goes ahead
   // of a due rewrite, so that its flip request can still join the next descriptor slot.
   assign active = running_r && i_rst_n;
-  assign intake_open = active && (state_r == STATE_IDLE) && !drain_pending_r;
+  assign intake_open = active && (state_r == STATE_IDLE) && !drain_job_ready;
   assign o_edit_ready = (intake_open && !i_edit_vrf_busy) || fold_ready;
   assign o_control_ready = intake_open && !i_edit_valid && !i_control_vrf_busy;
   assign edit_take = i_edit_valid && intake_open && !i_edit_vrf_busy;
@@ -255,7 +271,23 @@ module kl_root_sequencer
   assign fold_take = i_edit_valid && fold_ready;
   assign fold_first = i_edit.prefix & ~(FULL_RANGE >> i_edit.length);
   assign control_take = i_control_valid && o_control_ready;
-  assign o_idle = running_r && (state_r == STATE_IDLE) && !drain_pending_r && i_waiters_empty;
+  assign o_idle = running_r && (state_r == STATE_IDLE) && !drain_job_ready && i_waiters_empty;
+
+  // Drain jobs go ahead of intake: the capture of a queued overlay once no drain is open, and the
+  // publication once the walk is done and the vrf has no open transaction.
+  assign capture_ready = drain_pending_r && !drain_open_r && !i_drain_vrf_busy;
+  assign publish_ready = drain_open_r && i_drain_walk_done && !publish_blocked_r &&
+      !i_drain_vrf_busy;
+  assign drain_job_ready = active && (capture_ready || publish_ready);
+
+  // the settling pass is an edit over the whole range that changes no run
+  always_comb begin
+    settle_edit = '0;
+    settle_edit.kind = EDIT_RUNS;
+    settle_edit.vrf = open_vrf_r;
+    settle_edit.family = open_family_r;
+    settle_edit.child_mode = CHILD_PASS;
+  end
 
   always_ff @(posedge i_clk) begin
     if (fold_take) begin
@@ -270,20 +302,30 @@ module kl_root_sequencer
       control_r <= i_control;
       vrf_r <= i_control.vrf;
       family_r <= i_control.family;
-    end else if ((state_r == STATE_IDLE) && drain_pending_r) begin
-      vrf_r <= drain_vrf_r;
-      family_r <= drain_family_r;
+    end else if ((state_r == STATE_IDLE) && drain_job_ready) begin
+      vrf_r <= drain_open_r ? open_vrf_r : drain_vrf_r;
+      family_r <= drain_open_r ? open_family_r : drain_family_r;
+      edit_r <= settle_edit;
+      edit_first_r <= '0;
     end
   end
 
   // configuration rules
   assign kind_change = (current[family_r].descriptor.direct != control_r.direct) ||
       (control_r.direct && (current[family_r].descriptor.direct_index != control_r.direct_index));
-  // a direct root whose entries hold drained runs keeps its table from being empty
+  // A direct-root family is empty only when its overlay holds no run and no entry of its root
+  // holds a leaf or child, and no drain of it is queued or open. A family refused only for the
+  // runs of its overlay has a drain queued, so a later configuration can succeed.
   always_comb begin
     for (int unsigned f = 0; f < FAMILIES; f++) begin
+      family_draining[f] = (drain_open_r && (open_vrf_r == vrf_r) && (open_family_r == f[0])) ||
+          (drain_pending_r && (drain_vrf_r == vrf_r) &&
+           ((drain_family_r == f[0]) || drain_other_r));
       empty_pair[f] = table_empty(current[f]) &&
-          !(current[f].descriptor.direct && direct_dirty_r[current[f].descriptor.direct_index]);
+          !(current[f].descriptor.direct &&
+            (!i_root_clean[current[f].descriptor.direct_index] || family_draining[f]));
+      overlay_held[f] = current[f].descriptor.direct && (current[f].runs != '0) &&
+          !family_draining[f];
     end
   end
 
@@ -294,14 +336,14 @@ module kl_root_sequencer
   always_comb begin
     for (int unsigned f = 0; f < FAMILIES; f++) begin
       commit_drain[f] = current[f].descriptor.direct &&
-          (current[f].runs > RUN_COUNT_W'(DRAIN_THRESHOLD));
+          (current[f].runs > RUN_COUNT_W'(DRAIN_THRESHOLD)) && !family_draining[f];
     end
   end
   assign direct_taken = control_r.direct && owner_valid_r[control_r.direct_index] &&
       (owner_key_r[control_r.direct_index] != {vrf_r, family_r});
 
-  // Direct-root owners. A root passes to another table only while its entries were never
-  // drained, because the entries are not cleared when the owner gives it up.
+  // Direct-root owners. A root is given up only with every entry empty, because the entries are
+  // not cleared when the owner gives it up.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owner_valid_r <= '0;
@@ -339,7 +381,8 @@ module kl_root_sequencer
       descriptor_both_r <= 1'b0;
       drain_pending_r <= 1'b0;
       drain_other_r <= 1'b0;
-      direct_dirty_r <= '0;
+      drain_open_r <= 1'b0;
+      publish_blocked_r <= 1'b0;
       handed_r <= 1'b0;
       group_last_r <= '0;
       group_refused_r <= '0;
@@ -357,7 +400,10 @@ module kl_root_sequencer
           group_last_r <= '0;
           group_refused_r <= '0;
           group_context_r[0] <= i_edit.context_index;
-          if (edit_take) begin
+          if (drain_job_ready) begin
+            job_r   <= drain_open_r ? JOB_DRAIN : JOB_CAPTURE;
+            state_r <= STATE_COPY_READ;
+          end else if (edit_take) begin
             job_r   <= JOB_EDIT;
             state_r <= STATE_COPY_READ;
           end else if (control_take) begin
@@ -371,9 +417,6 @@ module kl_root_sequencer
             rewrite_back_r <= 1'b0;
             descriptor_family_r <= 1'b0;
             state_r <= STATE_REWRITE;
-          end else if (drain_pending_r && !i_drain_vrf_busy) begin
-            job_r   <= JOB_DRAIN;
-            state_r <= STATE_COPY_READ;
           end
         end
 
@@ -424,17 +467,35 @@ module kl_root_sequencer
                 state_r <= STATE_FLIP;
               end
             end
-            JOB_DRAIN: begin
+            // The capture copies the overlay for the walk, which runs beside later jobs.
+            JOB_CAPTURE: begin
               drain_pending_r <= drain_other_r;
-              drain_family_r <= !family_r;
-              drain_other_r <= 1'b0;
-              new_empty_r <= 1'b1;
+              drain_family_r  <= !family_r;
+              drain_other_r   <= 1'b0;
               if (i_chain_hit || !current[family_r].descriptor.direct ||
                   (current[family_r].runs == '0)) begin
                 status_r <= STATUS_BUSY;
                 state_r  <= STATE_REPORT;
               end else begin
-                state_r <= STATE_GRACE;
+                drain_open_r <= 1'b1;
+                open_vrf_r <= vrf_r;
+                open_family_r <= family_r;
+                publish_blocked_r <= 1'b0;
+                state_r <= STATE_OPEN;
+              end
+            end
+            // The publication waits for a commit while the vrf has an open transaction.
+            JOB_DRAIN: begin
+              if (i_chain_hit) begin
+                publish_blocked_r <= 1'b1;
+                status_r <= STATUS_BUSY;
+                state_r <= STATE_REPORT;
+              end else if (i_drain_walk_failed || !current[family_r].descriptor.direct ||
+                           (current[family_r].runs == '0)) begin
+                status_r <= STATUS_BUSY;
+                state_r  <= STATE_REPORT;
+              end else begin
+                state_r <= STATE_REBUILD;
               end
             end
             default: begin
@@ -449,8 +510,7 @@ module kl_root_sequencer
                 state_r  <= STATE_REPORT;
               end else begin
                 bound_r <= 1'b1;
-                bound_runs_r <= (bound_sum > (RUN_COUNT_W + FOLD_W + 1)'(MAX_RUNS)) ?
-                    RUN_COUNT_W'(MAX_RUNS) : RUN_COUNT_W'(bound_sum);
+                bound_runs_r <= bound_runs;
                 state_r <= STATE_RESERVE;
               end
             end
@@ -462,10 +522,7 @@ module kl_root_sequencer
             if (i_record_error) begin
               status_r <= i_record_failure;
               state_r  <= STATE_REPORT;
-            end else if (job_r == JOB_DRAIN) begin
-              direct_dirty_r[current[family_r].descriptor.direct_index] <= 1'b1;
-              state_r <= STATE_DRAIN;
-            end else if (cached) begin
+            end else if ((job_r != JOB_CAPTURE) && cached) begin
               state_r <= STATE_EDIT;
             end else begin
               state_r <= STATE_LOAD;
@@ -473,34 +530,29 @@ module kl_root_sequencer
           end
         end
 
-        // The runs were published by the last flip at the latest, so once its epoch drains no
-        // lookup can pair an older overlay with a drained entry.
-        STATE_GRACE: begin
-          if (flip_drained_r) state_r <= STATE_OPEN;
-        end
-
-        STATE_DRAIN: begin
-          cache_valid_r <= 1'b0;
-          if (i_record_end && i_record_error) status_r <= i_record_failure;
-          if (i_drain_runs_done && !i_drain_busy) state_r <= STATE_CLOSE;
-        end
-
-        // entries read uncorrectable are rebuilt from the records before the flip
+        // Entries read uncorrectable are rebuilt from the records before the flip, and a drain
+        // with none listed passes through at once. When the list had no room for some of them,
+        // the walk runs again and the job ends.
         STATE_REBUILD: begin
-          if (!i_rebuild_busy) state_r <= i_drain_again ? STATE_OPEN : STATE_COPY_WRITE;
+          if (!i_rebuild_busy) begin
+            if (i_drain_again) begin
+              status_r <= STATUS_BUSY;
+              state_r  <= STATE_REPORT;
+            end else begin
+              bound_r <= 1'b1;
+              bound_runs_r <= bound_runs;
+              state_r <= STATE_RESERVE;
+            end
+          end
         end
 
         STATE_LOAD: begin
-          cache_valid_r <= 1'b0;
+          if (job_r != JOB_CAPTURE) cache_valid_r <= 1'b0;
           if (current[family_r].runs == '0) begin
             state_r <= STATE_EDIT;
           end else if (i_record_end) begin
-            if (i_record_error) begin
-              status_r <= i_record_failure;
-              state_r  <= STATE_CLOSE;
-            end else begin
-              state_r <= STATE_EDIT;
-            end
+            if (i_record_error) status_r <= i_record_failure;
+            state_r <= (i_record_error || (job_r == JOB_CAPTURE)) ? STATE_CLOSE : STATE_EDIT;
           end
         end
 
@@ -596,14 +648,15 @@ module kl_root_sequencer
               else if (i_record_error) status_r <= i_record_failure;
             end
             if ((status_r != STATUS_OK) || i_record_error || i_write_failed) begin
-              cache_valid_r <= 1'b0;
+              if (job_r != JOB_CAPTURE) cache_valid_r <= 1'b0;
+              state_r <= STATE_REPORT;
+            end else if (job_r == JOB_CAPTURE) begin
               state_r <= STATE_REPORT;
             end else begin
               updated_r.runs <= new_empty_r ? '0 : new_runs_r;
               updated_r.descriptor.root_valid <= !new_empty_r;
               updated_r.descriptor.root <= new_empty_r ? '0 : i_new_root;
-              state_r <= ((job_r == JOB_DRAIN) && i_rebuild_busy) ? STATE_REBUILD :
-                  STATE_COPY_WRITE;
+              state_r <= STATE_COPY_WRITE;
             end
           end
         end
@@ -656,19 +709,15 @@ module kl_root_sequencer
         STATE_REPORT: begin
           held_r <= 1'b0;
           if (report_go) begin
-            if ((job_r == JOB_EDIT) && (edit_r.kind != EDIT_DEFAULT) && (status_r == STATUS_OK) &&
-                !staged_r && !new_empty_r && current[family_r].descriptor.direct &&
-                (new_runs_r > RUN_COUNT_W'(DRAIN_THRESHOLD))) begin
+            if (drain_request && !drain_pending_r) begin
               drain_pending_r <= 1'b1;
               drain_vrf_r <= vrf_r;
-              drain_family_r <= family_r;
-              drain_other_r <= 1'b0;
+              drain_family_r <= request_family;
+              drain_other_r <= request_other;
             end
-            if ((job_r == JOB_COMMIT) && (status_r == STATUS_OK) && (commit_drain != '0)) begin
-              drain_pending_r <= 1'b1;
-              drain_vrf_r <= vrf_r;
-              drain_family_r <= !commit_drain[0];
-              drain_other_r <= commit_drain == '1;
+            if (o_drain_release) drain_open_r <= 1'b0;
+            if ((job_r == JOB_COMMIT) && (status_r == STATUS_OK) && (vrf_r == open_vrf_r)) begin
+              publish_blocked_r <= 1'b0;
             end
             if ((((job_r == JOB_EDIT) && (edit_r.kind != EDIT_DEFAULT)) || (job_r == JOB_DRAIN)) &&
                 (status_r == STATUS_OK)) begin
@@ -687,6 +736,52 @@ module kl_root_sequencer
       endcase
     end
   end
+
+  // A published edit or a commit that leaves an overlay above the threshold queues its drain, and
+  // so does a configuration refused for the runs of an overlay. A request that finds another one
+  // queued is dropped, and the next edit of that table asks again.
+  always_comb begin
+    drain_request  = 1'b0;
+    request_family = family_r;
+    request_other  = 1'b0;
+    case (job_r)
+      JOB_EDIT: begin
+        drain_request = (edit_r.kind != EDIT_DEFAULT) && (status_r == STATUS_OK) && !staged_r &&
+            !new_empty_r && current[family_r].descriptor.direct &&
+            (new_runs_r > RUN_COUNT_W'(DRAIN_THRESHOLD)) && !family_draining[family_r];
+      end
+      JOB_COMMIT: begin
+        drain_request  = (status_r == STATUS_OK) && (commit_drain != '0);
+        request_family = !commit_drain[0];
+        request_other  = commit_drain == '1;
+      end
+      JOB_CONFIGURE: begin
+        drain_request = (status_r == STATUS_BUSY) && !i_chain_hit && !direct_taken &&
+            kind_change && !both_empty && (overlay_held != '0);
+        request_family = !overlay_held[0];
+        request_other = overlay_held == '1;
+      end
+      default: ;
+    endcase
+  end
+
+  // The drain stays open when its publication waits for a commit or its walk runs again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (state_r == STATE_IDLE)) drain_kept_r <= 1'b0;
+    else if ((state_r == STATE_DECIDE) && (job_r == JOB_DRAIN) && i_chain_hit) drain_kept_r <= 1'b1;
+    else if (o_drain_again) drain_kept_r <= 1'b1;
+  end
+
+  assign o_capture_start = (state_r == STATE_DECIDE) && (job_r == JOB_CAPTURE) && !i_chain_hit &&
+      current[family_r].descriptor.direct && (current[family_r].runs != '0);
+  assign o_capture_end = report_go && (job_r == JOB_CAPTURE) && drain_open_r;
+  assign o_capture_ok = status_r == STATUS_OK;
+  assign o_drain_again = (state_r == STATE_REBUILD) && !i_rebuild_busy && i_drain_again;
+  assign o_drain_release = report_go && drain_open_r &&
+      (((job_r == JOB_DRAIN) && !drain_kept_r) || ((job_r == JOB_CAPTURE) && (status_r != STATUS_OK)));
+  assign o_edit_mark = drain_open_r && (job_r == JOB_EDIT) && (vrf_r == open_vrf_r) &&
+      (family_r == open_family_r);
+  assign o_edit_settle = job_r == JOB_DRAIN;
 
   // units retired after the report
   always_comb begin
@@ -712,11 +807,12 @@ module kl_root_sequencer
   assign report_go = (state_r == STATE_REPORT) && (handed_r || (main_post && i_member_last));
   assign o_main_retire_count = handed_r ? '0 : retire_count;
 
+  // a capture's run line numbers are not this job's, because the builder may hold another list
   always_ff @(posedge i_clk) begin
-    if (i_run_line_valid) begin
+    if (i_run_line_valid && (job_r != JOB_CAPTURE)) begin
       old_run_line_r[i_run_line_index] <= i_run_line;
-    end else if (report_go && (job_r == JOB_EDIT) &&
-                 (edit_r.kind != EDIT_DEFAULT) && (status_r == STATUS_OK)) begin
+    end else if (report_go && (((job_r == JOB_EDIT) && (edit_r.kind != EDIT_DEFAULT)) ||
+                               (job_r == JOB_DRAIN)) && (status_r == STATUS_OK)) begin
       old_run_line_r <= i_new_run_line;
     end
   end
@@ -731,6 +827,8 @@ module kl_root_sequencer
   // the bound covers every edit of a group, each of which adds at most two runs
   assign bound_sum = (RUN_COUNT_W + FOLD_W + 1)'((current[family_r].runs == '0) ? RUN_COUNT_W'(1) :
       current[family_r].runs) + (RUN_COUNT_W + FOLD_W + 1)'(2 * FOLD);
+  assign bound_runs = (bound_sum > (RUN_COUNT_W + FOLD_W + 1)'(MAX_RUNS)) ? RUN_COUNT_W'(MAX_RUNS) :
+      RUN_COUNT_W'(bound_sum);
   assign o_reserve_bound = bound_r;
   assign o_bound_runs = bound_runs_r;
   assign o_return_valid = held_r && i_rst_n &&
@@ -738,16 +836,6 @@ module kl_root_sequencer
   assign o_return_all = state_r == STATE_REPORT;
   assign o_flip_req_valid = flip_valid_r && i_rst_n;
   assign o_handoff = (state_r == STATE_FLIP) && flip_valid_r && i_flip_req_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flip_drained_r <= 1'b1;
-    else if (i_flip_valid) flip_drained_r <= 1'b0;
-    else if (i_drain_epoch_valid && (i_drain_epoch == flip_epoch_r)) flip_drained_r <= 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_flip_valid) flip_epoch_r <= i_epoch;
-  end
 
   // outputs
   assign o_copy_return = (state_r == STATE_COPY_WAIT) && (wait_r == '0);
@@ -764,7 +852,7 @@ module kl_root_sequencer
   assign o_edit_first = edit_first_r;
   assign o_main_post = main_post;
   assign o_report_go = report_go;
-  assign o_drain_vrf = drain_vrf_r;
+  assign o_drain_vrf = drain_open_r ? open_vrf_r : drain_vrf_r;
   assign o_updated = updated_r;
   assign o_descriptor_family = descriptor_family_r;
   assign o_new_runs = new_runs_r;

@@ -327,7 +327,8 @@ module kl_root_waiters
       report_control_r <= 1'b0;
       if (i_main_post) begin
         report_edit_r <= i_job == JOB_EDIT;
-        report_control_r <= (i_job != JOB_EDIT) && (i_job != JOB_DRAIN);
+        report_control_r <= (i_job == JOB_CONFIGURE) || (i_job == JOB_BEGIN) ||
+            (i_job == JOB_COMMIT);
       end else if (waiter_report) begin
         report_edit_r <= waiter_notice_r[waiter_report_index] == NOTICE_EDIT;
         report_control_r <= waiter_notice_r[waiter_report_index] == NOTICE_CONTROL;

@@ -26,6 +26,8 @@ module kl_root_builder_tb;
       .i_edit_leaf_length (vif.edit_leaf_length),
       .i_edit_child_mode  (vif.edit_child_mode),
       .i_edit_child       (vif.edit_child),
+      .i_edit_mark        (1'b0),
+      .i_edit_settle      (1'b0),
       .o_edit_done        (vif.edit_done),
       .o_edit_capacity    (vif.edit_capacity),
       .o_edit_error       (vif.edit_error),

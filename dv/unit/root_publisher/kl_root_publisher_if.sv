@@ -25,6 +25,7 @@ interface kl_root_publisher_if (
   logic [VRF_W-1:0] control_vrf;
   status_e control_status;
   logic idle;
+  logic drain_open;
 
   // record agent client
   logic record_valid;

@@ -87,6 +87,9 @@ module kl_root_publisher_tb;
       .o_ecc              (vif.ecc)
   );
 
+  // the drain's walk goes on after the publisher reports idle
+  assign vif.drain_open = u_dut.u_drain.state_r != '0;
+
   initial begin
     kl_rp_test   test;
     int unsigned seed;

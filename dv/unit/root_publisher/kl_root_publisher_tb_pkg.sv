@@ -1894,8 +1894,8 @@ package kl_root_publisher_tb_pkg;
     task automatic settle();
       int unsigned waited;
       waited = 0;
-      while ((!vif.idle || (env.deferred.size() != 0) || (env.chain_items.size() != 0)) &&
-             (waited < WAIT_LIMIT)) begin
+      while ((!vif.idle || vif.drain_open || (env.deferred.size() != 0) ||
+              (env.chain_items.size() != 0)) && (waited < WAIT_LIMIT)) begin
         env.cycle();
         waited++;
       end
