@@ -190,6 +190,16 @@ interface kl_tb_backdoor_if;
     return $countones(kl_tb_top.u_dut.context_busy);
   endfunction
 
+  // the root publisher's overlay drain between its capture and its publication
+  function automatic bit drain_open();
+    return kl_tb_top.u_dut.u_root_publisher.u_drain.state_r != '0;
+  endfunction
+
+  // entries of a direct root that hold a leaf or a child, as the drain counts them
+  function automatic int unsigned direct_used(int root);
+    return kl_tb_top.u_dut.u_root_publisher.u_drain.used_r[root];
+  endfunction
+
   // transaction chains of the publisher, chain c at lines c * CHAIN_DEPTH upwards
   localparam int unsigned CHAINS = 4;
   localparam int unsigned CHAIN_DEPTH = 256;

@@ -42,6 +42,8 @@ class kl_tb_command_agent;
     this.env = env;
     this.model = model;
     trace = $test$plusargs("CMD_TRACE");
+    // a longer command watchdog for probing runs
+    void'($value$plusargs("CMD_PROGRESS_LIMIT=%d", progress_limit));
     reset();
   endfunction
 

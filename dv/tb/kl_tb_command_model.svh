@@ -31,6 +31,12 @@ class kl_tb_change_unit;
   // state before a route change, to undo it in the command-order state if it fails
   bit was_present;
   kl_tb_result_t old_result;
+
+  // state before a configuration that gives up a direct root, which may be refused
+  bit gives_up_direct;
+  int unsigned old_direct_index;
+  bit old_enabled;
+  action_e old_miss;
 endclass
 
 // one VRF changed through commands: the table lookups certainly see, the uncertain changes on top,
@@ -80,7 +86,6 @@ class kl_tb_command_model;
 
   // a direct root and the VRF that holds it
   int direct_owner[int unsigned];
-  bit direct_released[int unsigned];
 
   // ecmp weight staging line
   bit [7:0] staging[64];
@@ -115,7 +120,6 @@ class kl_tb_command_model;
   function void clear();
     vrfs.delete();
     direct_owner.delete();
-    direct_released.delete();
     next_seq = 1;
     foreach (staging[i]) staging[i] = '0;
   endfunction
@@ -381,11 +385,16 @@ class kl_tb_command_model;
       return;
     end
     set_allowed(command, STATUS_OK);
-    if (direct && direct_released.exists(index) && !direct_owner.exists(index))
-      command.allowed[STATUS_BUSY] = 1;
+    unit = new_unit(command, at);
+    unit.old_direct_index = vrf_state.direct_index;
+    unit.old_enabled = vrf_state.ordered_enabled[command.family];
+    unit.old_miss = vrf_state.ordered_miss[command.family];
+    // An empty table gives up its direct root only once the root's entries are empty and its
+    // overlay holds no run, so a refusal is allowed until its drain has published.
     if (vrf_state.direct && (!direct || index != vrf_state.direct_index)) begin
+      command.allowed[STATUS_BUSY] = 1;
+      unit.gives_up_direct = 1;
       direct_owner.delete(vrf_state.direct_index);
-      direct_released[vrf_state.direct_index] = 1;
     end
     if (direct) direct_owner[index] = command.vrf;
     vrf_state.direct = direct;
@@ -393,7 +402,6 @@ class kl_tb_command_model;
     vrf_state.ordered_enabled[command.family] = enable;
     vrf_state.ordered_miss[command.family] = miss_action;
 
-    unit = new_unit(command, at);
     unit.configure = 1;
     unit.config_family = command.family;
     unit.enable = enable;
@@ -547,7 +555,26 @@ class kl_tb_command_model;
       fatal_open.push_back(command);
       return "";
     end
+    if (unit.configure) return undo_configure(command);
     return undo(command);
+  endfunction
+
+  // A refused configuration that would have given up a direct root leaves the VRF as it was. It
+  // runs alone, so no later command was decided on its outcome unless the test queued one early.
+  local function string undo_configure(kl_tb_command command);
+    kl_tb_change_unit unit;
+    kl_tb_command_vrf vrf_state;
+    unit = command.unit;
+    vrf_state = state(command.vrf);
+    unit.failed = 1;
+    vrf_state.floor.delete(unit.seq);
+    if (vrf_state.direct) direct_owner.delete(vrf_state.direct_index);
+    vrf_state.direct = 1;
+    vrf_state.direct_index = unit.old_direct_index;
+    direct_owner[unit.old_direct_index] = command.vrf;
+    vrf_state.ordered_enabled[command.family] = unit.old_enabled;
+    vrf_state.ordered_miss[command.family] = unit.old_miss;
+    return "";
   endfunction
 
   // a FATAL change found published or not, from the edge at

@@ -702,6 +702,10 @@ class kl_tb_tests;
         kl_tb_test_cmd_drain_concurrent test = new(env);
         return test;
       end
+      "direct_release": begin
+        kl_tb_test_direct_release test = new(env);
+        return test;
+      end
       "pool_quarters_then_lines": begin
         kl_tb_test_pool_quarters_then_lines test = new(env);
         return test;

@@ -633,9 +633,35 @@ class kl_tb_test_cmd_drain_concurrent extends kl_tb_node_test;
 
   localparam int unsigned VRF = 870;
 
+  int unsigned drains;
+  int unsigned beside;
+  longint drain_cycles;
+
   function new(kl_tb_env env);
     super.new(env);
+    required = '{"drain.beside_changes"};
   endfunction
+
+  // drains opened, and command completions while one is open
+  task watch_drains();
+    bit was_open;
+    bit now_open;
+    int unsigned completed;
+    was_open = 0;
+    completed = env.commands.completed;
+    while (watching) begin
+      env.wait_cycles(1);
+      now_open = env.image.backdoor.drain_open();
+      if (now_open && !was_open) drains++;
+      if (now_open) drain_cycles++;
+      if (now_open && was_open && env.commands.completed != completed) begin
+        beside += env.commands.completed - completed;
+        kl_tb_coverage::hit("drain.beside_changes");
+      end
+      completed = env.commands.completed;
+      was_open = now_open;
+    end
+  endtask
 
   virtual task body();
     bit [15:0] pool[$];
@@ -650,9 +676,20 @@ class kl_tb_test_cmd_drain_concurrent extends kl_tb_node_test;
     for (int unsigned i = 0; i < 60; i++) random_change(VRF + 1 + i % 3, 0, 0, 100);
     env.commands.wait_idle();
     start_traffic(vrfs, 100, 100);
+    watching = 1;
+    fork
+      watch_drains();
+    join_none
 
     // a short prefix starts a drain over its direct entries while the VRF and others change
     for (int unsigned round = 0; round < 8; round++) begin
+      // in every other round spaced /16s lift the overlay above the drain threshold
+      if (round % 2 == 0) begin
+        for (int unsigned i = 0; i < 66; i++) begin
+          address = ipv4(100 + round, 2 * i, 0, 0);
+          if (!present(VRF, address, 16)) add(VRF, address, 16, routes.result());
+        end
+      end
       address = ipv4(40 + round % 4, 0, 0, 0);
       if (present(VRF, address, 8)) modify(VRF, address, 8, routes.result());
       else add(VRF, address, 8, routes.result());
@@ -673,9 +710,118 @@ class kl_tb_test_cmd_drain_concurrent extends kl_tb_node_test;
     for (int unsigned r = 0; r < 4; r++)
       for (int unsigned j = 0; j < 32; j++) probe(VRF, ipv4(40 + r, 8 * j, 0, 0), 16, 2);
     wait_directed();
+    watching = 0;
     kl_tb_report::note(
         $sformatf("changes refused with CAPACITY: %0d", env.commands.status_count[STATUS_CAPACITY]
         ));
+    kl_tb_report::note($sformatf(
+                       "drains: %0d opened, %0d cycles open, %0d commands completed while one was open",
+                       drains,
+                       drain_cycles,
+                       beside
+                       ));
+    stop_traffic();
+  endtask
+
+endclass
+
+// a direct-root VRF emptied by deletes gives up its root, which another VRF then takes
+class kl_tb_test_direct_release extends kl_tb_node_test;
+
+  localparam int unsigned FIRST = 900;
+  localparam int unsigned SECOND = 901;
+  localparam int unsigned ROOT = 2;
+  localparam int unsigned ROUTES = 260;
+  localparam int unsigned ATTEMPTS = 40;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{"cmd.VRF_CONFIGURE.OK", "cmd.ROUTE_DELETE.OK", "direct.released"};
+  endfunction
+
+  // every IPv4 route of the VRF, deleted in random order
+  task remove_all(int unsigned vrf);
+    kl_tb_route_key_t keys[$];
+    kl_tb_route_table ordered;
+    int unsigned pick;
+    ordered = env.model.commands.ordered(vrf);
+    foreach (ordered.routes[FAMILY_IPV4][key]) keys.push_back(key);
+    while (keys.size() != 0) begin
+      pick = kl_tb_random::below(keys.size());
+      remove(vrf, keys[pick][ADDR_W-1:0], keys[pick][ADDR_W+:LENGTH_W]);
+      keys.delete(pick);
+    end
+  endtask
+
+  // a configuration that gives the root up is refused until the root's entries are empty
+  task give_up(int unsigned vrf, output int unsigned refusals);
+    kl_tb_command command;
+    refusals = 0;
+    for (int unsigned attempt = 0; attempt < ATTEMPTS; attempt++) begin
+      command = configure_command(vrf, 1, ACTION_DROP);
+      issue(command, 1);
+      if (command.status == STATUS_OK) return;
+      refusals++;
+      kl_tb_report::note($sformatf(
+                         "configuration refused: %0d entries of direct root %0d in use, drain %s",
+                         env.image.backdoor.direct_used(ROOT),
+                         ROOT,
+                         env.image.backdoor.drain_open() ? "open" : "closed"
+                         ));
+      env.wait_cycles(20000);
+    end
+    kl_tb_report::fail($sformatf(
+                       "VRF %0d still holds direct root %0d after %0d refused configurations",
+                       vrf,
+                       ROOT,
+                       ATTEMPTS
+                       ));
+  endtask
+
+  task fill(int unsigned vrf, int unsigned count);
+    bit [ADDR_W-1:0] address;
+    int unsigned length;
+    for (int unsigned i = 0; i < count; i++) begin
+      length = kl_tb_random::chance(40) ? kl_tb_random::range(12, 16) : routes.ipv4_length();
+      address = kl_tb_random::bits128() & tb_mask(length);
+      if (!present(vrf, address, length)) add(vrf, address, length, routes.result());
+    end
+  endtask
+
+  virtual task body();
+    int unsigned refusals;
+    int unsigned vrfs[$];
+    kl_tb_command command;
+    configure_vrf(FIRST, ACTION_PUNT, 1, ROOT);
+    configure_vrf(SECOND, ACTION_DROP);
+    vrfs = '{FIRST, SECOND};
+    start_traffic(vrfs, 100, 100);
+
+    // enough short prefixes spread over the root that its overlay drains into the entries
+    fill(FIRST, ROUTES);
+    env.commands.wait_idle();
+    env.wait_cycles(kl_tb_random::range(0, 50000));
+    remove_all(FIRST);
+    env.commands.wait_idle();
+    for (int unsigned j = 0; j < 64; j++) probe(FIRST, ipv4(kl_tb_random::below(256), 0, 0, 0), 8, 2);
+    wait_directed();
+
+    // the emptied VRF gives the root up, and the other VRF takes it
+    give_up(FIRST, refusals);
+    kl_tb_report::note($sformatf("direct root %0d given up after %0d refusals", ROOT, refusals));
+    command = configure_command(SECOND, 1, ACTION_DROP, 1, ROOT);
+    issue(command, 1);
+    expect_status(command, STATUS_OK);
+    if (command.status == STATUS_OK) kl_tb_coverage::hit("direct.released");
+
+    // no entry of the old table shows through the new one, and the old VRF works compact
+    for (int unsigned j = 0; j < 256; j++) probe(SECOND, ipv4(j, kl_tb_random::below(256), 0, 0), 16, 1);
+    wait_directed();
+    fill(SECOND, ROUTES / 2);
+    fill(FIRST, ROUTES / 4);
+    env.commands.wait_idle();
+    for (int unsigned j = 0; j < 256; j++) probe(SECOND, ipv4(j, kl_tb_random::below(256), 0, 0), 16, 1);
+    wait_directed();
     stop_traffic();
   endtask
 
