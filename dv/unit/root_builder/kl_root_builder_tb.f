@@ -1,4 +1,5 @@
 rtl/kl_pkg.sv
+rtl/kl_root_pkg.sv
 rtl/kl_secded_enc.sv
 rtl/kl_secded_dec.sv
 rtl/kl_ram.sv
