@@ -582,6 +582,8 @@ following.
      - Change contexts' unit lists
    * - 53
      - Record cache beat states
+   * - 54
+     - Root publisher's drain run buffer
 
 Commands
 --------
@@ -676,7 +678,9 @@ below is reserved. Words that the opcode does not use are ignored. Opcode 0 is u
        The root kind can change only while both families' tables of the VRF are empty, and a
        direct root can be given only while no other VRF holds it and its last drain and grace
        period have ended, and no VRF is configured while it has an open transaction. Otherwise the
-       command fails with ``BUSY``.
+       command fails with ``BUSY``. A direct-root table emptied by deletes fails so until its
+       overlay has drained into the direct root, which the refused command starts, and a later
+       command gives the root up.
    * - 0x8
      - ``TXN_BEGIN``
      - VRF

@@ -1025,7 +1025,13 @@ Transaction begin and commit are fences of their VRF. A fence always takes an en
 set, and keeps it from the head until its completion. It is sent to the publisher once every earlier
 command of its VRF has completed, which for a change inside a transaction is once it is staged. Every
 later command of the VRF is behind the fence, so it waits aside until the begin completes or the
-commit has flipped. Commands of other VRFs keep issuing. A begin while the VRF's transaction is open,
+commit has flipped. Commands of other VRFs keep issuing, and so do fences of other VRFs. A fence goes
+to the publisher through one request register, and a fence that finds the register taken is examined
+again later without being marked blocked. The publisher's done pulse names the VRF
+(``i_control_vrf``), which identifies the running entry, because a VRF has at most one fence at the
+publisher. Each fence at the publisher keeps one place in the completion queue for its done pulse.
+Commits of different VRFs can therefore reach the publisher back to back and flip in consecutive
+write slots. A begin while the VRF's transaction is open,
 and a commit while it is not, complete with ``TXN_ORDER`` when they would be sent, and are never sent
 to the publisher. The dispatcher keeps the open-transaction bit of every VRF (1,024 bits), cleared by
 reset, set by a successful begin and cleared by a successful commit.
@@ -1076,10 +1082,9 @@ first lock can later replace the key without changing either. Until then, change
 clusters under one /16, and changes of a cluster and of its ancestors, run one at a time in
 command order, and the ``i_lock_*`` ports and ``o_change_level`` are not built.
 
-The RTL also sends one fence at a time to the publisher, because the publisher's done pulse does
-not name the VRF. A fence of another VRF waits in the waiting set until that done pulse. A host
-route of build B does not enter the waiting set. It waits at the head until its key is free and no
-waiting entry is ahead of it.
+Fences of different VRFs are at the publisher together, as the Fences section describes, because
+the publisher's done pulse names the VRF. A host route of build B does not enter the waiting set.
+It waits at the head until its key is free and no waiting entry is ahead of it.
 
 Ancestor locks
 ^^^^^^^^^^^^^^
@@ -1206,8 +1211,9 @@ completion.
    * - ``i_done_valid``, ``o_done_ready``, ``i_done_context``, ``i_done_status``
      - From the change engine, for a context that holds a key
    * - ``o_control_valid``, ``i_control_ready``, ``o_control``, then ``i_control_done`` with
-       ``i_control_status``
-     - To the publisher, done as a pulse in the cycle of the handshake or later
+       ``i_control_vrf`` and ``i_control_status``
+     - To the publisher, done as a pulse in the cycle of the handshake or later, naming the VRF
+       of the fence or configuration it ends
    * - ``o_result_valid``, ``i_result_ready``, ``o_result``, then ``i_result_done`` with
        ``i_result_status``
      - To the result writer, done as a pulse in the cycle of the handshake or later
@@ -1522,9 +1528,11 @@ the node port, writes the list back to the run-list record, writes the edited fa
 into the pending bank, and asks the scheduler for the flip. The flip, the report and the deferred
 free of the replaced root lines are then left to a waiter while the next job builds (see Group
 publication and overlap below). A staged edit writes the pending descriptor and reports done without
-a flip, and its replaced root lines go on the transaction's chain. A commit writes both pending
-descriptors and hands its flip to a waiter in the same way, and the waiter frees the transaction's
-chain deferred after the flip, closes it and then reports done.
+a flip, and its replaced root lines go on the transaction's chain. A commit hands its flip to a
+waiter in the same way, and the waiter frees the transaction's chain deferred after the flip,
+closes it and then reports done. The commit writes no descriptor, because its staged edits wrote
+the pending descriptors and the rewrite after the VRF's last flip wrote the rest. Only a word that
+the copy reads uncorrectable makes it write both, poisoned, so that its flip waits for no write.
 
 .. list-table:: Steps of a run-list edit
    :header-rows: 1
@@ -1606,15 +1614,16 @@ family is empty when its run count is 0 and it has no default route.
    * - Configure
      - ``BUSY`` when the VRF has an open transaction, when the direct root asked for is held by
        another VRF and family, or when the root kind changes while either family of the VRF is not
-       empty. Otherwise the copy takes the enable bit, root kind and miss action, the family's
-       pending descriptor is written and the VRF flips. Disabling keeps the table.
+       empty (see Giving up a direct root below). Otherwise the copy takes the enable bit, root
+       kind and miss action, the family's pending descriptor is written and the VRF flips.
+       Disabling keeps the table.
    * - Begin
      - ``TXN_ORDER`` when the VRF has an open transaction, ``BUSY`` when four are open. Otherwise a
        chain is opened. No flip.
    * - Commit
-     - ``TXN_ORDER`` without an open transaction. Otherwise both pending descriptors are written
-       and the flip is handed to a waiter. After the flip both are rewritten into the new pending
-       bank, every chain unit is freed deferred, the chain is closed and the commit reports.
+     - ``TXN_ORDER`` without an open transaction. Otherwise the flip is handed to a waiter. After
+       the flip both descriptors are rewritten into the new pending bank, every chain unit is freed
+       deferred, the chain is closed and the commit reports.
 
 A chain is a FIFO of ``CHAIN_DEPTH`` units (memory and ``alloc_unit_t``) in one ``kl_ram`` of
 ``CHAINS * CHAIN_DEPTH`` words, with a VRF tag per chain. The engine hands units over on ``i_chain``
@@ -1637,8 +1646,8 @@ the record again once, and a second failure ends the edit with ``FATAL``. A reco
 
 The publisher's own memories report ECC events with memory numbers 44 (descriptor copy), 45 (builder
 list) and 46 (chains), and a direct entry that the drain reads with an error reports memory 3 with
-``{root, entry}`` as its line. ``o_idle`` is high while no job is in progress, pending or waiting
-for its flip.
+``{root, entry}`` as its line. ``o_idle`` is high while no job is in progress, ready or waiting
+for its flip. The walk of a drain does not hold it low.
 
 ``kl_root_publisher`` holds only the connections of its parts: the job sequencer
 (``kl_root_sequencer``), the flip waiters with the reports and the free port
@@ -1651,8 +1660,8 @@ states and job kinds, and the rule that applies a run to a direct entry, are dec
 ``kl_root_pkg``.
 
 A direct-root VRF and family is edited like a compact root, in an overlay whose empty list is one
-pass run. The publisher keeps the owner of each of the four direct roots, and a flag per root that
-is set when the drain first writes its entries.
+pass run. The publisher keeps the owner of each of the four direct roots, and the drain counts the
+entries of each root that hold a leaf or a child (see Giving up a direct root below).
 
 Group publication and overlap
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1673,7 +1682,9 @@ at the edge at which the scheduler takes its flip request, and the sequencer goe
 job. A waiter holds the VRF, the contexts and statuses to report, the replaced root units (for a
 commit, the number of its transaction's chain) and both descriptors from the copy. When the VRF's
 flip leaves the scheduler, the waiter reports and frees the replaced units deferred, and the
-sequencer writes both descriptors into the VRF's new pending bank before it takes another job. A
+sequencer writes both descriptors into the VRF's new pending bank before it takes another job of
+that VRF. A job of another VRF offered at the same time goes first, and its flip request then
+reaches the scheduler before the rewrite's writes, so it waits for none of them. A
 commit's waiter instead frees the chain's units deferred, one a cycle on the free port, closes the
 chain when it is empty and only then reports, so a later begin never finds the chain still
 open. Up to two flips of different VRFs can therefore wait in the scheduler while a
@@ -1697,81 +1708,107 @@ has reached its flip request in time. The ordering rules are kept as follows.
   waiter walks, so at most one chain is freed at a time, and pushes onto the chains wait while it
   is.
 
-A drain job also waits until no waiter holds its VRF.
+The capture and the publication of a drain also wait until no waiter holds their VRF.
 
 Overlay drain
 ^^^^^^^^^^^^^
 
 An edit of a direct-root overlay that is published by its own flip (not staged) and leaves the
-overlay with more than ``DRAIN_THRESHOLD`` runs (128) queues a drain job for that VRF and family. A
+overlay with more than ``DRAIN_THRESHOLD`` runs (128) queues a drain of that VRF and family. A
 commit queues one for every direct-root family of its VRF whose overlay ends above the threshold,
-the family 0 job first and the family 1 job after it. A drain job runs before any other job is
-accepted.
+the family 0 drain first and the family 1 drain after it. One drain is queued and one is open at a
+time. A request that finds another drain queued, or its own table already draining, is dropped,
+and the next edit of that table above the threshold asks again.
 
-.. list-table:: Steps of a drain job
+A drain has three parts. A short capture job copies the overlay's runs into the drain's run buffer,
+the walk then writes the direct entries in the background while the publisher takes other jobs,
+and a publication job, like an edit, replaces the overlay once the walk is done. Other VRFs and the
+drained table itself keep changing during the walk. Jobs of a queued capture or a finished walk go
+ahead of new jobs at the publisher's intake.
+
+.. list-table:: Steps of a drain
    :header-rows: 1
 
    * - Step
      - Action
-   * - Copy read
-     - As for an edit. The job ends without effect when the VRF has an open transaction, the family
-       is no longer direct or its overlay is empty.
+   * - Capture
+     - A job: copy read as for an edit, which ends the drain without effect when the VRF has an
+       open transaction, the family is no longer direct or its overlay is empty. Otherwise the
+       drain opens, the run-list records are opened and read as for a load, and the runs are
+       written in order into the run buffer of ``kl_root_drain`` (one ``kl_ram`` of ``MAX_RUNS``
+       words of ``root_entry_t``) instead of the builder.
    * - Grace
-     - Wait until the epoch that was current at the last flip seen on ``i_flip_valid`` has drained
-       (``i_drain_epoch_valid`` with that epoch). Every run of the overlay was published by that
+     - Wait until the epoch that was current at the last flip seen before the capture ended has
+       drained (``i_drain_epoch_valid`` with that epoch). Every captured run was published by that
        flip or an earlier one, so no lookup still in flight can combine an older overlay with a
-       drained entry.
-   * - Open
-     - ``RECORD_OPEN`` of the first run-list record. The second is opened after the first is closed,
-       only when the overlay has more than 256 runs.
-   * - Drain
-     - The runs are read in order, one ``RECORD_READ`` of one beat each: runs 0 to 255 from beats 0
-       to 255 of the first record and runs 256 to 511 from beats 0 to 255 of the second. A run's
-       range ends at the next run's boundary minus 1, or at 0xffff for the last run, so each run is
-       applied once the next one has been read (run 255 after beat 0 of the second record). Every
-       override run goes to ``kl_root_drain``, which reads each direct entry of its range on the
-       drain port, applies the run and writes the entry back. Pass runs are skipped.
-   * - Close
-     - ``RECORD_CLOSE`` of each record opened.
+       drained entry. Later flips do not move the target.
+   * - Walk
+     - The runs are read from the buffer in order. A run's range ends at the next run's boundary
+       minus 1, or at 0xffff for the last run, so each run is applied once the next one has been
+       read. Every override run goes to the entry engine of ``kl_root_drain``, which reads each
+       direct entry of its range on the drain port, applies the run and writes the entry back.
+       Pass runs are skipped. A run read uncorrectable from the buffer ends the walk, and the
+       publication then ends the drain without effect.
    * - Rebuild
-     - Every entry that the drain read uncorrectable is rebuilt from the shadow records and written
-       again (see Direct entry rebuild below). Skipped when no entry was read uncorrectable. When
-       the rebuild list had no room for one of them, the job goes back to Open and drains again
-       from that entry.
-   * - Publish
-     - The copy entry takes run count 0 with no root, the VRF's descriptors are written and the VRF
-       flips, as after an edit that empties the list.
+     - A step of the publication job, after its copy read. Every entry that the walk read
+       uncorrectable is rebuilt from the shadow records and written again (see Direct entry rebuild
+       below). When the rebuild list had no room for one of them, the walk runs again from that
+       entry and the job ends.
+   * - Publication
+     - A job, taken only while the VRF has no open transaction. A commit of the VRF lets it be
+       taken again. The list is loaded and passed through the builder as an edit over the whole
+       range that changes no run but settles it (see below), then allocated, emitted, written back
+       and published like an edit. A list that settles to the empty list leaves the family
+       without a root.
    * - Retire
-     - The old overlay's root lines are freed deferred.
+     - The replaced overlay's root lines are freed deferred by the waiter.
+
+An edit of the drained table while its drain is open marks every run in its range (bit
+``DRAIN_MARK`` of the run's reserved field, which lookups do not read). Runs outside an edit's range
+keep their value, so an unmarked run at publication still equals the captured run over its range,
+and the walk has written that run into the entries under it. The settling pass turns every unmarked
+run into a pass run, clears the marks and merges equal neighbours. A marked run is kept. Applying
+a kept run to an entry that the walk wrote gives the same entry as applying it to the entry before
+the walk, because a run composed on top of a captured run covers its effect and applying a run twice
+changes nothing. A marked and an unmarked run never merge, and a drain that ends without
+publication leaves its marks, which only keep runs in a later drain.
 
 A run is applied to an entry by the root combine's rule. The entry's leaf is replaced by the run's
 leaf (or cleared when the run has none) unless the entry holds a leaf longer than the run's scope,
 and its child pointer is set by child mode replace, cleared by clear and kept by pass. Applying a run
 twice gives the same entry, so a drained entry under the same run still in the overlay returns the
-same result, and a lookup sees the same result before, during and after the drain. After the flip the
-emptied overlay passes every entry through.
+same result, and a lookup sees the same result before, during and after the drain. After the
+publication's flip the settled overlay passes through every entry that no edit touched during the
+walk.
 
 ``kl_root_drain`` keeps two entries in flight, tagged 0 and 1. Writes go ahead of reads, so at most
 one read and one write are queued in the scheduler at a time. Each drained entry costs two accesses
 of the direct-root memory in its write slot (a read and a write), so 32 cycles when the drain port
-wins every direct-root slot, and the job adds one descriptor write and one flip, plus the rebuild
-below when an entry read uncorrectable. A run over a prefix of length L covers 2^(16 - L) entries,
-and a stage-1 pointer change covers one.
+wins every direct-root slot, and the publication adds one descriptor write and one flip, plus the
+rebuild below when an entry read uncorrectable. A run over a prefix of length L covers 2^(16 - L)
+entries, and a stage-1 pointer change covers one. The run buffer reports ECC events with memory
+number 54.
+
+``kl_root_drain`` also counts, for each direct root, the entries that hold a leaf or a child. Every
+write of an entry after reset is the drain's read-modify-write, so the count follows each response:
+up by one when the applied run fills an empty entry and down by one when it empties one. An entry
+read uncorrectable marks its root's count unknown until reset, because its old value is lost. A
+root is clean while its count is zero and known.
 
 Direct entry rebuild
 ^^^^^^^^^^^^^^^^^^^^
 
 An entry that the drain reads uncorrectable is written back poisoned at once (``poison`` set), so
 lookups punt on it while the drain goes on. Its number and the run over it are also placed in a
-rebuild list of ``REBUILDS`` places (4), held in flops and emptied at the start of every drain job.
-After the run-list record is closed, and before any descriptor is written, the publisher rebuilds
-the listed entries one at a time in ``kl_root_rebuild`` and writes each one again with ``poison``
-clear.
+rebuild list of ``REBUILDS`` places (4), held in flops and emptied at every capture. In the
+publication job, before the list is loaded, the publisher rebuilds the listed entries one at a time
+in ``kl_root_rebuild`` and writes each one again with ``poison`` clear.
 
 An entry read uncorrectable while the list is full is only written back poisoned, and the lowest
-such entry number of the pass is kept. Once the listed entries are rebuilt, the job opens the
-run-list record again and drains a further pass that starts at that entry: runs that end below it
-are skipped and the run over it starts there. The pass reads the entries it passed over poisoned,
+such entry number of the pass is kept. Once the listed entries are rebuilt, the publication job
+ends and the walk runs a further pass over the run buffer that starts at that entry: runs that end
+below it are skipped and the run over it starts there. The publication is taken again when that
+pass is done. The pass reads the entries it passed over poisoned,
 which decode uncorrectable, and lists them in turn, so every entry that the drain meets
 uncorrectable is rebuilt, ``REBUILDS`` per pass. Entries drained twice are unchanged by the second
 pass, because applying a run is idempotent, and the overlay is not published before the last pass
@@ -1805,9 +1842,9 @@ when no word is present. The default route is not part of the entry, because the
 it. The child is the sub-record's node word when it is present, and cleared otherwise. The run kept
 with the entry is then applied by the rule above, and the result is written on the drain port.
 
-The rebuild is a step of its own in the drain job (``STATE_REBUILD``), after the run-list record is
-closed and ``kl_root_drain`` has finished, and it takes the publisher's record port and drain port
-only for that step, so neither port is shared. A record response other than ``RECORD_OK`` ends the
+The rebuild is a step of its own in the publication job (``STATE_REBUILD``), after the walk has
+finished, and it takes the publisher's record port and drain port only for that step, so neither
+port is shared. A record response other than ``RECORD_OK`` ends the
 rebuild of that entry and leaves it poisoned, and the rebuild goes on with the next one. The memory
 error is reported by the ECC event of the drain read in every case. The reads of one entry are
 issued one at a time, so four listed entries cost up to 8 opens and 72 reads, about 28,800 cycles at
@@ -1816,27 +1853,41 @@ issued one at a time, so four listed entries cost up to 8 opens and 72 reads, ab
 Applying the run makes the rebuild independent of how far the change contexts have written their
 records. Records are written only after the publisher has reported a change published (a new /8
 sub-record linked at once holds only empty words among those read here, which give the same entry
-as an absent one), and a drain
-job does not run while its VRF has an open transaction, so the records hold no change that the
-direct entries and the overlay lack. They can lack the record writes of changes that were published
+as an absent one), and a drain is neither captured nor published while its VRF has an open
+transaction, so the records hold no change that the direct entries and the overlay lack. A change
+published during the walk is in a marked run, which the publication keeps. They can lack the record writes of changes that were published
 but whose contexts have not yet written them. Each such change published since the last drain flip
 is still in the overlay, where its run covers e with a scope at least as long as the prefix it
 changed, and with child mode replace or clear when it changed the stage-1 pointer. The prefixes
 longer than the run's scope are therefore the same in the records as in the table, and the rebuilt
 entry after the run is the same whichever of those record writes have landed.
 
-A change published before an earlier drain emptied the overlay is no longer covered by a run, so
-its records must have landed. The dispatcher gives the publisher the contexts that hold a change
-(issued and not yet done, which includes the record writes). When a drain job writes its emptied
+A change published before an earlier drain's publication passed its run out is no longer covered
+by a run, so its records must have landed. The dispatcher gives the publisher the contexts that hold a change
+(issued and not yet done, which includes the record writes). When a drain's publication writes its
 list (``STATE_COPY_WRITE``), every context held at that edge is marked, and the mark is kept until
 the context is no longer held. While any context is marked, an entry that the drain reads
 uncorrectable is not listed and stays poisoned, so its lookups punt instead of following older
 records. A context marked by a drain of another VRF also holds the rebuild back, which costs only
 poisoned entries.
 
-A direct root whose entries the drain has written is never empty again as far as configuration is
-concerned, so it is not given up to another VRF or root kind until reset, because its entries are
-not cleared.
+Giving up a direct root
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A direct root is given up by a configuration that changes its owner's root kind, which the rule for
+empty tables allows only once both families of the owner are empty. The entries are not cleared
+when the root is given up, so a direct-root family counts as empty only when its root is clean (see
+the entry count above), its overlay holds no run, it has no default route, and no drain of it is
+queued or open. The next owner then starts from empty entries under an overlay of one pass run.
+
+A table emptied by deletes still holds their override runs in its overlay, and its entries may
+hold routes that an earlier drain wrote. A configuration refused with ``BUSY`` while a family's
+overlay holds runs therefore queues a drain of that family, whatever its run count, and the host
+configures again once it has been published. A table whose routes were all deleted drains to empty
+entries and to the empty list, so a later configuration succeeds. The grace period after the last
+drain write needs no wait of its own, because the next owner's drains wait for the grace period of
+the flip that gave the root up, and until then its lookups only read entries that hold nothing. A
+root whose count became unknown is not given up before reset.
 
 Node memory allocation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2296,14 +2347,16 @@ scope and O's otherwise, and the child is N's unless N's mode is pass. A pass ru
 override with scope 0, no leaf and child mode pass. Equal neighbouring runs are merged, and an edit
 that would leave more than 512 runs is refused with ``CAPACITY`` and changes nothing. A compact root
 is the same list with every run at scope 16. A direct root stays owned by
-its VRF, with its last overlay, until every overriding run has drained and the grace period after the
-last drain write has passed. A VRF configuration that would give the root to another VRF, or change
-the VRF's root kind, before then fails with ``BUSY``.
+its VRF, with its last overlay, until the VRF's tables are empty, every overriding run has drained
+and no entry holds a leaf or a child. A VRF configuration that would give the root to another VRF,
+or change the VRF's root kind, before then fails with ``BUSY``, and a refusal for the runs of an
+overlay queues its drain, so the host can configure again once the drain has published (see Giving
+up a direct root in the root publisher).
 
-No drain runs while the VRF has an open transaction, so every staged edit of a direct-root VRF stays
-in its overlay until the commit. An edit adds at most two runs, and a transaction begins with at most
-``DRAIN_THRESHOLD`` (128) runs, because a published edit or a commit that leaves more queues a drain
-that runs before the begin is taken. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
+No drain is captured or published while the VRF has an open transaction, so every staged edit of a
+direct-root VRF stays in its overlay until the commit. An edit adds at most two runs. A drain
+captured before the begin can still be walking, and its publication then waits for the commit, so
+the overlay can hold more than ``DRAIN_THRESHOLD`` (128) runs when a transaction begins. A staged edit is refused with ``CAPACITY``, and changes nothing, when the
 overlay would pass 512 runs or when the chain lacks room for its units as above, whichever comes
 first. Once the overlay is a fence node, each staged edit puts up to 33 replaced root lines on the
 chain beside its unlinked units, so at ``CHAIN_DEPTH`` 271 the chain is the limit that a transaction

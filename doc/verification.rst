@@ -171,8 +171,10 @@ queue order, from the interface specification.
    * - ``VRF_CONFIGURE``
      - ``BAD_COMMAND`` for a reserved operand bit or a miss action other than drop or punt.
        ``BUSY`` for a change of root kind while the VRF holds routes, or a direct root held by
-       another VRF. ``OK`` otherwise, or ``BUSY`` as well for a direct root that another VRF has
-       released, whose drain the testbench cannot see.
+       another VRF. ``OK`` otherwise, or ``BUSY`` as well for a configuration that gives up a direct
+       root, because the root is released only once its drain has emptied the entries, which the
+       testbench cannot see. The model then undoes the configuration, so a test waits for it to
+       complete before it pushes commands that depend on it.
    * - ``TXN_BEGIN``, ``TXN_COMMIT``
      - ``TXN_ORDER`` for a begin while a transaction of the VRF is open or a commit while none is,
        ``OK`` otherwise. The model does not predict ``BUSY`` for a begin while four transactions
@@ -690,9 +692,19 @@ the most change contexts busy at once (read through the backdoor).
        common parent, in alternating order. Unit audit at the end.
    * - ``cmd_drain_concurrent``
      - A direct-root VRF with 150 routes and three compact VRFs. Eight rounds of a /8 add or
-       modify that starts a drain, /16 and /24 adds under it and 24 changes spread over the
-       direct-root VRF and the others, with sweeps of the /8's /16s during the drain and after
-       30,000 cycles. Prints the changes refused with ``CAPACITY``.
+       modify, /16 and /24 adds under it and 24 changes spread over the direct-root VRF and the
+       others, with sweeps of the /8's /16s during the round and after 30,000 cycles. Every other
+       round starts with 66 spaced /16 adds, which lift the overlay above the drain threshold so
+       that the round's edits start a drain. Commands must complete while a drain is open. Prints
+       the changes refused with ``CAPACITY``, the drains opened, the cycles they were open and the
+       commands completed meanwhile.
+   * - ``direct_release``
+     - A direct-root VRF filled with 260 random IPv4 routes (40% of lengths 12 to 16), so that its
+       overlay drains, and then emptied by deletes in random order under traffic. Its
+       configuration to a compact root is repeated every 20,000 cycles while it fails with
+       ``BUSY`` (at most 40 times), and another VRF then takes the direct root with ``OK``. Lookups
+       over all 256 /8s of the new owner see none of the old routes, before and after both VRFs
+       get new routes. Prints the refusals.
    * - ``pool_quarters_then_lines``
      - Eight compact VRFs. Single-route stage-2 clusters (quarter nodes, 14 per /16) added until
        the first refusal. Every request up to four quarters for each run line that is not
@@ -848,8 +860,7 @@ permanent and not removed.
        pushed back to back. The bank-select flops are watched: no VRF flips while its changes are
        staged, each flips exactly once for its commit, and flips one write slot apart and flips
        while a recirculated lookup is in flight must occur. Prints the shortest spacing of two
-       flips. It fails on the current design, because the dispatcher runs each commit alone
-       (README, known issues).
+       flips.
    * - ``reserve_wait_alone``
      - Two compact VRFs with one /20 under each of 447 /16s, so that the 448 stage-1 quarter units
        of the testbench hold one free unit. A delete in the one /16 with two /20s replaces its
@@ -1151,6 +1162,12 @@ a cover point it requires was not reached.
    * - ``change.subrecord_shared``
      - Concurrent adds under a new /8 that share one sub-record
      - ``cmd_failed_add_subrecord``
+   * - ``drain.beside_changes``
+     - A command completed while an overlay drain was open
+     - ``cmd_drain_concurrent``
+   * - ``direct.released``
+     - A direct root given up by an emptied VRF and taken by another
+     - ``direct_release``
    * - ``ecc.change_list_skipped``, ``ecc.change_list_corrected``, ``ecc.fence_leak``
      - A unit-list entry skipped as uncorrectable and one corrected, a damaged fence line counted
      - ``ecc_change_list``, ``ecc_fence_replace``
