@@ -336,7 +336,10 @@ allocator is not in the RTL and the root edit does not carry a change's unlinked
      - Medium
      - Fixed as proposed. A commit queues a drain for every direct-root family of its VRF whose
        overlay ends above ``DRAIN_THRESHOLD`` (family 0 first), and drain jobs run before any other
-       job is taken.
+       job is taken. Since the drain's walk runs beside other jobs, a begin can be taken while it
+       walks, but its capture comes first and its publication, which passes out every run that no
+       edit touched, comes right after the commit, so the overlay does not grow from one
+       transaction to the next.
      - Planned: two transactions back to back on a direct-root VRF, the second beginning with at
        most 128 runs, in ``direct_txn_overlay_limit``.
    * - 35
