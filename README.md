@@ -287,7 +287,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   slots, the root publisher (`kl_root_publisher`) with compact roots, overlays of direct-root VRFs
   drained into the direct roots in the background, default routes, VRF configuration, transactions
   and one bank flip per version (up to four queued edits of one table folded into one rebuild and
-  flip, and the next VRF's job started while up to two flips wait in the write-slot scheduler), and
+  flip, the next VRF's job started while up to two flips wait in the write-slot scheduler, and
+  fences of different VRFs at the publisher together, so that commits of different VRFs flip in
+  consecutive write slots), and
   the result writer (`kl_result_writer`) for next-hop and ECMP writes. The top-level tests add,
   modify and delete IPv4 routes of every length under full-rate lookups and check every response
   against the versioned reference model.
@@ -356,9 +358,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   alone at the root level) instead of the node name of its first lock, and the `i_lock_*` ports,
   ancestor locks taken deepest-first and an edit answered when accepted and when published are not
   built (see the dispatch section of the microarchitecture). Changes of sibling clusters under one
-  /16 therefore still run one at a time. The dispatcher also sends one fence at a time to the
-  publisher, and a host route of build B waits at the head instead of in the waiting set. The review
-  of the per-node design (rows 46 to 50 of the design review) found three High faults: a reservation
+  /16 therefore still run one at a time. A host route of build B waits at the head instead of in
+  the waiting set. The review of the per-node design (rows 46 to 50 of the design review) found
+  three High faults: a reservation
   that waits while its change holds its first lock can deadlock against the holder of a lower lock,
   a change that fails without an edit can complete before an earlier change of its node, and a
   failed add frees a /8 sub-record that is still linked. The fixes of the first two are in the
@@ -417,7 +419,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   an entry poisoned while a change is held across two drains (see the drain section of the
   microarchitecture) is exercised only in the unit testbench, which drives the held contexts
   itself. No top-level test holds a change in flight across two drains. A context held when any
-  drain empties its overlay holds back the rebuilds of every VRF until it is done.
+  drain publishes its overlay holds back the rebuilds of every VRF until it is done.
 - A change context told to wait for its reservation is the only one offered to the allocator until
   it is granted or refused, so for that time (up to two grace periods, or the rest of the run of a
   change that holds the units it needs) every other context's new reservation waits too, even in
@@ -480,38 +482,27 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   run before, finished in the last run with no error after 1,728,883 states (221 s), as expected,
   on a machine shared with other runs. The other 22 variants, the twelve node-lock variants
   included, report their expected checks.
-- `cmd_flip_every_slot` fails: no two flips come one write slot apart (796 flips for 800 changes,
-  none 16 cycles after the previous). The publisher now folds queued edits of one table into one
-  flip and starts the next VRF's job while up to two flips wait in the scheduler, but the run took
-  about as long as before these changes (752,320 cycles against 755,329), so the publisher is not
-  what spaces the flips about 945 cycles apart. With the waiting set seed 1 took 758,857 cycles for
-  800 flips, none one write slot apart. The changes queue on the cluster builder. In seed 1, changes
-  170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it on
-  average. A rebuild holds it for the streamed read of its record's 192 position and child beats
-  (446 cycles on average and up to 977, although the warm read had cached every beat) and for the
-  264-cycle expansion. The record agent now streams a span of cached beats at one beat per cycle
-  (192 cached beats in 198 cycles from acceptance to the last beat while three other clients read,
-  `make test` (`record_agent_1`)), and `cmd_flip_every_slot` has not been run again since. The
-  publisher takes 245 cycles on average (82 at least) from an edit to its flip request, and the flip
-  leaves at most 17 cycles after that request. Two flips therefore come one write slot apart only
-  when queued writes of its group hold the first flip in the scheduler for most of the next job,
-  which needs another VRF's edit ready at the publisher by then. Configurations run alone and
-  commits go to the publisher one at a time, so they cannot do it.
-- `txn_flip_every_slot` fails: commits of four VRFs pushed back to back never flip one write slot
-  apart. On seed 1, with a commit handing its flip to a waiter like any other publisher job, the
-  four commits of a round were pushed within 70 to 94 cycles, every one of the 64 commits flipped
-  its VRF once and every lookup (273,590, 8,614 of them recirculated) answered by the model, but the
-  shortest spacing of two commit flips was 64 cycles and the last commit of a round completed 297 to
-  376 cycles after the first push. Seed 2 stops earlier, with the command watchdog (no completion
-  for 30,000 cycles, at cycle 249,950), while four change contexts build IPv6 /128 paths one level
-  every 2,700 to 4,000 cycles, a fifth retries its reservation and three more wait behind it, and
-  the root publisher is idle. With the watchdog raised to 200,000 cycles in a copy of the testbench,
-  seed 2 completes all 528 commands and fails only on the same cover point (shortest flip spacing 64
-  cycles). The dispatcher now treats begin and commit as fences of their own VRF, and seed 1 still
-  fails the same way (shortest spacing 64 cycles), because it sends one fence at a time to the
-  publisher: the publisher's done pulse does not say which VRF it is for. The root publisher's unit
-  testbench, which queues two commits itself, shows the second commit's flip requested while the
-  first is still held in the scheduler.
+- `cmd_flip_every_slot` fails: no two flips come one write slot apart. With fences of different
+  VRFs at the publisher together (seed 1), 791 flips for 800 changes took 721,627 cycles from the
+  first push to the last completion, about 912 cycles a flip, against 779 flips in 723,239 cycles on
+  the design before that change, so the fences and the publisher are not what spaces these flips
+  (the test has no transactions). The changes queue on the cluster builder. In an earlier run,
+  changes 170 to 231 kept it held for 44,474 of 46,992 cycles, and each waited 3,116 cycles for it
+  on average. A rebuild holds it for the streamed read of its record's 192 position and child beats
+  and for the 264-cycle expansion. The publisher takes 245 cycles on average (82 at least) from an
+  edit to its flip request, and the flip leaves at most 17 cycles after that request, so two flips
+  come one write slot apart only when another VRF's edit is ready at the publisher while the
+  first flip waits. Configurations run alone, so they cannot do it.
+- `txn_flip_every_slot` seed 2 fails on the command watchdog before any transaction is opened: no
+  command completes for 30,000 cycles while the tables are built through IPv6 and IPv4 changes
+  (at cycle 288,079, with an IPv4 /24 add queued at edge 77,405 the oldest outstanding), as it did
+  before fences of different VRFs were sent together (cycle 261,753). The change contexts build
+  deep IPv6 paths slowly (see the IPv6 entry above). With the watchdog raised to 200,000 cycles
+  (`+CMD_PROGRESS_LIMIT=200000`), seed 2 passes, with 22 of its 64 commit flips one write slot
+  after the previous. Seed 1 passes: the four commits of a round reach the publisher while the
+  first one's flip waits, a commit writes no descriptor, and 24 of the 64 commit flips came one
+  write slot after the previous (shortest spacing 16 cycles, the last commit of a round completed
+  173 to 230 cycles after the first push).
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
   which the specification orders with the changes of the child below it. It therefore accepts such
@@ -558,12 +549,23 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   cluster, and `node_two_creators` passed its record-number check. `node_txn_fence` slows its first
   change by raising the host-memory model's read latency to 4,000 to 5,000 cycles for every read
   issued while that change starts, because the model has no per-request latency.
-- The overlay drain stops the publisher while it runs (two direct-root write slots per entry under
-  the drained runs, so a run of a /4 alone takes about 131,000 cycles), and route changes of every
-  VRF wait behind it. A drain that meets more uncorrectable entries than its rebuild list holds
-  drains again from the first one it could not list, so each further four entries cost another
-  partial pass. A direct root whose entries were drained is never given up by its VRF before
-  reset, because the entries are not cleared.
+- The overlay drain's walk runs beside the publisher's other jobs, and the drained table keeps
+  changing (`cmd_drain_concurrent`), but one drain is open at a time. A request for another table
+  while one is queued is dropped, and that table's next edit above the threshold asks again, so a
+  table whose edits stop while another drains keeps its overlay above the threshold until then.
+  The walk still costs two direct-root write slots per entry under the captured runs (a run of a
+  /4 alone about 131,000 cycles, an overlay over all 65,536 entries about 2.1 million), and its
+  publication waits for a commit while the VRF has a transaction open. A drain that meets more
+  uncorrectable entries than its rebuild list holds walks again from the first one it could not
+  list, so each further four entries cost another partial pass.
+- A direct root is given up only when its owner's tables are empty, its overlay holds no run and
+  the drain's count of entries holding a leaf or a child is zero. A configuration refused while the
+  overlay still holds runs queues a drain, so the host must configure again once that drain has
+  published, and a table emptied by deletes usually answers `BUSY` first (once in
+  `direct_release` seed 1, with 30 entries still in use and the drain open). A root whose drain read an entry uncorrectable keeps its owner until reset,
+  because its count is then unknown. The count is kept from the drain's own reads and writes, which
+  is exact only while no other writer touches the direct roots (the scrubber writes back corrected
+  words of the same value).
 - The record agent serves its beat states from a 16-line cache in front of the beat-state RAM. That
   every request gets its line in bounded time, when more than 16 lines are wanted in turn, rests on
   the unit testbench's random runs and on reading the design, with no proof. A read span of cached
