@@ -626,7 +626,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
   `kl_change_control.sv`, `kl_change_publish.sv`, `kl_change_lists.sv`,
   `kl_change_level_sequence.sv`, `kl_change_level_rebuild.sv`), and their wiring tops
-  `kl_root_publisher.sv` (505 lines other than blanks, comments, declarations and assertions, most
+  `kl_root_publisher.sv` (523 lines other than blanks, comments, declarations and assertions, most
   of them port connections) and `kl_change_context.sv` (489) hold the instances.
 - Ready and valid outputs of several units (`o_req_ready`, `o_rsp_valid`, the allocator's, the
   dispatcher's, the engine's and the publisher's handshakes, the write-slot lanes' valids) are gated
