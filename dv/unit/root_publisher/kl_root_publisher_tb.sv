@@ -32,6 +32,7 @@ module kl_root_publisher_tb;
       .o_control_ready    (vif.control_ready),
       .i_control          (vif.control),
       .o_control_done     (vif.control_done),
+      .o_control_vrf      (vif.control_vrf),
       .o_control_status   (vif.control_status),
       .o_idle             (vif.idle),
       .o_record_valid     (vif.record_valid),
@@ -85,6 +86,9 @@ module kl_root_publisher_tb;
       .o_free_deferred    (vif.free_deferred),
       .o_ecc              (vif.ecc)
   );
+
+  // the drain's walk goes on after the publisher reports idle
+  assign vif.drain_open = u_dut.u_drain.state_r != '0;
 
   initial begin
     kl_rp_test   test;
