@@ -515,6 +515,22 @@ value and are cleared by a write of any value.
      - RO
      - 0
      - Units of the selected class waiting for a grace period.
+   * - 0x0A0
+     - ``ECC_LOOKUP_CORRECTED``
+     - RC-W
+     - 0
+     - Lookup reads with a corrected word that the lookup uses.
+   * - 0x0A4
+     - ``ECC_LOOKUP_UNCORRECTABLE``
+     - RC-W
+     - 0
+     - Lookup reads with an uncorrectable word that the lookup uses.
+   * - 0x0A8
+     - ``ECC_LOOKUP_LAST``
+     - RO
+     - 0
+     - Memory number (bits 31:24) and line (bits 23:0) of the last read counted by
+       ``ECC_LOOKUP_UNCORRECTABLE``.
 
 ``RC-W`` means read-only, cleared by a write. The C header ``include/kl_lpm_regs.h`` gives the same
 map for software.
@@ -524,20 +540,74 @@ A write to a read-only register is ignored and answered with OKAY, and a read of
 bits. ``FREE_COUNT`` and ``DEFERRED_COUNT`` read zero until the node allocator is present (README,
 known issues). A misaligned address is treated as unmapped. When a counter is cleared in
 the cycle of an event, the event is counted after the clear, and when a ``IRQ_STATUS`` bit is written
-in the cycle that sets it, the set wins. Counters and ``ECC_LAST`` follow their events within three
-cycles. ``STATUS`` bits 1 to 3 hold until reset, and ``IRQ_STATUS`` bit 2 is set when a fatal status
+in the cycle that sets it, the set wins. Counters, ``ECC_LAST`` and ``ECC_LOOKUP_LAST`` follow their
+events within three cycles. ``STATUS`` bits 1 to 3 hold until reset, and ``IRQ_STATUS`` bit 2 is set when a fatal status
 first rises, so an acknowledged fatal interrupt stays clear while the status persists. A push is
 checked against the FIFO level before the push, so a command taken by the dispatcher in the same cycle
 does not make room for it. A push written while the initialization pass is still clearing the command
 FIFO's RAM is answered once that RAM is clear (64 cycles after reset).
 
-The ECC counters and ``ECC_LAST`` count every read of every internal RAM, by lookups, the update
-side and the scrubber alike, including the command FIFO's own RAM. ``ECC_CORRECTED`` counts reads in
-which a word was corrected. With the scrubber enabled, a single-bit error in a lookup memory is
-rewritten within one scrubber pass, and no read counts it after that. An uncorrectable word is never
-rewritten by the scrubber, so it is counted, and sets ``ECC_LAST`` and ``IRQ_STATUS`` bit 1, once in
-every pass for as long as it stays, and lookups that use it keep punting. Memory numbers are the
-following.
+ECC counters
+~~~~~~~~~~~~
+
+A read of an internal RAM is an ECC event when a word that it counts was corrected or is
+uncorrectable. ``ECC_CORRECTED`` counts the events with a corrected word and ``ECC_UNCORRECTABLE``
+the events with an uncorrectable word, of every reader: lookups, the update side, the scrubber and
+the command FIFO. A read with both kinds of word counts once in each. A read by any reader other than
+a lookup counts every word it returns. ``ECC_LOOKUP_CORRECTED`` and ``ECC_LOOKUP_UNCORRECTABLE``
+count the events of lookups alone, each of which the all-reader counters count as well. The lookup
+counters are kept apart because a lookup's reads follow from its key and the tables alone, so
+software and a testbench can predict them exactly while route changes and the scrubber run, which
+the reads of the update side do not allow.
+
+A lookup counts only the words that its response depends on, which are the words in which an
+uncorrectable error turns the response into a punt. They are the following, one event per memory
+read. Once a lookup has read an uncorrectable word that it uses, no later read of it counts. The
+direct root and the root fence line are read at the same edge, and both count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words that a lookup counts
+   * - Descriptors
+     - The descriptor of its VRF and family.
+   * - Direct roots
+     - The entry at key bits 127:112, when the descriptor names a direct root.
+   * - Root fence lines, walk fence lines
+     - All four words.
+   * - Root run lines, walk run lines
+     - The node's words: one for a quarter node, two for a half node, four for a line node and for
+       the run line under a fence node. A run line under a fence node is read only when the fence
+       line selects an entry.
+   * - Walk leaf lines
+     - The word of the selected entry, when that entry is a child with leaf and the node's words of
+       the run line are not uncorrectable. The leaf line read beside any other run line counts
+       nothing.
+   * - ECMP boundaries
+     - All eight words.
+   * - ECMP members
+     - The chosen member's word, when no boundary word is uncorrectable.
+   * - Next hops
+     - The next-hop word.
+   * - Host-route ways (build B)
+     - Both words of the candidate line, one event per way, for a first-pass lookup whose walk met
+       no uncorrectable word up to and including walk stage 8.
+
+Every lookup that punts with ``o_rsp_ecc_error`` set therefore adds at least one to
+``ECC_LOOKUP_UNCORRECTABLE``, and every read it counts belongs to such a lookup. A lookup read
+sampled at edge d after the admission edge (the sampling offsets of the microarchitecture
+specification, including those of the second pass) is reported at edge d + 2, and a read of the
+host-route ways at edge n + 39. ``ECC_LOOKUP_LAST`` names the last reported lookup event with an
+uncorrectable word, and of several reported at one edge, the one with the lowest memory number.
+``ECC_LAST`` is set in the same way by the events with an uncorrectable word of every reader, and of
+several reported at one edge it keeps one of them.
+
+With the scrubber enabled, a single-bit error in a lookup memory is rewritten within one scrubber
+pass, and no read counts it after that. An uncorrectable word is never rewritten by the scrubber, so
+it is counted, and sets ``ECC_LAST`` and ``IRQ_STATUS`` bit 1, once in every pass for as long as it
+stays, and lookups that use it keep punting. The host-route ways are not scrubbed. Memory numbers
+are the following.
 
 .. list-table::
    :header-rows: 1
@@ -890,6 +960,14 @@ The lookup side treats the table as part of the VRF's table version.
 - Every lookup reads the eight slot words of its four candidate places. An uncorrectable error in
   any of them turns the response into a punt with ``o_rsp_ecc_error`` set, because the lookup cannot
   tell whether the damaged word held its route.
+- A host-route change treats a slot word that it reads uncorrectable as holding no route: the word
+  is never taken for the change's own route, never used as a free place, and never moved or
+  rewritten. A change whose route is in such a word is carried out as if the route were absent
+  from the table: a modify or delete is tried in the trie, and an add places a new copy. The word
+  stays until reset, so every lookup of the route's VRF and address punts, whatever the change did,
+  as does every lookup whose candidate lines hold the word. The change's read
+  is counted by ``ECC_UNCORRECTABLE`` and sets ``ECC_LAST`` and ``IRQ_STATUS`` bit 1, which is how
+  software learns of it.
 - ``FLIPS`` counts descriptor flips only. A host-route change outside a transaction publishes
   without a descriptor flip.
 

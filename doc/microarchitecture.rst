@@ -330,7 +330,12 @@ from it. The ways sample them at edge n + 36 (write-slot cycle, slot counter 3),
 are registered at edge n + 37. In the next cycle the words are corrected and every way is checked
 for a word with the lookup's kind, VRF and address that is visible at the token's generation. The
 hit, its result and any uncorrectable word are registered at edge n + 38 and applied to the token
-that leaves walk stage 8 in the cycle before edge n + 39.
+that leaves walk stage 8 in the cycle before edge n + 39. The ways' ECC events are registered at
+edge n + 38 as well and reported in the cycle before edge n + 39. A lookup's events are then dropped when the
+token carries the ECC-error flag from walk stage 8 or before, because the unit leaves that token
+alone and the lookup's response does not depend on the ways. A token that enters walk stage 8 with
+the flag does not read the ways, but one that walk stage 8 itself ends with the flag does, because
+the stage finds the error after the ways' sampling edge.
 
 A head word is visible at generation L when it is permanent or L has reached its add generation,
 and it is not removed with L at or past its remove generation. Generations compare modulo 2^18,
@@ -885,6 +890,30 @@ request accepted later cannot go out before slot s + 16, whether or not the scru
 A scrubber write-back uses neither the lane's payload RAM nor a flip group, so it never makes the
 lane refuse a write of another port and never holds back a flip. Lookups are not affected, because
 the scrubber uses write slots only.
+
+ECC events
+----------
+
+Every unit reports the reads of its RAMs as ``ecc_event_t`` values: a corrected flag, an
+uncorrectable flag, the memory number, the line, and ``lookup``, which is set for a read by a lookup
+and clear for every other reader. A unit drives one event for each RAM, or for a group of RAMs of
+which at most one is read in a cycle, and sets the flags only in the cycle in which the read data is
+decoded. For a lookup the flags cover the words that the interface specification lists under ECC
+counters: the root and walk stages mask the run line's flags with the node's words, walk stage k
+reports the leaf word only for a selected child with leaf, and the result stage reports the member
+word at the chosen member's edge, and nothing of the member RAM when a boundary word is
+uncorrectable. For a read through a write-slot port, or by the update side, the flags cover every
+word returned. A lookup read and a slot read of one RAM never share a cycle, because a lookup never
+reads in the write slot.
+
+``kl_csr`` registers every event at the edge that ends its cycle (edge d + 2 for a lookup read sampled
+at edge d, and edge n + 39 for the host-route ways), sums the flags of all sources and of the lookup events alone in the next cycle, and adds
+the sums to the four counters at the edge after that. ``ECC_LAST`` and ``ECC_LOOKUP_LAST`` take the
+uncorrectable event of the lowest source index among those registered at one edge. ``kl_lpm``
+connects the sources that lookups read in ascending memory number (root stage, the fence and run
+lines of walk stages 1 to 8, result stage, the leaf lines of walk stages 1 to 8, and the host-route
+ways after every other source), so that ``ECC_LOOKUP_LAST`` keeps the lowest memory number, and
+an assertion in ``kl_csr`` checks that order.
 
 Initialization
 --------------
