@@ -95,6 +95,9 @@ module kl_csr
   localparam logic [AXIL_ADDR_W-1:0] REG_FREE_SELECT = 12'h090;
   localparam logic [AXIL_ADDR_W-1:0] REG_FREE_COUNT = 12'h094;
   localparam logic [AXIL_ADDR_W-1:0] REG_DEFERRED_COUNT = 12'h098;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_LOOKUP_CORRECTED = 12'h0A0;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_LOOKUP_UNCORRECTABLE = 12'h0A4;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ECC_LOOKUP_LAST = 12'h0A8;
 
   // command staging words sit at REG_CMD_WORD0 + 4 * word
   localparam int unsigned WORD_SELECT_LSB = 2;
@@ -122,7 +125,7 @@ module kl_csr
   localparam int unsigned FREE_SELECT_W = 8;
 
   // event counters
-  localparam int unsigned NUM_COUNTERS = 8;
+  localparam int unsigned NUM_COUNTERS = 10;
   localparam int unsigned COUNT_ECC_CORRECTED = 0;
   localparam int unsigned COUNT_ECC_UNCORRECTABLE = 1;
   localparam int unsigned COUNT_CMD_ACCEPTED = 2;
@@ -131,6 +134,8 @@ module kl_csr
   localparam int unsigned COUNT_HOST_ERRORS = 5;
   localparam int unsigned COUNT_FLIPS = 6;
   localparam int unsigned COUNT_UNIT_LEAKS = 7;
+  localparam int unsigned COUNT_ECC_LOOKUP_CORRECTED = 8;
+  localparam int unsigned COUNT_ECC_LOOKUP_UNCORRECTABLE = 9;
   localparam logic [AXIL_ADDR_W-1:0] COUNTER_ADDR[NUM_COUNTERS] = '{
       REG_ECC_CORRECTED,
       REG_ECC_UNCORRECTABLE,
@@ -139,7 +144,9 @@ module kl_csr
       REG_CMD_OVERFLOW,
       REG_HOST_ERRORS,
       REG_FLIPS,
-      REG_UNIT_LEAKS
+      REG_UNIT_LEAKS,
+      REG_ECC_LOOKUP_CORRECTED,
+      REG_ECC_LOOKUP_UNCORRECTABLE
   };
 
   // the command ram reports as the last ecc source
@@ -158,7 +165,8 @@ module kl_csr
           REG_RECORD_BASE_LO, REG_RECORD_BASE_HI, REG_CMD_PUSH, REG_CMD_FREE, REG_CPL_WORD0,
           REG_CPL_WORD1, REG_CPL_POP, REG_CPL_COUNT, REG_ECC_CORRECTED, REG_ECC_UNCORRECTABLE,
           REG_ECC_LAST, REG_CMD_ACCEPTED, REG_CMD_FAILED, REG_CMD_OVERFLOW, REG_HOST_ERRORS,
-          REG_FLIPS, REG_UNIT_LEAKS, REG_FREE_SELECT, REG_FREE_COUNT, REG_DEFERRED_COUNT:
+          REG_FLIPS, REG_UNIT_LEAKS, REG_FREE_SELECT, REG_FREE_COUNT, REG_DEFERRED_COUNT,
+          REG_ECC_LOOKUP_CORRECTED, REG_ECC_LOOKUP_UNCORRECTABLE, REG_ECC_LOOKUP_LAST:
       return 1'b1;
       default: return command_word_hit(addr);
     endcase
@@ -237,23 +245,33 @@ module kl_csr
   ecc_event_t  [           ECC_SOURCES-1:0] ecc_r;
   logic        [           ECC_SOURCES-1:0] corrected_flags;
   logic        [           ECC_SOURCES-1:0] uncorrectable_flags;
+  logic        [           ECC_SOURCES-1:0] lookup_corrected_flags;
+  logic        [           ECC_SOURCES-1:0] lookup_uncorrectable_flags;
   logic        [           INCREMENT_W-1:0] corrected_count_r;
   logic        [           INCREMENT_W-1:0] uncorrectable_count_r;
+  logic        [           INCREMENT_W-1:0] lookup_corrected_count_r;
+  logic        [           INCREMENT_W-1:0] lookup_uncorrectable_count_r;
   logic                                     last_valid;
   logic                                     last_valid_r;
   logic        [                 REG_W-1:0] last_event;
   logic        [                 REG_W-1:0] last_r;
   logic        [                 REG_W-1:0] ecc_last_r;
   logic        [                 REG_W-1:0] ecc_last_nxt;
+  logic                                     lookup_last_valid;
+  logic                                     lookup_last_valid_r;
+  logic        [                 REG_W-1:0] lookup_last_event;
+  logic        [                 REG_W-1:0] lookup_last_r;
+  logic        [                 REG_W-1:0] ecc_lookup_last_r;
+  logic        [                 REG_W-1:0] ecc_lookup_last_nxt;
 
   // counters
   logic                                     accepted_event_r;
   logic                                     failed_event_r;
   logic                                     host_error_event_r;
   logic                                     flip_event_r;
-  logic        [                STEP_W-1:0] counter_increment     [NUM_COUNTERS];
-  logic        [                 REG_W-1:0] counter_r             [NUM_COUNTERS];
-  logic        [                 REG_W-1:0] counter_nxt           [NUM_COUNTERS];
+  logic        [                STEP_W-1:0] counter_increment            [NUM_COUNTERS];
+  logic        [                 REG_W-1:0] counter_r                    [NUM_COUNTERS];
+  logic        [                 REG_W-1:0] counter_nxt                  [NUM_COUNTERS];
 
   // axi4-lite slave
   kl_axil_slave #(
@@ -411,14 +429,22 @@ module kl_csr
   always_comb begin
     last_valid = 1'b0;
     last_event = '0;
+    lookup_last_valid = 1'b0;
+    lookup_last_event = '0;
     for (int unsigned i = 0; i < ECC_SOURCES; i++) begin
       corrected_flags[i] = ecc_r[i].corrected;
       uncorrectable_flags[i] = ecc_r[i].uncorrectable;
+      lookup_corrected_flags[i] = ecc_r[i].lookup && ecc_r[i].corrected;
+      lookup_uncorrectable_flags[i] = ecc_r[i].lookup && ecc_r[i].uncorrectable;
     end
     for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
       if (ecc_r[i].uncorrectable) begin
         last_valid = 1'b1;
         last_event = {ecc_r[i].memory, ecc_r[i].line};
+      end
+      if (lookup_uncorrectable_flags[i]) begin
+        lookup_last_valid = 1'b1;
+        lookup_last_event = {ecc_r[i].memory, ecc_r[i].line};
       end
     end
   end
@@ -428,19 +454,28 @@ module kl_csr
       ecc_r <= '0;
       corrected_count_r <= '0;
       uncorrectable_count_r <= '0;
+      lookup_corrected_count_r <= '0;
+      lookup_uncorrectable_count_r <= '0;
       last_valid_r <= 1'b0;
       last_r <= '0;
+      lookup_last_valid_r <= 1'b0;
+      lookup_last_r <= '0;
     end else begin
       ecc_r[NUM_ECC_SOURCES-1:0] <= i_ecc;
       ecc_r[ECC_COMMAND] <= command_ecc;
       corrected_count_r <= count_ones(corrected_flags);
       uncorrectable_count_r <= count_ones(uncorrectable_flags);
+      lookup_corrected_count_r <= count_ones(lookup_corrected_flags);
+      lookup_uncorrectable_count_r <= count_ones(lookup_uncorrectable_flags);
       last_valid_r <= last_valid;
       last_r <= last_event;
+      lookup_last_valid_r <= lookup_last_valid;
+      lookup_last_r <= lookup_last_event;
     end
   end
 
   assign ecc_last_nxt = last_valid_r ? last_r : ecc_last_r;
+  assign ecc_lookup_last_nxt = lookup_last_valid_r ? lookup_last_r : ecc_lookup_last_r;
 
   // saturating counters, a write clears before the same cycle's events count
   always_comb begin
@@ -453,6 +488,8 @@ module kl_csr
     counter_increment[COUNT_HOST_ERRORS] = STEP_W'(host_error_event_r);
     counter_increment[COUNT_FLIPS] = STEP_W'(flip_event_r);
     counter_increment[COUNT_UNIT_LEAKS] = STEP_W'(i_unit_leaks);
+    counter_increment[COUNT_ECC_LOOKUP_CORRECTED] = STEP_W'(lookup_corrected_count_r);
+    counter_increment[COUNT_ECC_LOOKUP_UNCORRECTABLE] = STEP_W'(lookup_uncorrectable_count_r);
   end
 
   always_comb begin
@@ -504,6 +541,9 @@ module kl_csr
       REG_FREE_SELECT: read_data[FREE_SELECT_W-1:0] = free_select_r;
       REG_FREE_COUNT: read_data = i_free_count;
       REG_DEFERRED_COUNT: read_data = i_deferred_count;
+      REG_ECC_LOOKUP_CORRECTED: read_data = counter_r[COUNT_ECC_LOOKUP_CORRECTED];
+      REG_ECC_LOOKUP_UNCORRECTABLE: read_data = counter_r[COUNT_ECC_LOOKUP_UNCORRECTABLE];
+      REG_ECC_LOOKUP_LAST: read_data = ecc_lookup_last_r;
       default: begin
         if (command_word_hit(read_addr)) read_data = staged_command_r[REG_W*read_word+:REG_W];
       end
@@ -523,6 +563,7 @@ module kl_csr
       free_select_r <= '0;
       fatal_r <= '0;
       ecc_last_r <= '0;
+      ecc_lookup_last_r <= '0;
       accepted_event_r <= 1'b0;
       failed_event_r <= 1'b0;
       host_error_event_r <= 1'b0;
@@ -539,6 +580,7 @@ module kl_csr
       free_select_r <= free_select_nxt;
       fatal_r <= fatal_nxt;
       ecc_last_r <= ecc_last_nxt;
+      ecc_lookup_last_r <= ecc_lookup_last_nxt;
       accepted_event_r <= o_cmd_valid && i_cmd_ready;
       failed_event_r <= completion_push && (i_cpl.status != STATUS_OK);
       host_error_event_r <= i_host_error;
@@ -585,6 +627,27 @@ module kl_csr
   a_uncorrectable_sets_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (uncorrectable_count_r != '0) |=> irq_sticky_r[IRQ_UNCORRECTABLE]);
+
+  // lookup sources are connected in ascending memory number, which ECC_LOOKUP_LAST relies on
+  logic lookup_order_ok;
+
+  always_comb begin
+    logic seen;
+    logic [7:0] previous;
+    lookup_order_ok = 1'b1;
+    seen = 1'b0;
+    previous = '0;
+    for (int unsigned i = 0; i < ECC_SOURCES; i++) begin
+      if (lookup_uncorrectable_flags[i]) begin
+        if (seen && (ecc_r[i].memory <= previous)) lookup_order_ok = 1'b0;
+        seen = 1'b1;
+        previous = ecc_r[i].memory;
+      end
+    end
+  end
+
+  a_lookup_sources_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lookup_order_ok);
 
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter_check
     logic [REG_W-1:0] value;

@@ -244,6 +244,7 @@ module kl_host_rewrite
   assign o_empty = count_r == '0;
 
   assign o_ecc = '{
+          lookup: 1'b0,
           corrected: generation_return_r && generation_corrected,
           uncorrectable: generation_return_r && generation_uncorrectable,
           memory: MEM_HOST_GENERATION,

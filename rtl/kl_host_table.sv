@@ -350,13 +350,39 @@ module kl_host_table
 
   assign o_owed = owed_r;
 
-  // ecc events of the ways, lookups and updater alike
+  // Way events are held one cycle, until the token leaves walk stage 8, and a lookup's are dropped
+  // when the walk has set the token's ecc error, because the lookup's response then does not depend
+  // on the ways.
+  logic [HOST_WAYS-1:0] way_event_corrected_r;
+  logic [HOST_WAYS-1:0] way_event_uncorrectable_r;
+  logic [HOST_WAYS-1:0][LINE_ADDR_W-1:0] way_event_line_r;
+  logic way_event_counted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_event_corrected_r <= '0;
+      way_event_uncorrectable_r <= '0;
+    end else begin
+      for (int unsigned w = 0; w < HOST_WAYS; w++) begin
+        way_event_corrected_r[w] <= way_return_r[w] && (way_corrected[w] != '0);
+        way_event_uncorrectable_r[w] <= way_return_r[w] && (way_uncorrectable[w] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    way_event_line_r <= way_line_return_r;
+  end
+
+  assign way_event_counted = !hit_valid_r || !i_last_token.ecc_error;
+
   for (genvar w = 0; w < HOST_WAYS; w++) begin : g_way_ecc
     assign o_ecc[w] = '{
-            corrected: way_return_r[w] && (way_corrected[w] != '0),
-            uncorrectable: way_return_r[w] && (way_uncorrectable[w] != '0),
+            lookup: hit_valid_r,
+            corrected: way_event_corrected_r[w] && way_event_counted,
+            uncorrectable: way_event_uncorrectable_r[w] && way_event_counted,
             memory: MEM_HOST_WAY_0 + 8'(w),
-            line: ECC_LINE_W'(way_line_return_r[w])
+            line: ECC_LINE_W'(way_event_line_r[w])
         };
   end
 

@@ -181,6 +181,8 @@ module kl_lpm
   // ecc events
   ecc_event_t [6:0] root_ecc;
   ecc_event_t [NUM_WALK_STAGES-1:0][2:0] walk_ecc;
+  ecc_event_t [NUM_WALK_STAGES-1:0][1:0] walk_line_ecc;
+  ecc_event_t [NUM_WALK_STAGES-1:0] walk_leaf_ecc;
   ecc_event_t [2:0] result_ecc;
   ecc_event_t [SLOT_LANES-1:0] slot_ecc;
   ecc_event_t record_ecc;
@@ -586,6 +588,9 @@ module kl_lpm
       .o_leaf_slot_rcorrected (leaf_slot_rcorrected[stage]),
       .o_ecc                  (walk_ecc[stage])
     );
+
+    assign walk_line_ecc[stage] = walk_ecc[stage][1:0];
+    assign walk_leaf_ecc[stage] = walk_ecc[stage][2];
   end
 
   // host routes, searched beside walk stage 8
@@ -670,6 +675,8 @@ module kl_lpm
       .o_ecc            (host_ecc)
     );
 
+    // Lookup sources go in ascending memory number, which decides ECC_LOOKUP_LAST between events of
+    // one edge.
     assign ecc_events = {
       host_ecc,
       alloc_ecc,
@@ -677,8 +684,9 @@ module kl_lpm
       engine_ecc,
       record_ecc,
       slot_ecc,
+      walk_leaf_ecc,
       result_ecc,
-      walk_ecc,
+      walk_line_ecc,
       root_ecc
     };
   end else begin : g_no_host
@@ -692,7 +700,15 @@ module kl_lpm
     logic unused_host;
     assign unused_host = ^{host_valid, host_request, host_done_ready};
     assign ecc_events = {
-      alloc_ecc, publisher_ecc, engine_ecc, record_ecc, slot_ecc, result_ecc, walk_ecc, root_ecc
+      alloc_ecc,
+      publisher_ecc,
+      engine_ecc,
+      record_ecc,
+      slot_ecc,
+      walk_leaf_ecc,
+      result_ecc,
+      walk_line_ecc,
+      root_ecc
     };
   end
 
@@ -1296,6 +1312,7 @@ module kl_lpm
   end
 
   assign alloc_ecc = '{
+    lookup: 1'b0,
     corrected: alloc_corrected,
     uncorrectable: fatal_free_list && !fatal_free_list_r,
     memory: MEM_FREE_LIST,

@@ -401,7 +401,9 @@ package kl_pkg;
     return 8'(34 + (stage - 1));
   endfunction
 
+  // lookup is set for a read by a lookup, clear for every other reader
   typedef struct packed {
+    logic lookup;
     logic corrected;
     logic uncorrectable;
     logic [7:0] memory;

@@ -429,21 +429,28 @@ module kl_result_stage
   assign o_next_hop_slot_rerror = hop_uncorrectable;
   assign o_next_hop_slot_rcorrected = hop_corrected;
 
-  // ecc events
+  // ecc events: a lookup counts the chosen member only, and none behind a bad boundary word
+  logic [ECMP_MEMBERS-1:0] member_counted;
+
+  assign member_counted = ecmp_slot_data_r ? '1 : boundary_error ? '0 : member_edge;
+
   always_comb begin
     o_ecc[ECC_MEMBER] = '{
-        corrected: ecmp_data_r && |member_corrected,
-        uncorrectable: ecmp_data_r && |member_uncorrectable,
+        lookup: !ecmp_slot_data_r,
+        corrected: ecmp_data_r && |(member_corrected & member_counted),
+        uncorrectable: ecmp_data_r && |(member_uncorrectable & member_counted),
         memory: MEM_ECMP_MEMBER,
         line: 24'(ecmp_data_addr_r)
     };
     o_ecc[ECC_BOUNDARY] = '{
+        lookup: !ecmp_slot_data_r,
         corrected: ecmp_data_r && |boundary_corrected,
         uncorrectable: ecmp_data_r && |boundary_uncorrectable,
         memory: MEM_ECMP_BOUNDARY,
         line: 24'(ecmp_data_addr_r)
     };
     o_ecc[ECC_NEXT_HOP] = '{
+        lookup: !hop_slot_data_r,
         corrected: hop_data_r && hop_corrected,
         uncorrectable: hop_data_r && hop_uncorrectable,
         memory: MEM_NEXT_HOP,

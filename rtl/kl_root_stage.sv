@@ -697,28 +697,36 @@ module kl_root_stage
   assign o_direct_slot_rerror = direct_uncorrectable[direct_slot_root_return_r];
   assign o_direct_slot_rcorrected = direct_corrected[direct_slot_root_return_r];
 
-  // ecc events
+  // ecc events, a lookup counting the run line's words of its node and a slot read every word
+  logic [NODE_WORDS-1:0] run_counted;
+
+  assign run_counted = root_run_slot_return_r ? '1 : run_words_used;
+
   always_comb begin
     o_ecc[ECC_DESCRIPTOR] = '{
+        lookup: !descriptor_slot_return_r,
         corrected: descriptor_return_r && descriptor_corrected,
         uncorrectable: descriptor_return_r && descriptor_uncorrectable,
         memory: MEM_DESCRIPTOR,
         line: ECC_LINE_W'(descriptor_line_return_r)
     };
     o_ecc[ECC_ROOT_FENCE] = '{
+        lookup: !root_fence_slot_return_r,
         corrected: root_fence_return_r && (root_fence_corrected != '0),
         uncorrectable: root_fence_return_r && (root_fence_uncorrectable != '0),
         memory: MEM_ROOT_FENCE,
         line: ECC_LINE_W'(root_fence_line_return_r)
     };
     o_ecc[ECC_ROOT_RUN] = '{
-        corrected: root_run_return_r && (root_run_corrected != '0),
-        uncorrectable: root_run_return_r && (root_run_uncorrectable != '0),
+        lookup: !root_run_slot_return_r,
+        corrected: root_run_return_r && ((root_run_corrected & run_counted) != '0),
+        uncorrectable: root_run_return_r && ((root_run_uncorrectable & run_counted) != '0),
         memory: MEM_ROOT_RUN,
         line: ECC_LINE_W'(root_run_line_return_r)
     };
     for (int unsigned i = 0; i < NUM_DIRECT_ROOTS; i++) begin
       o_ecc[ECC_DIRECT+i] = '{
+          lookup: !direct_slot_return_r,
           corrected: direct_return_r[i] && direct_corrected[i],
           uncorrectable: direct_return_r[i] && direct_uncorrectable[i],
           memory: 8'(MEM_DIRECT) + 8'(i),

@@ -491,6 +491,7 @@ module kl_slot_lane
   end
 
   assign o_ecc = '{
+          lookup: 1'b0,
           corrected: decode_valid_r && |ram_corrected,
           uncorrectable: decode_valid_r && |ram_uncorrectable,
           memory: MEMORY_NUMBER,

@@ -549,8 +549,11 @@ module kl_walk_stage
   assign fence_decoded = fence_decode_read || fence_slot_rvalid_r;
   assign run_decoded   = run_decode_read || run_slot_rvalid_r;
 
-  // a lookup reports the leaf word it used, a slot read every word
+  // a lookup reports the words it used, a slot read every word
+  logic [QUARTERS-1:0] run_counted;
   logic [QUARTERS-1:0] leaf_counted;
+
+  assign run_counted = run_slot_rvalid_r ? '1 : run_decode_read ? used_quarter : '0;
 
   assign leaf_counted = leaf_slot_rvalid_r ? '1 :
       (run_decode_read && leaf_decode_read_r && !run_error && child_leaf_hit) ? select_word : '0;
@@ -569,14 +572,17 @@ module kl_walk_stage
   assign o_leaf_slot_rcorrected = leaf_ram_corrected;
 
   always_comb begin
+    o_ecc[ECC_FENCE].lookup = fence_decode_read;
     o_ecc[ECC_FENCE].corrected = fence_decoded && (fence_ram_corrected != '0);
     o_ecc[ECC_FENCE].uncorrectable = fence_decoded && (fence_ram_uncorrectable != '0);
     o_ecc[ECC_FENCE].memory = memory_walk_fence(STAGE);
     o_ecc[ECC_FENCE].line = 24'(fence_decode_addr_r);
-    o_ecc[ECC_RUN].corrected = run_decoded && (run_ram_corrected != '0);
-    o_ecc[ECC_RUN].uncorrectable = run_decoded && (run_ram_uncorrectable != '0);
+    o_ecc[ECC_RUN].lookup = run_decode_read;
+    o_ecc[ECC_RUN].corrected = (run_ram_corrected & run_counted) != '0;
+    o_ecc[ECC_RUN].uncorrectable = (run_ram_uncorrectable & run_counted) != '0;
     o_ecc[ECC_RUN].memory = memory_walk_run(STAGE);
     o_ecc[ECC_RUN].line = 24'(run_decode_addr_r);
+    o_ecc[ECC_LEAF].lookup = run_decode_read;
     o_ecc[ECC_LEAF].corrected = (leaf_ram_corrected & leaf_counted) != '0;
     o_ecc[ECC_LEAF].uncorrectable = (leaf_ram_uncorrectable & leaf_counted) != '0;
     o_ecc[ECC_LEAF].memory = memory_walk_leaf(STAGE);
