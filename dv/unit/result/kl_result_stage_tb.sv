@@ -299,7 +299,7 @@ module kl_result_stage_tb;
         if (model.member_event(group).corrected || model.boundary_event(group).corrected) begin
           seen_corrected++;
         end
-        expect_event(0, e + 2, model.member_event(group));
+        expect_event(0, e + 2, model.member_lookup_event(group, member));
         expect_event(1, e + 2, model.boundary_event(group));
         ecmp_read_last = int'(group);
       end

@@ -135,6 +135,17 @@ package kl_result_tb_pkg;
       return e;
     endfunction
 
+    // a lookup counts its chosen member's word, and nothing behind an uncorrectable boundary word
+    function automatic expected_event_t member_lookup_event(int unsigned group,
+                                                            int unsigned member);
+      expected_event_t e;
+      e = '{corrected: 1'b0, uncorrectable: 1'b0, line: 24'(group)};
+      if (boundary_uncorrectable(group)) return e;
+      e.corrected = member_fault[group][member] == SINGLE;
+      e.uncorrectable = member_fault[group][member] == DOUBLE;
+      return e;
+    endfunction
+
     function automatic expected_event_t boundary_event(int unsigned group);
       expected_event_t e;
       e = '{corrected: 1'b0, uncorrectable: 1'b0, line: 24'(group)};

@@ -279,12 +279,14 @@ module kl_root_stage_tb;
       end
     endfunction
 
-    // reads as seen by the ecc event outputs
+    // reads as seen by the ecc event outputs, a lookup's run read counting its node's words only
     function void expect_read(longint due, int unsigned event_index, int unsigned line,
-                              word_errors_t errors, int unsigned words);
+                              word_errors_t errors, int unsigned words,
+                              logic [NODE_WORDS-1:0] counted = '1);
       event_expect_t value;
       value = '{corrected: 1'b0, uncorrectable: 1'b0, line: 24'(line)};
       for (int unsigned w = 0; w < words; w++) begin
+        if (!counted[w]) continue;
         if (errors[w] == ERR_SINGLE) value.corrected = 1'b1;
         if (errors[w] == ERR_DOUBLE) value.uncorrectable = 1'b1;
       end
@@ -383,7 +385,6 @@ module kl_root_stage_tb;
       found = 1'b0;
       selected = '0;
       if (run_read) begin
-        expect_read(presented + RUN_RETURN, EVENT_RUN, run_line, run_errors[run_line], NODE_WORDS);
         for (int unsigned q = 0; q < NODE_WORDS; q++) begin
           case (descriptor.root.format)
             FORMAT_QUARTER: used[q] = q == descriptor.root.quarter;
@@ -393,6 +394,8 @@ module kl_root_stage_tb;
           endcase
           if (used[q] && (run_errors[run_line][q] == ERR_DOUBLE)) error = 1'b1;
         end
+        expect_read(presented + RUN_RETURN, EVENT_RUN, run_line, run_errors[run_line], NODE_WORDS,
+                    used);
         if (error) begin
           e.expected.ecc_error = 1'b1;
           return e;

@@ -80,6 +80,7 @@ package kl_walk_stage_tb_pkg;
   } token_expect_t;
 
   typedef struct {
+    bit lookup;
     bit corrected;
     bit uncorrectable;
     int unsigned line;
@@ -856,18 +857,21 @@ package kl_walk_stage_tb_pkg;
       if (actual.corrected != expected.corrected ||
           actual.uncorrectable != expected.uncorrectable ||
           ((expected.corrected || expected.uncorrectable) &&
-           (actual.memory != 8'(memory_number[memory]) || actual.line != 24'(expected.line)))) begin
+           (actual.lookup != expected.lookup || actual.memory != 8'(memory_number[memory]) ||
+            actual.line != 24'(expected.line)))) begin
         fail(cycle, $sformatf(
-             "%s ecc event got %0d/%0d memory %0d line %0d",
+             "%s ecc event got lookup %0d %0d/%0d memory %0d line %0d",
              memory.name(),
+             actual.lookup,
              actual.corrected,
              actual.uncorrectable,
              actual.memory,
              actual.line
              ));
         fail(cycle, $sformatf(
-             "%s ecc event want %0d/%0d memory %0d line %0d",
+             "%s ecc event want lookup %0d %0d/%0d memory %0d line %0d",
              memory.name(),
+             expected.lookup,
              expected.corrected,
              expected.uncorrectable,
              memory_number[memory],
@@ -1071,10 +1075,13 @@ package kl_walk_stage_tb_pkg;
       return node;
     endfunction
 
-    function event_expect_t line_event(memory_e which, int unsigned line);
+    // a lookup reports the words it uses, a slot read every word
+    function event_expect_t line_event(memory_e which, int unsigned line, bit lookup,
+                                       quarter_mask_t words = '1);
       event_expect_t value;
-      value.corrected = memory.corrected_words(which, line) != '0;
-      value.uncorrectable = memory.uncorrectable_words(which, line) != '0;
+      value.lookup = lookup;
+      value.corrected = (memory.corrected_words(which, line) & words) != '0;
+      value.uncorrectable = (memory.uncorrectable_words(which, line) & words) != '0;
       value.line = line;
       return value;
     endfunction
@@ -1108,10 +1115,12 @@ package kl_walk_stage_tb_pkg;
       expected.token.walk_active = 1'b0;
       run_line = -1;
       if (node.pointer.format == FORMAT_FENCE) begin
-        int unsigned fence_line;
+        int unsigned   fence_line;
+        event_expect_t fence_event;
         fence_line = node.pointer.line;
         scoreboard.expect_port(cycle, MEMORY_FENCE, port_access(1'b0, fence_line));
-        scoreboard.expect_event(cycle + 2, MEMORY_FENCE, line_event(MEMORY_FENCE, fence_line));
+        fence_event = line_event(MEMORY_FENCE, fence_line, 1'b1);
+        scoreboard.expect_event(cycle + 2, MEMORY_FENCE, fence_event);
         if (memory.uncorrectable_words(MEMORY_FENCE, fence_line) != '0) begin
           expected.check = CHECK_ERROR;
           expected.token.ecc_error = 1'b1;
@@ -1124,7 +1133,8 @@ package kl_walk_stage_tb_pkg;
       end
       if (run_line >= 0) begin
         scoreboard.expect_port(cycle + 2, MEMORY_RUN, port_access(1'b0, run_line));
-        scoreboard.expect_event(cycle + 4, MEMORY_RUN, line_event(MEMORY_RUN, run_line));
+        scoreboard.expect_event(cycle + 4, MEMORY_RUN, line_event(
+                                MEMORY_RUN, run_line, 1'b1, node.used_quarters()));
         if (run_line < int'(leaf_lines)) begin
           scoreboard.expect_port(cycle + 2, MEMORY_LEAF, port_access(1'b0, run_line));
         end
@@ -1160,6 +1170,7 @@ package kl_walk_stage_tb_pkg;
           if (run_line >= int'(leaf_lines)) begin
             scoreboard.fail(cycle, "testbench: child with leaf outside the leaf-backed lines");
           end
+          value.lookup = 1'b1;
           value.corrected = memory.corrected_words(MEMORY_LEAF, run_line) [word];
           value.uncorrectable = memory.uncorrectable_words(MEMORY_LEAF, run_line) [word];
           value.line = run_line;
@@ -1199,7 +1210,7 @@ package kl_walk_stage_tb_pkg;
         read.data = memory.read(which, op.addr);
         read.rerror = memory.uncorrectable_words(which, op.addr);
         scoreboard.reads[which][cycle+2] = read;
-        scoreboard.expect_event(cycle + 2, which, line_event(which, op.addr));
+        scoreboard.expect_event(cycle + 2, which, line_event(which, op.addr, 1'b0));
       end
     endfunction
 
