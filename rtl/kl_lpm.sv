@@ -190,6 +190,7 @@ module kl_lpm
   logic [kl_change_pkg::LEAK_COUNT_W-1:0] unit_leaks;
   ecc_event_t publisher_ecc;
   ecc_event_t alloc_ecc;
+  ecc_event_t [NUM_ECC_SOURCES-HOST_ECC_SOURCES-1:0] common_ecc;
   ecc_event_t [NUM_ECC_SOURCES-1:0] ecc_events;
 
   // commands and completions
@@ -675,20 +676,7 @@ module kl_lpm
       .o_ecc            (host_ecc)
     );
 
-    // Lookup sources go in ascending memory number, which decides ECC_LOOKUP_LAST between events of
-    // one edge.
-    assign ecc_events = {
-      host_ecc,
-      alloc_ecc,
-      publisher_ecc,
-      engine_ecc,
-      record_ecc,
-      slot_ecc,
-      walk_leaf_ecc,
-      result_ecc,
-      walk_line_ecc,
-      root_ecc
-    };
+    assign ecc_events = {host_ecc, common_ecc};
   end else begin : g_no_host
     assign last_token = walk_token[NUM_WALK_STAGES];
     assign host_ready = 1'b0;
@@ -699,18 +687,22 @@ module kl_lpm
     // build a has no host routes, so the dispatcher never asks
     logic unused_host;
     assign unused_host = ^{host_valid, host_request, host_done_ready};
-    assign ecc_events = {
-      alloc_ecc,
-      publisher_ecc,
-      engine_ecc,
-      record_ecc,
-      slot_ecc,
-      walk_leaf_ecc,
-      result_ecc,
-      walk_line_ecc,
-      root_ecc
-    };
+    assign ecc_events = common_ecc;
   end
+
+  // Lookup sources go in ascending memory number, the host-route ways last, which decides
+  // ECC_LOOKUP_LAST between events of one edge.
+  assign common_ecc = {
+    alloc_ecc,
+    publisher_ecc,
+    engine_ecc,
+    record_ecc,
+    slot_ecc,
+    walk_leaf_ecc,
+    result_ecc,
+    walk_line_ecc,
+    root_ecc
+  };
 
   // a flip of the descriptor banks, or a step of a host-route generation alone
   assign publication = flip_valid || host_step;
