@@ -433,40 +433,37 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   top-level test fills a root class.
 - The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
   edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
-  words a lookup uses. The ECC counters are checked exactly only with lookups alone and errors in
-  used words. Under traffic they are checked as lower bounds, because update-side and scrubber
-  reads count too and the specification leaves open whether a lookup's read of a line counts
-  errors in words it does not use, or in a run line under a fence entry that matched nothing.
+  words a lookup uses. The interface specification now lists, per memory, the words whose errors a
+  lookup counts, and adds lookup-side counters (`ECC_LOOKUP_CORRECTED`, `ECC_LOOKUP_UNCORRECTABLE`
+  and `ECC_LOOKUP_LAST`), but the testbench does not read those registers yet. It still checks
+  `ECC_CORRECTED` and `ECC_UNCORRECTABLE` exactly only with lookups alone and errors in used
+  words, and as lower bounds otherwise, because update-side and scrubber reads count too.
   `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
   invisible to the rule that drops a stale scrubber write-back. No test injects errors into the
-  host-route ways while host routes change, and the specification does not say what a host-route
-  change does when it reads an uncorrectable slot word. The random injection skips a word that
-  already holds an error, because three flipped bits can decode as a single-bit error, which
-  SECDED cannot detect. With lookups alone over the errors left, `ECC_UNCORRECTABLE` read 247
-  against the walks' 247 uncorrectable reads on build A seed 1, 13 against 6 on seed 2, and 98
-  against 84 on build B seed 1. The extra reads were not traced to a memory. Build B's walks at
-  first read the host-route ways after an uncorrectable word as well, and on seed 2
-  `ECC_CORRECTED` then ended at 54,112 against 54,718 walk reads. They no longer count those reads
-  (see the reference model in the verification document), and the counter then lies between the
-  walks' used reads and their used and unused reads together, as it does on build A. With the
-  timed walk, each test on its listed seeds, `ecc_random_deep` passes on seeds 1 and 2 of build A
-  and seed 1 of build B, where 112 injections went into the host-route ways and 308 lookups punted
-  on a way's word, and fails on seed 2 of build B (next entry). On build A `ipv4_smoke`,
-  `ipv4_full_rate` (seeds 1 and 2), `ipv4_backpressure`, `ipv4_formats`, `ipv6_single_pass`,
-  `ipv6_recirculation` (seeds 1 and 2), `ipv6_backpressure`, `ipv6_admission`, `ecc_punt`,
-  `ecc_random` (seeds 1 to 3), `ecc_replace_line`, `ecc_ancestor_copy`, `ecc_ecmp_replace`,
-  `ecc_descriptor_rewrite`, `ecc_command_fifo`, `ecc_drain` (seeds 1 and 2),
-  `ipv6_cmd_ecc_second_pass`, `cmd_host_error`, `reset_mid_traffic`, `reset_churn`, `scrub_slots`,
-  `scrub_pass_churn` and `scrub_correct` pass, and on build B `ipv4_smoke`, `ipv4_full_rate`,
-  `ecc_punt` and `ipv6_recirculation` pass. `scrub_correct` first reached the test runner's
-  30-minute limit at a load average of 15 to 17 on 8 cores, and passed in 990 seconds when run
-  again at a lower load. The other tests of both lists were not run with the timed walk.
-- `ecc_random_deep` seed 2 fails on build B and is listed there as known. Every response and
-  counter check passes, but the cover point `ecc.random.punt` is not reached at cycle 101,035:
-  none of the 3,000 lookups alone punts, because none of the double-bit words left after the
-  repairs (at most two) lies on their walks (0 uncorrectable reads, `ECC_UNCORRECTABLE` 0). The
-  test does not place a double-bit word where the lookups alone must read it, which is a weakness
-  of the test.
+  host-route ways while host routes change, so the specified handling of an uncorrectable slot
+  word by a host-route change (it is taken to hold no route) is not tested. The random injection
+  skips a word that already holds an error, because three flipped bits can decode as a single-bit
+  error, which SECDED cannot detect. Before lookups counted only the words they use,
+  `ECC_UNCORRECTABLE` read 13 against the walks' 6 uncorrectable reads on build A seed 2 with
+  lookups alone, and 98 against 84 on build B seed 1. A probe of the events traced both excesses to
+  ECMP member words other than the chosen member (7 and 14 reads). Under traffic the same runs also
+  counted unused quarters of walk run lines. With the change, `ecc_random_deep` reads
+  `ECC_CORRECTED` and `ECC_UNCORRECTABLE` equal to the walks' reads in both of its phases on build
+  A seeds 1 and 2 (seed 2: 38,253 and 1,390 under traffic, 6,052 and 6 with lookups alone) and on
+  build B seed 1 (84 uncorrectable with lookups alone). Build B seed 2 fails (next entry). With
+  this change `ecc_punt`, `ecc_random` (seeds 1 to 3), `ecc_random_deep` (seeds 1 and 2) and
+  `scrub_correct` pass on build A. `scrub_correct` passed after 1,993 seconds at a high machine
+  load, which is over the test runner's 30-minute limit. The other tests of both lists were not
+  run with this change.
+- `ecc_random_deep` seed 2 fails on build B and is listed there as known. Since lookups count
+  only the words they use, it stops under traffic with `ECC_CORRECTED` at 52,048 below the walks'
+  52,049 reads with a corrected word. The walks still count the host-route way reads of a lookup
+  that walk stage 8 ends with an uncorrectable word, which the interface specification excludes,
+  and one such read held a corrected word. Before that change every counter check passed, but the
+  cover point `ecc.random.punt` was not reached at cycle 101,035: none of the 3,000 lookups alone
+  punted, because none of the double-bit words left after the repairs (at most two) lay on their
+  walks. The test does not place a double-bit word where the lookups alone must read it, which is
+  a weakness of the test.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and once took 300 seconds (`make model`, on
   a machine shared with simulator builds), the five-minute limit set for each run. The last
