@@ -450,11 +450,12 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   counted unused quarters of walk run lines. With the change, `ecc_random_deep` reads
   `ECC_CORRECTED` and `ECC_UNCORRECTABLE` equal to the walks' reads in both of its phases on build
   A seeds 1 and 2 (seed 2: 38,253 and 1,390 under traffic, 6,052 and 6 with lookups alone) and on
-  build B seed 1 (84 uncorrectable with lookups alone). Build B seed 2 fails (next entry). With
-  this change `ecc_punt`, `ecc_random` (seeds 1 to 3), `ecc_random_deep` (seeds 1 and 2) and
-  `scrub_correct` pass on build A. `scrub_correct` passed after 1,993 seconds at a high machine
-  load, which is over the test runner's 30-minute limit. The other tests of both lists were not
-  run with this change.
+  build B seed 1 (51,814 and 1,671 under traffic, 12,157 and 84 with lookups alone). Build B
+  seed 2 fails (next entry). With this change `ecc_punt`, `ecc_random` (seeds 1 to 3),
+  `ecc_random_deep` (seeds 1 and 2) and `scrub_correct` pass on build A, and `ecc_punt` and
+  `ecc_random_deep` seed 1 on build B. `scrub_correct` passed after 1,993 seconds at a high
+  machine load, which is over the test runner's 30-minute limit. The other tests of both lists
+  were not run with this change.
 - `ecc_random_deep` seed 2 fails on build B and is listed there as known. Since lookups count
   only the words they use, it stops under traffic with `ECC_CORRECTED` at 52,048 below the walks'
   52,049 reads with a corrected word. The walks still count the host-route way reads of a lookup
