@@ -181,6 +181,8 @@ module kl_lpm
   // ecc events
   ecc_event_t [6:0] root_ecc;
   ecc_event_t [NUM_WALK_STAGES-1:0][2:0] walk_ecc;
+  ecc_event_t [NUM_WALK_STAGES-1:0][1:0] walk_line_ecc;
+  ecc_event_t [NUM_WALK_STAGES-1:0] walk_leaf_ecc;
   ecc_event_t [2:0] result_ecc;
   ecc_event_t [SLOT_LANES-1:0] slot_ecc;
   ecc_event_t record_ecc;
@@ -188,6 +190,7 @@ module kl_lpm
   logic [kl_change_pkg::LEAK_COUNT_W-1:0] unit_leaks;
   ecc_event_t publisher_ecc;
   ecc_event_t alloc_ecc;
+  ecc_event_t [NUM_ECC_SOURCES-HOST_ECC_SOURCES-1:0] common_ecc;
   ecc_event_t [NUM_ECC_SOURCES-1:0] ecc_events;
 
   // commands and completions
@@ -587,6 +590,9 @@ module kl_lpm
       .o_leaf_slot_rcorrected (leaf_slot_rcorrected[stage]),
       .o_ecc                  (walk_ecc[stage])
     );
+
+    assign walk_line_ecc[stage] = walk_ecc[stage][1:0];
+    assign walk_leaf_ecc[stage] = walk_ecc[stage][2];
   end
 
   // host routes, searched beside walk stage 8
@@ -671,17 +677,7 @@ module kl_lpm
       .o_ecc            (host_ecc)
     );
 
-    assign ecc_events = {
-      host_ecc,
-      alloc_ecc,
-      publisher_ecc,
-      engine_ecc,
-      record_ecc,
-      slot_ecc,
-      result_ecc,
-      walk_ecc,
-      root_ecc
-    };
+    assign ecc_events = {host_ecc, common_ecc};
   end else begin : g_no_host
     assign last_token = walk_token[NUM_WALK_STAGES];
     assign host_ready = 1'b0;
@@ -692,10 +688,22 @@ module kl_lpm
     // build a has no host routes, so the dispatcher never asks
     logic unused_host;
     assign unused_host = ^{host_valid, host_request, host_done_ready};
-    assign ecc_events = {
-      alloc_ecc, publisher_ecc, engine_ecc, record_ecc, slot_ecc, result_ecc, walk_ecc, root_ecc
-    };
+    assign ecc_events = common_ecc;
   end
+
+  // Lookup sources go in ascending memory number, the host-route ways last, which decides
+  // ECC_LOOKUP_LAST between events of one edge.
+  assign common_ecc = {
+    alloc_ecc,
+    publisher_ecc,
+    engine_ecc,
+    record_ecc,
+    slot_ecc,
+    walk_leaf_ecc,
+    result_ecc,
+    walk_line_ecc,
+    root_ecc
+  };
 
   // a flip of the descriptor banks, or a step of a host-route generation alone
   assign publication = flip_valid || host_step;
@@ -1299,6 +1307,7 @@ module kl_lpm
   end
 
   assign alloc_ecc = '{
+    lookup: 1'b0,
     corrected: alloc_corrected,
     uncorrectable: fatal_free_list && !fatal_free_list_r,
     memory: MEM_FREE_LIST,
