@@ -96,8 +96,9 @@ module kl_slot_lane
     logic [GROUP_W-1:0] group;
   } entry_t;
 
-  // queue state
-  entry_t entry_r[MEMBERS][DEPTH];
+  // Queue state. The entries are packed so that synthesis keeps them as registers. Unpacked, the
+  // wide lane's entries become one memory of 5,600 bits, which the flow's memory check refuses.
+  entry_t [MEMBERS-1:0][DEPTH-1:0] entry_r;
   entry_t head_entry[MEMBERS];
   logic [INDEX_W-1:0] head_r[MEMBERS];
   logic [INDEX_W-1:0] head_nxt[MEMBERS];
