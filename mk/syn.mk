@@ -149,23 +149,30 @@ $(SYN_DIR)/timing.tcl: mk/syn.mk | $(SYN_DIR)
 $(SYN_DIR):
 	mkdir -p $@
 
+# Each flow step is stopped after SYN_TIMEOUT seconds, and a stopped step fails the run. The
+# variant's synthesis results are removed first, because the flow does not redo synthesis when only
+# the unit's parameters change.
+SYN_TIMEOUT ?= 7200
+
 # $(1) is the variant, $(2) the report sections it must write
 define syn_run
 	rm -f $(SYN_DIR)/timing-$(1).rpt
+	$(SYN_FLOW) FLOW_VARIANT=$(1) clean_synth
 	@start=$$(date +%s); \
-	$(SYN_FLOW) FLOW_VARIANT=$(1) synth && \
-	echo "synth-$(1): flow synthesis took $$(( $$(date +%s) - start )) s"
-	rm -f $(SYN_DIR)/timing-$(1).rpt
-	$(SYN_FLOW) FLOW_VARIANT=$(1) CORNERS=WC run RUN_SCRIPT=$(abspath $(SYN_DIR))/timing.tcl \
-	  RUN_LOG_NAME_STEM=timing
-	@for section in $(2); do \
-	  grep -q "^== $$section$$" $(SYN_DIR)/timing-$(1).rpt || \
-	    { echo "synth-$(1): section $$section missing from $(SYN_DIR)/timing-$(1).rpt"; exit 1; }; \
-	done
-	@test $$(grep -c "^Startpoint:" $(SYN_DIR)/timing-$(1).rpt) -ge 32 || \
-	  { echo "synth-$(1): fewer timing paths than required in $(SYN_DIR)/timing-$(1).rpt"; exit 1; }
-	@awk '/^== .*_worst_setup_slack$$/ { name = $$2; getline; print "synth-$(1): " name ", " $$0 }' \
-	  $(SYN_DIR)/timing-$(1).rpt
+	timeout -k 60 $(SYN_TIMEOUT) $(SYN_FLOW) FLOW_VARIANT=$(1) synth; status=$$?; \
+	case $$status in \
+	  0) echo "synth-$(1): flow synthesis took $$(( $$(date +%s) - start )) s" ;; \
+	  124|137) echo "synth-$(1): FAILED, flow synthesis stopped at the limit of $(SYN_TIMEOUT) s"; exit 1 ;; \
+	  *) echo "synth-$(1): FAILED, flow synthesis ended with status $$status"; exit 1 ;; \
+	esac
+	@timeout -k 60 $(SYN_TIMEOUT) $(SYN_FLOW) FLOW_VARIANT=$(1) CORNERS=WC run \
+	  RUN_SCRIPT=$(abspath $(SYN_DIR))/timing.tcl RUN_LOG_NAME_STEM=timing; status=$$?; \
+	case $$status in \
+	  0) ;; \
+	  124|137) echo "synth-$(1): FAILED, timing stopped at the limit of $(SYN_TIMEOUT) s"; exit 1 ;; \
+	  *) echo "synth-$(1): FAILED, timing ended with status $$status"; exit 1 ;; \
+	esac
+	@python3 scripts/syn_report_check.py $(SYN_DIR)/timing-$(1).rpt synth-$(1) $(2)
 endef
 
 .PHONY: synth synth-flat synth-small synth-units synth-breakdown
