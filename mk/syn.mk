@@ -188,7 +188,8 @@ synth-small: $(SYN_DIR)/timing.tcl
 # the full-size design one unit at a time, from the same configuration and constraints
 SYN_UNITS := root_stage walk1 result_stage walk2 walk3 front_end completion_buffer epoch_tracker csr \
   walk5 walk4 walk6 walk7 walk8 cmd_dispatch result_writer slot_port_mux alloc_mux record_agent \
-  root_publisher slot_scheduler change_context change_engine_rest node_alloc
+  root_publisher slot_scheduler scrubber change_context change_engine_rest node_alloc \
+  host_generation host_table csr_b cmd_dispatch_b
 
 # The change engine does not finish gate mapping as one run, so synth runs it by part (one context
 # and the engine with its contexts as black boxes). The whole engine keeps a target of its own.
@@ -212,8 +213,14 @@ $(SYN_BLACK_BOX)/kl_change_context.lib: syn/black_box_change_context.ys scripts/
 	python3 scripts/syn_black_box.py $(SYN_BLACK_BOX)/kl_change_context.json kl_change_context 0.695 \
 	  $(SYN_BLACK_BOX)/kl_change_context.lef $@
 
+# Every instance of kl_lpm in both builds must be one of the unit runs, with the same parameters.
+.PHONY: synth-check-units
+synth-check-units: | $(SYN_DIR)
+	SLANG=$(SLANG) python3 scripts/syn_unit_check.py syn/config.mk $(RTL_F) $(SYN_DIR)/unit_check \
+	  $(SYN_UNITS)
+
 # Every unit runs even when an earlier one fails. A failed unit is listed and fails the target.
-synth-units:
+synth-units: synth-check-units
 	@failed=""; \
 	for unit in $(SYN_UNITS); do \
 	  $(MAKE) --no-print-directory synth-unit-$$unit || failed="$$failed $$unit"; \

@@ -7,25 +7,26 @@ KL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 export FLOW_VARIANT ?= full
 
 KL_UNIT_root_stage = kl_root_stage ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384
-KL_UNIT_walk1 = kl_walk_stage STAGE 1 FENCE_LINES 24576 RUN_LINES 98304
-KL_UNIT_walk2 = kl_walk_stage STAGE 2 FENCE_LINES 8192 RUN_LINES 32768
-KL_UNIT_walk3 = kl_walk_stage STAGE 3 FENCE_LINES 4096 RUN_LINES 32768
-KL_UNIT_walk4 = kl_walk_stage STAGE 4 FENCE_LINES 4096 RUN_LINES 32768
-KL_UNIT_walk5 = kl_walk_stage STAGE 5 FENCE_LINES 1024 RUN_LINES 8192
-KL_UNIT_walk6 = kl_walk_stage STAGE 6 FENCE_LINES 1024 RUN_LINES 8192
-KL_UNIT_walk7 = kl_walk_stage STAGE 7 FENCE_LINES 1024 RUN_LINES 8192
-KL_UNIT_walk8 = kl_walk_stage STAGE 8 FENCE_LINES 1024 RUN_LINES 8192
+KL_UNIT_walk1 = kl_walk_stage STAGE 1 FENCE_LINES 24576 RUN_LINES 98304 LEAF_LINES 12288
+KL_UNIT_walk2 = kl_walk_stage STAGE 2 FENCE_LINES 8192 RUN_LINES 32768 LEAF_LINES 4096
+KL_UNIT_walk3 = kl_walk_stage STAGE 3 FENCE_LINES 4096 RUN_LINES 32768 LEAF_LINES 4096
+KL_UNIT_walk4 = kl_walk_stage STAGE 4 FENCE_LINES 4096 RUN_LINES 32768 LEAF_LINES 4096
+KL_UNIT_walk5 = kl_walk_stage STAGE 5 FENCE_LINES 1024 RUN_LINES 8192 LEAF_LINES 1024
+KL_UNIT_walk6 = kl_walk_stage STAGE 6 FENCE_LINES 1024 RUN_LINES 8192 LEAF_LINES 1024
+KL_UNIT_walk7 = kl_walk_stage STAGE 7 FENCE_LINES 1024 RUN_LINES 8192 LEAF_LINES 1024
+KL_UNIT_walk8 = kl_walk_stage STAGE 8 FENCE_LINES 1024 RUN_LINES 8192 LEAF_LINES 1024
 KL_UNIT_result_stage = kl_result_stage
 KL_UNIT_front_end = kl_front_end INIT_DEPTH 98304
 KL_UNIT_completion_buffer = kl_completion_buffer
 KL_UNIT_epoch_tracker = kl_epoch_tracker
-KL_UNIT_csr = kl_csr NUM_ECC_SOURCES 26
+KL_UNIT_csr = kl_csr NUM_ECC_SOURCES 43
 
 # update side
 KL_STAGE_SIZES = STAGE_FENCE_LINES '{24576,8192,4096,4096,1024,1024,1024,1024} \
   STAGE_RUN_LINES '{98304,32768,32768,32768,8192,8192,8192,8192} \
   STAGE_LEAF_LINES '{12288,4096,4096,4096,1024,1024,1024,1024}
 KL_UNIT_cmd_dispatch = kl_cmd_dispatch
+KL_UNIT_cmd_dispatch_b = kl_cmd_dispatch BUILD_B 1
 KL_UNIT_result_writer = kl_result_writer
 KL_UNIT_change_engine = kl_change_engine $(KL_STAGE_SIZES)
 # the engine by part: one of its eight contexts, and the engine with the contexts as black boxes
@@ -38,10 +39,16 @@ KL_UNIT_slot_scheduler = kl_slot_scheduler ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 
   $(KL_STAGE_SIZES)
 KL_UNIT_slot_port_mux = kl_slot_port_mux REQUESTERS 2
 KL_UNIT_alloc_mux = kl_alloc_mux
+KL_UNIT_scrubber = kl_scrubber ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384 $(KL_STAGE_SIZES)
+
+# build b's own units, and the units whose parameters differ in build b
+KL_UNIT_host_generation = kl_host_generation ENTRIES 4 GENERATION_BITS 18
+KL_UNIT_host_table = kl_host_table LINES 8192 GENERATION_BITS 18 QUERIES 4
+KL_UNIT_csr_b = kl_csr NUM_ECC_SOURCES 48 BUILD_B 1
 
 # the 45 class sizes that kl_lpm computes: five per walk stage, four root classes, record numbers
 KL_UNIT_node_alloc = kl_node_alloc NUM_CLASSES 45 UNIT_W 20 RESERVE_W 6 \
-  CAPACITY '{43008,43008,53760,12288,24576,14336,14336,17920,4096,8192,14336,14336,17920,4096,4096,14336,14336,17920,4096,4096,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,8192,8192,10240,2048,520192}
+  CAPACITY '{43008,43008,53760,12288,24576,14336,14336,17920,4096,8192,14336,14336,17920,4096,4096,14336,14336,17920,4096,4096,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,8192,8192,10240,2048,518144}
 
 KL_UNIT_SPEC = $(KL_UNIT_$(patsubst unit_%,%,$(FLOW_VARIANT)))
 
@@ -76,9 +83,9 @@ ifeq ($(FLOW_VARIANT),small)
 KL_MACROS += fakeram_256x128
 endif
 # the update side's memories may take any shape that kl_ram knows
-KL_UPDATE_UNITS = cmd_dispatch result_writer change_engine change_context change_engine_rest \
-  root_publisher record_agent \
-  slot_scheduler node_alloc slot_port_mux alloc_mux
+KL_UPDATE_UNITS = cmd_dispatch cmd_dispatch_b result_writer change_engine change_context \
+  change_engine_rest root_publisher record_agent slot_scheduler node_alloc slot_port_mux alloc_mux \
+  scrubber host_generation host_table
 ifneq ($(filter $(addprefix unit_,$(KL_UPDATE_UNITS)),$(FLOW_VARIANT)),)
 KL_MACROS += fakeram7_256x256 fakeram_256x128 fakeram7_128x64
 endif
