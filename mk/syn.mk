@@ -188,17 +188,17 @@ synth-small: $(SYN_DIR)/timing.tcl
 # the full-size design one unit at a time, from the same configuration and constraints
 SYN_UNITS := root_stage walk1 result_stage walk2 walk3 front_end completion_buffer epoch_tracker csr \
   walk5 walk4 walk6 walk7 walk8 cmd_dispatch result_writer slot_port_mux alloc_mux record_agent \
-  root_publisher slot_scheduler scrubber change_context change_engine_rest node_alloc \
+  root_publisher slot_scheduler scrubber change_engine node_alloc \
   host_generation host_table csr_b cmd_dispatch_b
 
-# The change engine does not finish gate mapping as one run, so synth runs it by part (one context
-# and the engine with its contexts as black boxes). The whole engine keeps a target of its own.
+# The change engine runs whole. Its parts keep targets of their own: one context, and the engine
+# with its contexts as black boxes.
 define syn_unit_target
 .PHONY: synth-unit-$(1)
 synth-unit-$(1): $(SYN_DIR)/timing.tcl
 	$$(call syn_run,unit_$(1),$(SYN_UNIT_SECTIONS))
 endef
-$(foreach unit,$(SYN_UNITS) change_engine,$(eval $(call syn_unit_target,$(unit))))
+$(foreach unit,$(SYN_UNITS) change_context change_engine_rest,$(eval $(call syn_unit_target,$(unit))))
 
 # The engine without its contexts reads each context as a macro whose ports take the unit port
 # budgets (a quarter period, 0.695 ns), from views written from the context's own ports.
