@@ -56,7 +56,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
 | `make capacity` | Node-memory lines, root lines and shadow records that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take, against the full-size defaults of `kl_lpm` (about 20 seconds) |
 | `make model` | The Murphi models of the publication protocol and of per-node ordering (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
-| `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
+| `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-check-units` checks that the unit runs cover every instance of `kl_lpm`; `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and the OpenROAD
 flow scripts with the asap7 platform for synthesis.
@@ -67,63 +67,83 @@ The full-size design is synthesized one unit at a time (`make synth`). A whole-d
 size (`make synth-flat`) does not finish on a shared 8-core machine: it was stopped after 45 minutes
 in gate mapping. Each unit run uses the same `syn/config.mk` and `syn/constraint.sdc`, with the sizes
 that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself only connects the
-units. The fourteen runs take about an hour on a shared machine, the root stage longest (9 to 21
-minutes), and a synthesis step peaks below 1 GB. A unit is timed at the slow corner after
-pre-placement buffering, with ideal clocks and wires, on data paths only: the reset input reaches
-every register through a tree that is not buffered before placement, so its paths are left to the
-layout run. The unit's ports get the block's port budgets of a quarter period each way.
+units. A synthesis step peaks below 1 GB (1.7 GB for the change engine). A unit is timed at the slow
+corner after pre-placement buffering, with ideal clocks and wires, on data paths only: the reset
+input reaches every register through a tree that is not buffered before placement, so its paths
+are left to the layout run. The unit's ports get the block's port budgets of a quarter period each
+way.
+
+Before the runs, `make synth-check-units` elaborates `kl_lpm` in both builds and fails unless every
+instance in it is one of the unit runs, with the same value of every parameter. Build B adds the
+two host-route units and gives the CSR unit and the command dispatcher other parameters, so those
+two have a second run each (`csr_b`, `cmd_dispatch_b`). A unit fails when its synthesis or timing
+step ends in an error or runs longer than `SYN_TIMEOUT` seconds (7,200 unless given), when its
+report lacks a section, a cell count or a slack figure, or when its worst data setup slack is
+negative. `make synth` runs every unit and fails when any of them fails.
 
 The units pass tokens and addresses to each other without a register, so a path between two units
 is timed in two halves. Its slack is at least the driving unit's worst output slack plus the
 receiving unit's worst input slack, less the two budgets (1,390 ps). Port loads and drivers are not
-modelled in these halves. The fourteen lookup-side runs (with the CSR unit) were made before the
-update side was wired into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot
-ports were tied off. The update-side units were run afterwards from the same configuration.
+modelled in these halves. The first lookup-side runs were made before the update side was wired
+into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot ports were tied off.
+Those runs gave each walk stage the module's default leaf memory of 512 lines instead of the size
+that `kl_lpm` gives it (12,288 lines in stage 1, 4,096 in stages 2 to 4 and 1,024 in stages 5
+to 8), which `make synth-check-units` now catches, and the walk stages have been run again with
+their own sizes. The rows of the result stage, front end and completion buffer are from those
+first runs, and their RTL has not changed since. The epoch tracker's run was repeated with the same
+figures.
 
 | Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack | Worst path, logic cells (with buffers) |
 | --- | --- | --- | --- | --- |
-| Root stage (`root_stage`) | 189,195 | 1,332 | +535.0 ps | `u_root_run_ram.line_r[871]` to `o_token[18]`, 24 (34) |
-| Walk stage 1 (`walk1`) | 88,932 | 960 | +602.3 ps | `u_run_ram.line_r[529]` to `o_token[34]`, 24 (32) |
-| Walk stage 2 (`walk2`) | 38,128 | 320 | +600.5 ps | `u_run_ram.line_r[223]` to `o_token[46]`, 23 (36) |
-| Walk stage 3 (`walk3`) | 36,214 | 288 | +559.4 ps | `u_run_ram.line_r[497]` to `o_token[33]`, 23 (33) |
-| Walk stage 4 (`walk4`) | 36,243 | 288 | +570.8 ps | `u_run_ram.line_r[327]` to `o_token[23]`, 24 (34) |
-| Walk stage 5 (`walk5`) | 23,775 | 144 | +558.0 ps | `u_run_ram.line_r[528]` to `o_token[45]`, 24 (36) |
-| Walk stage 6 (`walk6`) | 24,062 | 144 | +536.7 ps | `u_run_ram.line_r[465]` to `o_token[42]`, 23 (34) |
-| Walk stage 7 (`walk7`) | 23,725 | 144 | +658.6 ps | `u_run_ram.line_r[481]` to `o_token[38]`, 23 (32) |
-| Walk stage 8 (`walk8`) | 23,819 | 144 | +607.2 ps | `u_run_ram.line_r[341]` to `o_token[24]`, 23 (33) |
+| Root stage (`root_stage`) | 199,668 | 1,352 | +557.1 ps | `u_root_run_ram.line_r[1232]` to `o_token[55]`, 24 (33) |
+| Walk stage 1 (`walk1`) | 97,996 | 1,032 | +533.4 ps | `u_run_ram.line_r[466]` to `o_token[42]`, 24 (36) |
+| Walk stage 2 (`walk2`) | 43,945 | 344 | +518.5 ps | `u_run_ram.line_r[526]` to `o_token[20]`, 24 (35) |
+| Walk stage 3 (`walk3`) | 41,848 | 312 | +517.2 ps | `u_run_ram.line_r[361]` to `o_token[34]`, 24 (36) |
+| Walk stage 4 (`walk4`) | 42,213 | 312 | +481.8 ps | `u_run_ram.line_r[498]` to `o_token[45]`, 25 (37) |
+| Walk stage 5 (`walk5`) | 30,868 | 192 | +530.5 ps | `u_run_ram.line_r[368]` to `o_token[53]`, 24 (37) |
+| Walk stage 6 (`walk6`) | 31,173 | 192 | +529.0 ps | `u_run_ram.line_r[529]` to `o_token[51]`, 23 (36) |
+| Walk stage 7 (`walk7`) | 30,869 | 192 | +565.0 ps | `u_run_ram.line_r[497]` to `o_token[48]`, 24 (34) |
+| Walk stage 8 (`walk8`) | 30,962 | 192 | +535.8 ps | `u_run_ram.line_r[165]` to `o_token[41]`, 24 (34) |
 | Result stage (`result_stage`) | 35,517 | 288 | +1,119.1 ps | `u_ecmp_boundary_ram.line_r[544]` to a `u_next_hop_ram` macro, 23 (37) |
 | Front end (`front_end`) | 855 | 0 | +1,201.7 ps | `i_cb_free` to `o_admit`, 3 (7) |
 | Completion buffer (`completion_buffer`) | 15,682 | 0 | +1,512.9 ps | `i_write_index[2]` to `entry_r[76][7]`, 8 (17) |
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
-| CSR unit (`csr`) | 37,898 | 16 | +1,472.2 ps | `i_init_index[14]` to a `u_command_ram` macro, 5 (15) |
-| Sum of the lookup side | 574,364 | 4,068 | | |
+| CSR unit (`csr`) | 41,244 | 16 | +1,347.8 ps | `i_unit_leaks[0]` to `counter_r[1][125]`, 16 (20) |
+| Sum of the lookup side | 643,159 | 4,424 | | |
 | Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
-| Write-slot scheduler (`slot_scheduler`) | 189,192 | 152 | +679.4 ps | `i_req[5134]` to `g_fence_lane[1].u_lane.stage_data_r[431]`, 19 (35) |
+| Write-slot scheduler (`slot_scheduler`) | 204,988 | 152 | +731.7 ps | `i_req[5131]` to `o_req_ready[2]`, 9 (18) |
+| Scrubber (`scrubber`) | 8,880 | 0 | +1,202.2 ps | `i_rsp[1682]` to `phase_r[12]`, 15 (26) |
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
-| Root publisher with the root builder (`root_publisher`) | 118,184 | 156 | +1,046.7 ps | `i_record_rsp_valid` to a `u_builder` list RAM macro, 11 (27) |
+| Root publisher with the root builder (`root_publisher`) | 130,436 | 156 | +985.9 ps | `i_record_rsp_status[0]` to a `u_builder` list RAM macro, 12 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
-| Change context, one of eight (`change_context`) | 35,641 | 2 | +679.1 ps | `i_unit_valid[5]` to `o_alloc[34]`, 11 (22) |
-| Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 80,228 | 60 | +143.6 ps | `g_context[5].u_context` (`o_builder_request`) to `o_node_req[162]`, 8 (37) |
-| Change engine, eight contexts and the rest | 365,356 | 76 | +143.6 ps | as the row above |
-| Change engine as one run (`change_engine`) | did not finish (stopped in gate mapping after 110 minutes) | | | |
+| Change engine, eight contexts and the cluster builder (`change_engine`) | 346,907 | 76 | +344.6 ps | `i_unit_valid[16]` to `o_alloc[19]`, 15 (27) |
+| Host-route generations, build B (`host_generation`) | 3,402 | 0 | +536.1 ps | `i_flip_vrf[1]` to `o_publish_generation[17]`, 15 (21) |
+| Host-route table, build B (`host_table`) | 62,125 | 102 | +977.5 ps | `i_slot[3]` to a `g_way[0].u_way_ram` macro, 13 (29) |
+| CSR unit, build B (`csr_b`) | 41,528 | 16 | +1,369.5 ps | `i_unit_leaks[0]` to `counter_r[1][124]`, 16 (22) |
+| Command dispatcher, build B (`cmd_dispatch_b`) | 54,029 | 0 | +837.5 ps | `i_context_busy[4]` to `o_cmd_ready`, 10 (19) |
 
-The update-side units take the sizes that `kl_lpm` gives them. All nine were timed (the change
-engine by part), and all meet 2.78 ns. Before the staged payload write the write-slot scheduler had the least margin (179,749 cells, +53.4 ps): its worst data paths started at the slot
-number input (`i_slot[0]`, a front-end register) and passed the slot arbitration and the SECDED
-write encoder to a lane's payload macro. Each lane now holds an accepted write in a stage register
-for a cycle and registers its slot hits one cycle ahead, so the arbitration ends at the stage
-register and the encoder starts from it. `make synth-unit-slot_scheduler` with that change maps in
-36 minutes of flow synthesis to 189,192 cells and 152 `fakeram7_64x28` macros. Its worst path now
-runs from a port request input (`i_req[5134]`) through a fence lane's port selection to that lane's
-stage register, with +679.4 ps over all paths and over data paths alone. The report's 40 worst
-data paths and its worst input and output paths had not been written when this table was, because
-the timing step was still running on the shared machine. Since that run, a scrubber write-back
-takes its data from the scrubber's port instead of the lane's payload RAM, which adds a three-way
-select in front of every lane's slot write-data register, and the scheduler has not been run
-again. The write-slot
+The update-side units take the sizes that `kl_lpm` gives them. Before the staged payload write the
+write-slot scheduler had the least margin (179,749 cells, +53.4 ps): its worst data paths started
+at the slot number input (`i_slot[0]`, a front-end register) and passed the slot arbitration and
+the SECDED write encoder to a lane's payload macro. Each lane now holds an accepted write in a
+stage register for a cycle and registers its slot hits one cycle ahead, so the arbitration ends at
+the stage register and the encoder starts from it (189,192 cells, +679.4 ps). Since then a
+scrubber write-back takes its data from the scrubber's port instead of the lane's payload RAM,
+which adds a three-way select in front of every lane's slot write-data register, and the root
+fence lines have moved to the wide lane. With those changes the wide lane's queue entries (5,600
+bits) formed one memory that the flow's memory check refuses, so every lane now keeps its entries
+in a packed array, which the flow maps to registers. `make synth-unit-slot_scheduler` then maps the
+scheduler in 14 minutes of flow synthesis to 204,988 cells and 152 `fakeram7_64x28` macros. Its
+worst data path runs from a port request input (`i_req[5131]`) through the port admission to a
+ready output (`o_req_ready[2]`), with +731.7 ps, and its worst path to a register runs from
+`i_req[1709]` through fence lane 0's port selection to that lane's stage register, with +763.0 ps.
+The timing step was stopped after 82 minutes on the shared machine, while it was writing the
+report's worst output paths, so the run counts as failed. Every section before that one had been
+written, and because the worst data path ends at an output, the worst output slack is that path's
++731.7 ps. The write-slot
 port multiplexer now takes its round robin from `kl_change_arbiter`. `make synth-unit-slot_port_mux`
 with that change gives 7,820 cells (4,019 before it), and its worst path runs from a port's valid
 input through the grant to the request output, with +1,105.6 ps.
@@ -138,57 +158,48 @@ through the write-back beat's line lookup and state update to the write data of 
 macro, with +305.8 ps. The worst input and output paths have +893.3 ps and +1,053.8 ps.
 
 The root publisher also stopped in the memory check, on the root builder's three-line output queue (5,216 bits as the flow counts it). That queue is now a packed shift
-register. The unit passes the memory check and `make synth-unit-root_publisher` maps it to 118,184
-cells with 28 `fakeram7_256x32` and 128 `fakeram7_64x28` macros (111,053 cells before the split
-into files by concern and the drain's direct entry rebuild). Its worst data path runs from the
-record response valid input (`i_record_rsp_valid`) through the root builder's write select and the
-SECDED encoder of its list RAM to the data pins of a `fakeram7_64x28` macro, with +1,046.7 ps.
+register. The unit passes the memory check, and with compact roots of 512 runs, the flip
+hand-over and the early root reservation `make synth-unit-root_publisher` maps it in 14 minutes of
+flow synthesis (18 minutes in all) to 130,436 cells with 28 `fakeram7_256x32` and 128
+`fakeram7_64x28` macros (118,184 cells before those changes, 111,053 before the split into files
+by concern and the drain's direct entry rebuild). Its worst data path runs from the record response
+status input (`i_record_rsp_status[0]`) through the root builder's write select and the SECDED
+encoder of its list RAM to the data pins of a `fakeram7_64x28` macro, with +985.9 ps.
 
 The node allocator passes the memory check and maps in 34 minutes of gate mapping (ABC) to 158,589
 cells with 437 `fakeram7_2048x39` and 316 `fakeram_512x8` macros. Before buffering its worst path
 runs from `i_free_unit` through the SECDED encoder of class 44's list RAM to the data pins of that
 RAM's 254 macros, an unbuffered fanout. Pre-placement buffering inserts 27,072 buffers, and the
 worst data path then runs from the reservation count input through a class's fit check to its
-available count register, with +250.5 ps. The change engine also passes the memory
-check, but gate mapping of its 276,367 generic gates as one run (`make synth-unit-change_engine`)
-had not finished after 97 minutes, and the run was stopped at 110 minutes, so it has no result. A count with the hierarchy kept (the script of
-`make synth-breakdown-slot_scheduler` with `kl_change_engine` as top) gives 390,114 generic gates,
-of which 327,505 are the eight change contexts, each with its own walk (`kl_change_walk`, 17,558
-gates, 11,416 of them multiplexers), level builder (`kl_change_level`, 14,453) and context control
-(about 8,900). The multiplexers select the level slot, record and beat word by registered indices
-(`record_r[level_r]`, `old_r[...]`, `beat_word(beat_data_r, ...)`) in every context. The cluster
-builder with its RAMs is about 40,000 gates.
+available count register, with +250.5 ps.
 
-`make synth` therefore runs the change engine by part, from the same configuration and constraints.
-`make synth-unit-change_context` synthesizes one context (`kl_change_context` with the sizes that
-`kl_change_engine` gives its contexts and index 0). The eight contexts differ only in the index
-constants of their edit and error words. One context maps to 35,641 cells with two
-`fakeram7_256x32` macros (its created and unlinked unit lists). Its worst data path runs from the
-allocator's unit-valid input (`i_unit_valid[5]`) through 11 logic cells and 11 buffers to the
-allocation request output (`o_alloc[34]`), with +679.1 ps. Before the context and its level builder
-were split into files by concern it mapped to 35,253 cells with +718.4 ps. `make synth-unit-change_engine_rest`
-synthesizes `kl_change_engine` with its eight contexts kept as black boxes. OpenROAD reads each
-context as a macro whose inputs must arrive a quarter period before the clock and whose outputs are
-valid a quarter period after it, the budgets that the context's own run gives its ports, so a path
-between a context and the rest of the engine is timed in two halves like a path between two units.
-The engine is the sum of eight contexts and that run, with the macros of the contexts' unit lists
-and the cluster builder's 60 `fakeram7_64x28` and without the eight black boxes.
+`make synth-unit-change_engine` maps the change engine, eight contexts and the cluster builder, in
+one run of 43 minutes on a shared machine (34 minutes of flow synthesis), to 346,907 cells with 16
+`fakeram7_256x32` macros (the contexts' unit lists) and the cluster builder's 60
+`fakeram7_64x28`. Its worst data path runs from the allocator's unit-valid input
+(`i_unit_valid[16]`) through 15 logic cells and 12 buffers to the allocation request output
+(`o_alloc[19]`), with +344.6 ps, and every one of its 40 worst data paths ends at an `o_alloc`
+bit. `make synth` now runs the engine whole. Before the contexts' error paths and their split into
+files by concern, gate mapping of the engine's 276,367 generic gates as one run had not finished
+after 97 minutes, and that run was stopped at 110 minutes. The engine was then synthesized by part,
+which still has targets of its own: `make synth-unit-change_context` (one context, index 0, 35,641
+cells and two macros, +679.1 ps) and `make synth-unit-change_engine_rest` (the engine with its
+contexts as black boxes timed against the port budgets, 80,228 cells, +143.6 ps). Eight contexts
+and the rest gave 365,356 cells and 76 macros, against 346,907 cells and the same 76 macros as one
+run. The parts have not been run again on the current RTL.
 
-The engine without its contexts maps in 18 minutes of flow synthesis to 80,228 cells. Its worst
-path starts at context 5's builder request with the full input budget of 695 ps and passes the
-builder arbitration and the fanout tree of its grant to the node request output, with +143.6 ps.
-The bound for a path between two units is negative here (the context's worst output slack
-+718.4 ps plus +143.6 ps, less 1,390 ps), but the two worst halves are on different pins. The
-builder request is driven directly by a register in the level builder (`builder_hold_r`), so the
-real path is shorter than its budget by about 600 ps.
-
-Every lookup-side unit meets 2.78 ns, so no path needed a fix. The worst path of every memory stage runs from
-the raw codeword register after the bank multiplexer (`line_r`) through SECDED correction and the
-compare-and-select logic to the token output, which feeds the next stage's RAM address. The worst
-bound for a path between two units is +284.7 ps, from the root stage (worst output slack +535.0 ps)
-to walk stage 1 (worst input slack +1,139.7 ps). The memory read itself (macro, bank multiplexer
-and `line_r`) is not among the 40 worst paths of any unit, even with the 48 banks of walk stage
-1's run memory.
+With the root fence line widened to 32 entries for compact roots of 512 runs,
+`make synth-unit-root_stage` maps the root stage in 20 minutes of flow synthesis (25 minutes in
+all) to 199,668 cells and 1,352 macros (189,195 cells and 1,332 macros before). Every lookup-side
+unit meets 2.78 ns, so no path needed a fix. The worst path of every memory
+stage runs from the raw codeword register after the bank multiplexer (`line_r`) through SECDED
+correction and the compare-and-select logic to the token output, which feeds the next stage's RAM
+address. The worst bound for a path between two units is +152.8 ps, from walk stage 4 (worst output
+slack +481.8 ps) to walk stage 5 (worst input slack +1,061.0 ps). The bound from the root stage to
+walk stage 1 is +323.3 ps, and the bound from walk stage 8 into the result stage was not taken again
+after the walk stages' new runs. The memory read itself (macro, bank multiplexer and `line_r`) is
+not among the 40 worst data paths of any memory stage, even with the 48 banks of walk stage 1's run
+memory.
 
 ### Where the cells are
 
@@ -238,7 +249,7 @@ is about nine times the 40,000-cell limit for one layout. The root stage is over
 | --- | --- |
 | Each walk stage | about 21,700 gates (1K-line fence and run RAMs) |
 | Result stage | 35,517 cells (its memories do not depend on the stage size) |
-| CSR unit | 37,898 cells as a unit |
+| CSR unit | 41,244 cells as a unit |
 | Front end, completion buffer, epoch tracker | 855, 15,682 and 319 cells |
 | Each direct-root RAM wrapper (one layout, four instances) | 15,836 gates, 256 macros |
 | Root run RAM wrapper | 21,751 gates |
@@ -253,19 +264,20 @@ will be laid out by groups of classes, because every class is a separate free li
 RAM.
 
 The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in
-the 1K-line build. The command dispatcher, result writer and the two multiplexers are under the
-limit as units. The change engine is laid out as `make synth` runs it: one change-context layout
-(35,641 cells at full size), placed eight times as a macro. The engine without its contexts
-(80,228 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
+the 1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
+units, and the command dispatcher with its waiting set (54,195 cells) is not. The change engine (346,907 cells as one run) is laid out by part: one
+change-context layout (35,641 cells at full size before the contexts' error paths), placed eight
+times as a macro. The engine without its contexts (80,228 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
 its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The
-root publisher (118,184 cells) is laid out one level down: the root builder logic (21,841 generic
+root publisher (130,436 cells, the parts below counted at 118,184) is laid out one level down: the root builder logic (21,841 generic
 gates), each of the builder's two list RAM wrappers (17,539, one layout) and the root copy unit
 with its RAM (16,847) apart from the rest (16,923). The record agent (63,783 cells) now keeps its
 beat states in a RAM behind a 16-line cache, and the sizes of its parts have not been counted
 since.
 
 The unit layouts are timed against the port budgets, and the paths between them are bounded as
-above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage) may need to be split.
+above. Layout adds buffers, so a unit close to the limit (result stage) may need to be split. The
+CSR unit (41,244 cells) and walk stages 2 and 3 are already over it at full size.
 
 ## Features that work
 
@@ -340,10 +352,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,607 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
-| Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +535.0 ps (root stage), worst of 14 units, no failing endpoint | `make synth` |
-| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +284.7 ps (root stage to walk stage 1) | `make synth` |
-| Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 574,364 cells and 4,068 macros; root stage 189,195 cells, walk stage 1 88,932 | `make synth` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +143.6 ps (the change engine without its contexts), worst of the 9 units, the change engine by part; write-slot scheduler (+679.4 ps) from before the scrubber write-back change | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +481.8 ps (walk stage 4), worst of the 14 units, no failing endpoint; root stage +557.1 ps | `make synth-unit-<unit>` |
+| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +152.8 ps (walk stage 4 to walk stage 5), walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
+| Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +344.6 ps; write-slot scheduler +731.7 ps with its timing step stopped before the end | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 62 rows: 56 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 1 does not build | `make mutants` |
 
@@ -612,13 +624,15 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   places free. The limit counts changes rather than rewrites, so it also refuses changes that would
   have queued none. That it rules out a stall of the dispatcher's head rests on reading the design
   and on one directed test (`host_staged_limit`), with no formal proof.
-- Synthesis misses: the change engine does not finish as one run and is synthesized by part (eight
-  contexts and the rest). The write-slot scheduler's row is from before the scrubber write-back
-  change, and the rows of the root stage, the root publisher and the write-slot scheduler are from
-  before the compact roots of 512 runs, whose RTL has not been synthesized. The write-slot scheduler
-  (189,192 cells), node allocator, root publisher (118,184), the change engine's rest (80,228) and
-  the record agent (63,783) are over the 40,000-cell layout limit, and `make pnr` does not exist yet
-  (see the layout plan above).
+- Synthesis misses: the write-slot scheduler's timing step was stopped after 82 minutes while it
+  was writing the worst output paths, so `make synth-unit-slot_scheduler` fails, although every
+  figure of its row had been written. The node allocator's row is from a run with a record class of
+  520,192 units (`kl_lpm` now gives it 518,144), and it and the change engine's parts
+  (`change_context`, `change_engine_rest`) have not been run on the current RTL. The change engine
+  (346,907 cells), write-slot scheduler (204,988), root stage (199,668), node allocator (158,589),
+  root publisher (130,436), walk stage 1 (97,996), record agent (63,783), host-route table
+  (62,125), command dispatcher (54,195) and CSR unit (41,244) are over the 40,000-cell layout limit
+  at full size, and `make pnr` does not exist yet (see the layout plan above).
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
