@@ -263,21 +263,22 @@ from the lane logic (35,150 gates). The node allocator (158,589 cells) is also o
 will be laid out by groups of classes, because every class is a separate free list with its own
 RAM.
 
-The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in
-the 1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
-units, and the command dispatcher with its waiting set (54,195 cells) is not. The change engine (346,907 cells as one run) is laid out by part: one
-change-context layout (35,641 cells at full size before the contexts' error paths), placed eight
-times as a macro. The engine without its contexts (80,228 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with
-its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The
-root publisher (130,436 cells, the parts below counted at 118,184) is laid out one level down: the root builder logic (21,841 generic
-gates), each of the builder's two list RAM wrappers (17,539, one layout) and the root copy unit
-with its RAM (16,847) apart from the rest (16,923). The record agent (63,783 cells) now keeps its
-beat states in a RAM behind a 16-line cache, and the sizes of its parts have not been counted
-since.
+The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in the
+1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
+units, and the command dispatcher with its waiting set (54,195 cells) is not. The change engine
+(346,907 cells as one run) is laid out by part: one change-context layout (35,641 cells at full size
+before the contexts' error paths), placed eight times as a macro. The engine without its contexts
+(80,228 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with its
+RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The root
+publisher (130,436 cells, the parts below counted at 118,184) is laid out one level down: the root
+builder logic (21,841 generic gates), each of the builder's two list RAM wrappers (17,539, one
+layout) and the root copy unit with its RAM (16,847) apart from the rest (16,923). The record agent
+(63,783 cells) now keeps its beat states in a RAM behind a 16-line cache, and the sizes of its parts
+have not been counted since.
 
 The unit layouts are timed against the port budgets, and the paths between them are bounded as
 above. Layout adds buffers, so a unit close to the limit (result stage) may need to be split. The
-CSR unit (41,244 cells) and walk stages 2 and 3 are already over it at full size.
+CSR unit (41,244 cells) is already over it.
 
 ## Features that work
 
