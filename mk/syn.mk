@@ -149,23 +149,30 @@ $(SYN_DIR)/timing.tcl: mk/syn.mk | $(SYN_DIR)
 $(SYN_DIR):
 	mkdir -p $@
 
+# Each flow step is stopped after SYN_TIMEOUT seconds, and a stopped step fails the run. The
+# variant's synthesis results are removed first, because the flow does not redo synthesis when only
+# the unit's parameters change.
+SYN_TIMEOUT ?= 7200
+
 # $(1) is the variant, $(2) the report sections it must write
 define syn_run
 	rm -f $(SYN_DIR)/timing-$(1).rpt
+	$(SYN_FLOW) FLOW_VARIANT=$(1) clean_synth
 	@start=$$(date +%s); \
-	$(SYN_FLOW) FLOW_VARIANT=$(1) synth && \
-	echo "synth-$(1): flow synthesis took $$(( $$(date +%s) - start )) s"
-	rm -f $(SYN_DIR)/timing-$(1).rpt
-	$(SYN_FLOW) FLOW_VARIANT=$(1) CORNERS=WC run RUN_SCRIPT=$(abspath $(SYN_DIR))/timing.tcl \
-	  RUN_LOG_NAME_STEM=timing
-	@for section in $(2); do \
-	  grep -q "^== $$section$$" $(SYN_DIR)/timing-$(1).rpt || \
-	    { echo "synth-$(1): section $$section missing from $(SYN_DIR)/timing-$(1).rpt"; exit 1; }; \
-	done
-	@test $$(grep -c "^Startpoint:" $(SYN_DIR)/timing-$(1).rpt) -ge 32 || \
-	  { echo "synth-$(1): fewer timing paths than required in $(SYN_DIR)/timing-$(1).rpt"; exit 1; }
-	@awk '/^== .*_worst_setup_slack$$/ { name = $$2; getline; print "synth-$(1): " name ", " $$0 }' \
-	  $(SYN_DIR)/timing-$(1).rpt
+	timeout -k 60 $(SYN_TIMEOUT) $(SYN_FLOW) FLOW_VARIANT=$(1) synth; status=$$?; \
+	case $$status in \
+	  0) echo "synth-$(1): flow synthesis took $$(( $$(date +%s) - start )) s" ;; \
+	  124|137) echo "synth-$(1): FAILED, flow synthesis stopped at the limit of $(SYN_TIMEOUT) s"; exit 1 ;; \
+	  *) echo "synth-$(1): FAILED, flow synthesis ended with status $$status"; exit 1 ;; \
+	esac
+	@timeout -k 60 $(SYN_TIMEOUT) $(SYN_FLOW) FLOW_VARIANT=$(1) CORNERS=WC run \
+	  RUN_SCRIPT=$(abspath $(SYN_DIR))/timing.tcl RUN_LOG_NAME_STEM=timing; status=$$?; \
+	case $$status in \
+	  0) ;; \
+	  124|137) echo "synth-$(1): FAILED, timing stopped at the limit of $(SYN_TIMEOUT) s"; exit 1 ;; \
+	  *) echo "synth-$(1): FAILED, timing ended with status $$status"; exit 1 ;; \
+	esac
+	@python3 scripts/syn_report_check.py $(SYN_DIR)/timing-$(1).rpt synth-$(1) $(2)
 endef
 
 .PHONY: synth synth-flat synth-small synth-units synth-breakdown
@@ -181,16 +188,17 @@ synth-small: $(SYN_DIR)/timing.tcl
 # the full-size design one unit at a time, from the same configuration and constraints
 SYN_UNITS := root_stage walk1 result_stage walk2 walk3 front_end completion_buffer epoch_tracker csr \
   walk5 walk4 walk6 walk7 walk8 cmd_dispatch result_writer slot_port_mux alloc_mux record_agent \
-  root_publisher slot_scheduler change_context change_engine_rest node_alloc
+  root_publisher slot_scheduler scrubber change_engine node_alloc \
+  host_generation host_table csr_b cmd_dispatch_b
 
-# The change engine does not finish gate mapping as one run, so synth runs it by part (one context
-# and the engine with its contexts as black boxes). The whole engine keeps a target of its own.
+# The change engine runs whole. Its parts keep targets of their own: one context, and the engine
+# with its contexts as black boxes.
 define syn_unit_target
 .PHONY: synth-unit-$(1)
 synth-unit-$(1): $(SYN_DIR)/timing.tcl
 	$$(call syn_run,unit_$(1),$(SYN_UNIT_SECTIONS))
 endef
-$(foreach unit,$(SYN_UNITS) change_engine,$(eval $(call syn_unit_target,$(unit))))
+$(foreach unit,$(SYN_UNITS) change_context change_engine_rest,$(eval $(call syn_unit_target,$(unit))))
 
 # The engine without its contexts reads each context as a macro whose ports take the unit port
 # budgets (a quarter period, 0.695 ns), from views written from the context's own ports.
@@ -205,8 +213,14 @@ $(SYN_BLACK_BOX)/kl_change_context.lib: syn/black_box_change_context.ys scripts/
 	python3 scripts/syn_black_box.py $(SYN_BLACK_BOX)/kl_change_context.json kl_change_context 0.695 \
 	  $(SYN_BLACK_BOX)/kl_change_context.lef $@
 
+# Every instance of kl_lpm in both builds must be one of the unit runs, with the same parameters.
+.PHONY: synth-check-units
+synth-check-units: | $(SYN_DIR)
+	SLANG=$(SLANG) python3 scripts/syn_unit_check.py syn/config.mk $(RTL_F) $(SYN_DIR)/unit_check \
+	  $(SYN_UNITS)
+
 # Every unit runs even when an earlier one fails. A failed unit is listed and fails the target.
-synth-units:
+synth-units: synth-check-units
 	@failed=""; \
 	for unit in $(SYN_UNITS); do \
 	  $(MAKE) --no-print-directory synth-unit-$$unit || failed="$$failed $$unit"; \
