@@ -26,6 +26,9 @@ localparam bit [11:0] REG_UNIT_LEAKS = 12'h084;
 localparam bit [11:0] REG_FREE_SELECT = 12'h090;
 localparam bit [11:0] REG_FREE_COUNT = 12'h094;
 localparam bit [11:0] REG_DEFERRED_COUNT = 12'h098;
+localparam bit [11:0] REG_ECC_LOOKUP_CORRECTED = 12'h0a0;
+localparam bit [11:0] REG_ECC_LOOKUP_UNCORRECTABLE = 12'h0a4;
+localparam bit [11:0] REG_ECC_LOOKUP_LAST = 12'h0a8;
 
 localparam bit [1:0] RESP_OKAY = 2'b00;
 localparam bit [1:0] RESP_SLVERR = 2'b10;

@@ -23,17 +23,18 @@ class kl_tb_model;
   int unsigned only_newer;
   int unsigned ecc_punts;
 
-  // reads by answered lookups, one per RAM and edge, that used an uncorrectable word, that used a
-  // corrected one, and that met errors only in words they do not use; the line of the last
-  // uncorrectable read
+  // ECC events of answered lookups, one per RAM and edge, with an uncorrectable used word and with
+  // a corrected one, and reads that met errors only in words they do not use
   int unsigned reads_uncorrectable;
   int unsigned reads_corrected;
   int unsigned reads_unused_error;
   int unsigned host_reads_corrected;
   int unsigned host_lookups_corrected;
-  kl_tb_word_ref_t last_bad_line;
-  longint last_bad_at;
-  bit last_bad_valid;
+
+  // the uncorrectable events reported at the latest edge since reset, as ECC_LAST values; the
+  // register is not cleared with the counters
+  bit [31:0] last_events[$];
+  longint last_report_at;
 
   function new(kl_tb_walker walker);
     this.walker = walker;
@@ -47,6 +48,8 @@ class kl_tb_model;
     next_number.delete();
     results.clear();
     commands.clear();
+    clear_reads();
+    last_events.delete();
   endfunction
 
   local function void ensure(int unsigned vrf);
@@ -125,11 +128,13 @@ class kl_tb_model;
     reads_unused_error += walk.reads_unused_error;
     host_reads_corrected += walk.host_reads_corrected;
     host_lookups_corrected += walk.host_lookup_corrected;
-    if (walk.last_bad_valid && (!last_bad_valid
-                                || request.admitted + walk.last_bad_edge > last_bad_at)) begin
-      last_bad_line = walk.last_bad_line;
-      last_bad_at = request.admitted + walk.last_bad_edge;
-      last_bad_valid = 1;
+    if (walk.bad_events.size() > 0) begin
+      if (last_events.size() == 0 || request.admitted + walk.bad_report_edge > last_report_at) begin
+        last_events.delete();
+        last_report_at = request.admitted + walk.bad_report_edge;
+      end
+      if (request.admitted + walk.bad_report_edge == last_report_at)
+        foreach (walk.bad_events[i]) last_events.push_back(walk.bad_events[i]);
     end
     if (walk.uncorrectable) begin
       if (!got.same(kl_tb_lookup_response::ecc_punt()))
@@ -166,7 +171,22 @@ class kl_tb_model;
     reads_unused_error = 0;
     host_reads_corrected = 0;
     host_lookups_corrected = 0;
-    last_bad_valid = 0;
+  endfunction
+
+  // ECC_LOOKUP_LAST: of the events reported at the latest edge, the one with the lowest memory
+  // number (zero when there was none)
+  function bit [31:0] lookup_last();
+    bit [31:0] lowest;
+    lowest = '0;
+    foreach (last_events[i])
+    if (i == 0 || last_events[i][31:24] < lowest[31:24]) lowest = last_events[i];
+    return lowest;
+  endfunction
+
+  // whether ECC_LAST may name the value when the latest uncorrectable events were the lookups'
+  function bit lookup_last_allows(bit [31:0] last);
+    foreach (last_events[i]) if (last_events[i] == last) return 1;
+    return 0;
   endfunction
 
   // "" when the response fits some open version, otherwise the reason

@@ -103,6 +103,55 @@ virtual class kl_tb_test;
     env.wait_lookups_done();
   endtask
 
+  // Both kinds of ECC counter and the model's tallies, cleared together while no lookup is in
+  // flight. ECC_LAST and ECC_LOOKUP_LAST keep their values.
+  task clear_ecc_counters();
+    env.write_ok(REG_ECC_CORRECTED, 0);
+    env.write_ok(REG_ECC_UNCORRECTABLE, 0);
+    env.write_ok(REG_ECC_LOOKUP_CORRECTED, 0);
+    env.write_ok(REG_ECC_LOOKUP_UNCORRECTABLE, 0);
+    env.model.clear_reads();
+  endtask
+
+  // The lookup counters and ECC_LOOKUP_LAST equal the events of the walks answered since the
+  // counters were cleared, whatever else reads the memories.
+  task check_lookup_ecc(string phase);
+    bit [31:0] corrected;
+    bit [31:0] uncorrectable;
+    bit [31:0] last;
+    env.wait_cycles(8);
+    env.read_ok(REG_ECC_LOOKUP_CORRECTED, corrected);
+    env.read_ok(REG_ECC_LOOKUP_UNCORRECTABLE, uncorrectable);
+    env.read_ok(REG_ECC_LOOKUP_LAST, last);
+    kl_tb_report::note($sformatf(
+                       "%s: ECC_LOOKUP_CORRECTED %0d, ECC_LOOKUP_UNCORRECTABLE %0d, ECC_LOOKUP_LAST %08h; the walks' events %0d, %0d, %08h",
+                       phase,
+                       corrected,
+                       uncorrectable,
+                       last,
+                       env.model.reads_corrected,
+                       env.model.reads_uncorrectable,
+                       env.model.lookup_last()
+                       ));
+    if (corrected != env.model.reads_corrected || uncorrectable != env.model.reads_uncorrectable)
+      kl_tb_report::fail($sformatf(
+                         "%s: ECC_LOOKUP_CORRECTED %0d and ECC_LOOKUP_UNCORRECTABLE %0d, expected %0d and %0d from the walks",
+                         phase,
+                         corrected,
+                         uncorrectable,
+                         env.model.reads_corrected,
+                         env.model.reads_uncorrectable
+                         ));
+    if (last != env.model.lookup_last())
+      kl_tb_report::fail($sformatf(
+                         "%s: ECC_LOOKUP_LAST %08h, expected %08h from the walks",
+                         phase,
+                         last,
+                         env.model.lookup_last()
+                         ));
+    kl_tb_coverage::hit("ecc.lookup_counts");
+  endtask
+
   // start traffic that runs until stop_traffic
   function void start_traffic(int unsigned vrfs[$], int unsigned valid_percent = 100,
                               int unsigned ready_percent = 100);

@@ -20,6 +20,11 @@ localparam int unsigned TB_EDGE_PASS_END = 38;
 localparam int unsigned TB_EDGE_ECMP = 39;
 localparam int unsigned TB_EDGE_NEXT_HOP = 41;
 
+// ECC events of a lookup read are reported two edges after its sampling edge, and those of the
+// host-route ways at n + 39, from the interface specification's ECC counters
+localparam int unsigned TB_ECC_REPORT_DELAY = 2;
+localparam int unsigned TB_EDGE_HOST_REPORT = 39;
+
 // one lookup's walk, taken one sampling edge at a time, and what its reads met
 class kl_tb_walk;
 
@@ -61,16 +66,23 @@ class kl_tb_walk;
   kl_tb_word_ref_t bad_word;
   int unsigned bad_edge;
 
-  // Reads, one per RAM and sampling edge: with a used word uncorrectable, with a used word
-  // corrected, and with an error only in words of the line that the lookup does not use.
+  // ECC events, one per RAM and sampling edge: reads with a used word uncorrectable and with a used
+  // word corrected, and reads with an error only in words of the line that the lookup does not use
   int unsigned reads_uncorrectable;
   int unsigned reads_corrected;
   int unsigned reads_unused_error;
   int unsigned host_reads_corrected;
   int unsigned host_lookup_corrected;
-  kl_tb_word_ref_t last_bad_line;
-  int unsigned last_bad_edge;
-  bit last_bad_valid;
+
+  // the uncorrectable events and the edge after the admission at which they are reported, which
+  // is one edge for a whole walk, because no read after the first uncorrectable one counts
+  bit [31:0] bad_events[$];
+  int unsigned bad_report_edge;
+
+  // host-route way events, held until the token leaves walk stage 8 without the ECC-error flag
+  int unsigned host_uncorrectable_reads;
+  int unsigned host_corrected_reads;
+  bit [31:0] host_bad_events[$];
 
   function string show_bad();
     kl_tb_memory_e memory;
@@ -176,15 +188,21 @@ class kl_tb_walker;
       end
       if (state == 1) corrected = 1;
     end
-    if (bad) begin
-      walk.reads_uncorrectable++;
-      walk.last_bad_line  = tb_word_ref(memory, unit, line, 0);
-      walk.last_bad_edge  = walk.next_edge;
-      walk.last_bad_valid = 1;
+    if (unused_error && !bad && !corrected) walk.reads_unused_error++;
+    if (memory == TB_HOST_WAY) begin
+      if (corrected) walk.host_corrected_reads++;
+      if (bad) begin
+        walk.host_uncorrectable_reads++;
+        walk.host_bad_events.push_back({tb_memory_number(memory, unit), 24'(line)});
+      end
+      return;
     end
     if (corrected) walk.reads_corrected++;
-    if (corrected && memory == TB_HOST_WAY) walk.host_reads_corrected++;
-    if (unused_error && !bad && !corrected) walk.reads_unused_error++;
+    if (bad) begin
+      walk.reads_uncorrectable++;
+      walk.bad_events.push_back({tb_memory_number(memory, unit), 24'(line)});
+      walk.bad_report_edge = walk.next_edge + TB_ECC_REPORT_DELAY;
+    end
   endfunction
 
   local function bit [63:0] node_words(node_ptr_t node);
@@ -221,7 +239,6 @@ class kl_tb_walker;
       read(walk, TB_HOST_WAY, way, kl_tb_host_hash::line(way, walk.vrf, walk.family, walk.key),
            64'h3);
     end
-    if (walk.host_reads_corrected > 0) walk.host_lookup_corrected = 1;
     walk.host_uncorrectable = walk.uncorrectable;
     walk.host_bad_word = walk.bad_word;
     walk.uncorrectable = 0;
@@ -387,9 +404,20 @@ class kl_tb_walker;
     walk.next_edge = TB_EDGE_PASS_END;
   endfunction
 
-  // the token leaves walk stage 8: host-route errors apply, and a child recirculates
+  // The token leaves walk stage 8: host-route errors apply, and a child recirculates. The ways'
+  // events count only for a token that reaches this point without the ECC-error flag.
   local function void pass_end_step(kl_tb_walk walk);
     walk.pass_ended = 1;
+    if (!walk.uncorrectable) begin
+      walk.reads_corrected += walk.host_corrected_reads;
+      walk.reads_uncorrectable += walk.host_uncorrectable_reads;
+      walk.host_reads_corrected  = walk.host_corrected_reads;
+      walk.host_lookup_corrected = walk.host_corrected_reads > 0;
+      if (walk.host_uncorrectable_reads > 0) begin
+        walk.bad_events = walk.host_bad_events;
+        walk.bad_report_edge = TB_EDGE_HOST_REPORT;
+      end
+    end
     if (!walk.uncorrectable && walk.host_uncorrectable) begin
       walk.uncorrectable = 1;
       walk.bad_word = walk.host_bad_word;
