@@ -16,10 +16,8 @@ virtual class kl_tb_error_test extends kl_tb_command_test;
   endtask
 
   task clear_ecc();
-    env.write_ok(REG_ECC_CORRECTED, 0);
-    env.write_ok(REG_ECC_UNCORRECTABLE, 0);
+    clear_ecc_counters();
     env.write_ok(REG_IRQ_STATUS, 32'h2);
-    env.model.clear_reads();
   endtask
 
   task read_ecc(output bit [31:0] corrected, output bit [31:0] uncorrectable,
@@ -185,8 +183,8 @@ class kl_tb_test_ecc_random extends kl_tb_error_test;
     env.image.write_raw(int'(word.memory), int'(word.unit), int'(word.line), saved);
     env.image.clear_error(word);
     exact_runs++;
-    if (env.model.reads_unused_error == 0
-        && (corrected != env.model.reads_corrected || uncorrectable != env.model.reads_uncorrectable))
+    check_lookup_ecc($sformatf("%s with %0d flipped bits", memory.name(), bits));
+    if (corrected != env.model.reads_corrected || uncorrectable != env.model.reads_uncorrectable)
       kl_tb_report::fail($sformatf(
                          "%0d lookups through %s %0d line %0d with %0d flipped bits in word %0d: ECC_CORRECTED %0d, ECC_UNCORRECTABLE %0d, the walks' reads %0d and %0d",
                          count, memory.name(), word.unit, word.line, bits, word.word, corrected,
@@ -292,6 +290,7 @@ class kl_tb_test_ecc_random extends kl_tb_error_test;
                        env.model.reads_corrected, env.model.reads_uncorrectable,
                        env.model.reads_unused_error));
     if (env.model.ecc_punts > punts) kl_tb_coverage::hit("ecc.random.punt");
+    check_lookup_ecc("random injection");
     if (uncorrectable < env.model.reads_uncorrectable)
       kl_tb_report::fail($sformatf("ECC_UNCORRECTABLE %0d below the %0d lookup reads that used an uncorrectable word",
                                    uncorrectable, env.model.reads_uncorrectable));

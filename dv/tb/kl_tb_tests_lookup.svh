@@ -645,9 +645,27 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
   endfunction
 
   local task clear_status();
-    env.write_ok(REG_ECC_CORRECTED, 0);
-    env.write_ok(REG_ECC_UNCORRECTABLE, 0);
+    clear_ecc_counters();
     env.write_ok(REG_IRQ_STATUS, 32'hf);
+  endtask
+
+  // With the scrubber off and no command sent, the lookups are the only readers, so both kinds of
+  // counter equal the walks' events.
+  local task exact_counts(string what);
+    bit [31:0] corrected;
+    bit [31:0] uncorrectable;
+    check_lookup_ecc(what);
+    env.read_ok(REG_ECC_CORRECTED, corrected);
+    env.read_ok(REG_ECC_UNCORRECTABLE, uncorrectable);
+    if (corrected != env.model.reads_corrected || uncorrectable != env.model.reads_uncorrectable)
+      kl_tb_report::fail($sformatf(
+                         "%s: ECC_CORRECTED %0d and ECC_UNCORRECTABLE %0d, expected the walks' %0d and %0d",
+                         what,
+                         corrected,
+                         uncorrectable,
+                         env.model.reads_corrected,
+                         env.model.reads_uncorrectable
+                         ));
   endtask
 
   local task try_word(kl_tb_memory_e memory, int unsigned unit, int unsigned bits);
@@ -664,6 +682,14 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
       env.lookup.push(request.vrf, request.family, request.address, request.hash);
     random_lookups('{80, 81}, 300, 100, 100);
     env.wait_cycles(10);
+    exact_counts($sformatf(
+                 "%s %0d line %0d word %0d with %0d flipped bits",
+                 memory.name(),
+                 unit,
+                 word.line,
+                 word.word,
+                 bits
+                 ));
     if (bits >= 2) begin
       if (env.model.ecc_punts < punts + 3)
         kl_tb_report::fail(
@@ -699,8 +725,12 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
     kl_tb_word_ref_t word;
     word = tb_word_ref(TB_DESCRIPTOR, 0,
                        kl_tb_image::descriptor_line(env.image.pending_bank(80), 80, FAMILY_IPV4), 0);
+    clear_status();
     env.image.inject(word, 2);
     random_lookups('{80}, 300, 100, 100);
+    exact_counts("an uncorrectable descriptor in the pending bank");
+    if (env.model.reads_uncorrectable != 0)
+      kl_tb_report::fail("a walk read a descriptor of the pending bank");
     env.image.repair(word);
     kl_tb_coverage::hit("ecc.pending_descriptor");
   endtask
@@ -721,12 +751,16 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
       if (used == 4'hf) continue;
       spare = tb_word_ref(TB_WALK_RUN, 1, node.pointer.line, 0);
       for (int unsigned q = 0; q < 4; q++) if (!used[q]) spare.word = 7'(q);
+      clear_status();
       env.image.inject(spare, 2);
       for (int unsigned i = 0; i < 64; i++) begin
         env.lookup.push(80, FAMILY_IPV4, node.path | (kl_tb_random::bits128() & ~tb_mask(16)),
                         HASH_W'(kl_tb_random::next()));
       end
       env.wait_lookups_done();
+      exact_counts("an uncorrectable quarter beside a quarter or half node");
+      if (env.model.reads_uncorrectable != 0)
+        kl_tb_report::fail("a walk used a quarter that no node holds");
       env.image.repair(spare);
       kl_tb_coverage::hit("ecc.unused_quarter");
       return;

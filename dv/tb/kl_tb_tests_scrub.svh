@@ -261,8 +261,9 @@ class kl_tb_test_scrub_correct extends kl_tb_test;
     env.read_ok(REG_IRQ_STATUS, value);
     if (!value[1]) kl_tb_report::fail("IRQ_STATUS bit 1 clear with an uncorrectable word");
 
-    // lookups over the corrected words count nothing, the uncorrectable one still punts
-    env.write_ok(REG_ECC_CORRECTED, 0);
+    // Lookups over the corrected words count nothing, the uncorrectable one still punts. The
+    // injections are forgotten, so the walks see the words as the pass left them.
+    clear_ecc_counters();
     punts = env.model.ecc_punts;
     foreach (single_requests[i]) begin
       if (single_requests[i] == null || single_requests[i] == double_request) continue;
@@ -281,6 +282,7 @@ class kl_tb_test_scrub_correct extends kl_tb_test;
       kl_tb_report::fail("lookups through the uncorrectable word did not punt");
     end
     random_lookups('{80, 81}, 2000, 100, 100);
+    check_lookup_ecc("lookups after the pass");
     kl_tb_coverage::hit("scrub.corrected");
   endtask
 
