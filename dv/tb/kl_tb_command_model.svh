@@ -158,6 +158,13 @@ class kl_tb_command_model;
     return build_b && length == kl_tb_route_table::max_length(family);
   endfunction
 
+  // A host route whose word in the table turned uncorrectable is absent for later changes, which
+  // treat such a word as holding no route. Every lookup of it reads the word and punts, so the
+  // tables that lookups see keep it.
+  function void forget_host_route(int unsigned vrf, bit family, bit [ADDR_W-1:0] address);
+    state(vrf).ordered.remove(family, kl_tb_route_table::max_length(family), address);
+  endfunction
+
   // host-route changes staged in all open transactions
   function int unsigned staged_host_changes();
     int unsigned count;

@@ -175,6 +175,9 @@ class kl_tb_test_csr_map extends kl_tb_test;
     expect_read(REG_FLIPS, '1, 32'h0, "FLIPS");
     expect_read(REG_UNIT_LEAKS, '1, 32'h0, "UNIT_LEAKS");
     expect_read(REG_FREE_SELECT, '1, 32'h0, "FREE_SELECT");
+    expect_read(REG_ECC_LOOKUP_CORRECTED, '1, 32'h0, "ECC_LOOKUP_CORRECTED");
+    expect_read(REG_ECC_LOOKUP_UNCORRECTABLE, '1, 32'h0, "ECC_LOOKUP_UNCORRECTABLE");
+    expect_read(REG_ECC_LOOKUP_LAST, '1, 32'h0, "ECC_LOOKUP_LAST");
   endtask
 
   virtual task run();
@@ -210,7 +213,7 @@ class kl_tb_test_csr_map extends kl_tb_test;
         12'h088,
         12'h08c,
         12'h09c,
-        12'h0a0,
+        12'h0ac,
         12'h100,
         12'h400,
         12'h800,
@@ -265,7 +268,8 @@ class kl_tb_test_csr_map extends kl_tb_test;
         REG_CPL_COUNT,
         REG_ECC_LAST,
         REG_FREE_COUNT,
-        REG_DEFERRED_COUNT
+        REG_DEFERRED_COUNT,
+        REG_ECC_LOOKUP_LAST
     };
     foreach (read_only[i]) begin
       env.read_ok(read_only[i], earlier);
@@ -277,6 +281,8 @@ class kl_tb_test_csr_map extends kl_tb_test;
     // cleared-by-write counters and write-one-to-clear status
     env.write_ok(REG_ECC_CORRECTED, '1);
     expect_read(REG_ECC_CORRECTED, '1, 0, "ECC_CORRECTED after a write");
+    env.write_ok(REG_ECC_LOOKUP_CORRECTED, '1);
+    expect_read(REG_ECC_LOOKUP_CORRECTED, '1, 0, "ECC_LOOKUP_CORRECTED after a write");
     env.write_ok(REG_IRQ_STATUS, '1);
     expect_read(REG_IRQ_STATUS, '1, 0, "IRQ_STATUS after a write");
 
@@ -313,6 +319,11 @@ class kl_tb_test_csr_map extends kl_tb_test;
     if (value == 0) kl_tb_report::fail("ECC_UNCORRECTABLE zero after an uncorrectable error");
     env.write_ok(REG_ECC_UNCORRECTABLE, 32'h5);
     expect_read(REG_ECC_UNCORRECTABLE, '1, 0, "ECC_UNCORRECTABLE after a write");
+    expect_read(REG_ECC_LOOKUP_UNCORRECTABLE, '1, 1, "ECC_LOOKUP_UNCORRECTABLE after one lookup");
+    expect_read(REG_ECC_LOOKUP_LAST, '1, {tb_memory_number(TB_DESCRIPTOR, 0), 24'(word.line)},
+                "ECC_LOOKUP_LAST");
+    env.write_ok(REG_ECC_LOOKUP_UNCORRECTABLE, 32'h5);
+    expect_read(REG_ECC_LOOKUP_UNCORRECTABLE, '1, 0, "ECC_LOOKUP_UNCORRECTABLE after a write");
     env.image.repair(word);
     env.write_ok(REG_IRQ_ENABLE, 0);
   endtask
@@ -608,6 +619,10 @@ class kl_tb_tests;
       end
       "ecc_random_deep": begin
         kl_tb_test_ecc_random_deep test = new(env);
+        return test;
+      end
+      "ecc_host_churn": begin
+        kl_tb_test_ecc_host_churn test = new(env);
         return test;
       end
       "ecc_replace_line": begin
