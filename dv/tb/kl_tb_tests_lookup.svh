@@ -747,7 +747,7 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
     foreach (nodes[name]) begin
       node = nodes[name];
       if (node.stage != 1 || node.pointer.format == FORMAT_FENCE) continue;
-      used = env.compiler.run_space[1].used[node.pointer.line];
+      used = env.compiler.run_space[1].used[node.pointer.line-env.compiler.run_space[1].first];
       if (used == 4'hf) continue;
       spare = tb_word_ref(TB_WALK_RUN, 1, node.pointer.line, 0);
       for (int unsigned q = 0; q < 4; q++) if (!used[q]) spare.word = 7'(q);
