@@ -16,8 +16,10 @@ virtual class kl_tb_error_test extends kl_tb_command_test;
   endtask
 
   task clear_ecc();
-    clear_ecc_counters();
+    env.write_ok(REG_ECC_CORRECTED, 0);
+    env.write_ok(REG_ECC_UNCORRECTABLE, 0);
     env.write_ok(REG_IRQ_STATUS, 32'h2);
+    env.model.clear_reads();
   endtask
 
   task read_ecc(output bit [31:0] corrected, output bit [31:0] uncorrectable,
@@ -174,7 +176,7 @@ class kl_tb_test_ecc_random extends kl_tb_error_test;
     count = 3;
     reads = line_reads(request, word);
     saved = env.image.read_raw(int'(word.memory), int'(word.unit), int'(word.line));
-    clear_ecc();
+    clear_ecc_counters();
     inject(word, bits);
     punts = env.model.ecc_punts;
     push_request(request, count);
@@ -268,7 +270,7 @@ class kl_tb_test_ecc_random extends kl_tb_error_test;
     kl_tb_report::note($sformatf("exact ECC counts checked in %0d cases", exact_runs));
 
     // random injections under churn, full-rate lookups and the scrubber
-    clear_ecc();
+    clear_ecc_counters();
     env.write_ok(REG_CONTROL, 1);
     punts = env.model.ecc_punts;
     start_traffic(vrfs, 100, 100);
