@@ -735,12 +735,14 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
     kl_tb_coverage::hit("ecc.pending_descriptor");
   endtask
 
-  // a quarter of a line that no node uses, beside a quarter or half node that lookups read
+  // A quarter of a line that no node uses, beside a quarter or half node that lookups read. The
+  // quarter is taken from the walks of the lookups, so that none of them uses it.
   local task unused_quarter();
     kl_tb_node nodes[string];
     kl_tb_node node;
     kl_tb_word_ref_t spare;
     kl_tb_vrf_state vrf_state;
+    bit [ADDR_W-1:0] addresses[$];
     bit [3:0] used;
     vrf_state = env.compiler.state(80);
     nodes = vrf_state.walk_nodes[FAMILY_IPV4];
@@ -748,15 +750,23 @@ class kl_tb_test_ecc_punt extends kl_tb_test;
       node = nodes[name];
       if (node.stage != 1 || node.pointer.format == FORMAT_FENCE) continue;
       used = env.compiler.run_space[1].used[node.pointer.line-env.compiler.run_space[1].first];
+      addresses.delete();
+      for (int unsigned i = 0; i < 64; i++) begin
+        addresses.push_back(node.path | (kl_tb_random::bits128() & ~tb_mask(16)));
+        void'(env.walker.lookup(80, FAMILY_IPV4, addresses[i], 0));
+        foreach (env.walker.used[j]) begin
+          if (env.walker.used[j].memory == 4'(TB_WALK_RUN) && env.walker.used[j].unit == 1
+              && env.walker.used[j].line == 17'(node.pointer.line))
+            used[env.walker.used[j].word] = 1'b1;
+        end
+      end
       if (used == 4'hf) continue;
       spare = tb_word_ref(TB_WALK_RUN, 1, node.pointer.line, 0);
       for (int unsigned q = 0; q < 4; q++) if (!used[q]) spare.word = 7'(q);
       clear_status();
       env.image.inject(spare, 2);
-      for (int unsigned i = 0; i < 64; i++) begin
-        env.lookup.push(80, FAMILY_IPV4, node.path | (kl_tb_random::bits128() & ~tb_mask(16)),
-                        HASH_W'(kl_tb_random::next()));
-      end
+      foreach (addresses[i])
+      env.lookup.push(80, FAMILY_IPV4, addresses[i], HASH_W'(kl_tb_random::next()));
       env.wait_lookups_done();
       exact_counts("an uncorrectable quarter beside a quarter or half node");
       if (env.model.reads_uncorrectable != 0)
