@@ -433,40 +433,36 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   top-level test fills a root class.
 - The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
   edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
-  words a lookup uses. The ECC counters are checked exactly only with lookups alone and errors in
-  used words. Under traffic they are checked as lower bounds, because update-side and scrubber
-  reads count too and the specification leaves open whether a lookup's read of a line counts
-  errors in words it does not use, or in a run line under a fence entry that matched nothing.
-  `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
-  invisible to the rule that drops a stale scrubber write-back. No test injects errors into the
-  host-route ways while host routes change, and the specification does not say what a host-route
-  change does when it reads an uncorrectable slot word. The random injection skips a word that
-  already holds an error, because three flipped bits can decode as a single-bit error, which
-  SECDED cannot detect. With lookups alone over the errors left, `ECC_UNCORRECTABLE` read 247
-  against the walks' 247 uncorrectable reads on build A seed 1, 13 against 6 on seed 2, and 98
-  against 84 on build B seed 1. The extra reads were not traced to a memory. Build B's walks at
-  first read the host-route ways after an uncorrectable word as well, and on seed 2
-  `ECC_CORRECTED` then ended at 54,112 against 54,718 walk reads. They no longer count those reads
-  (see the reference model in the verification document), and the counter then lies between the
-  walks' used reads and their used and unused reads together, as it does on build A. With the
-  timed walk, each test on its listed seeds, `ecc_random_deep` passes on seeds 1 and 2 of build A
-  and seed 1 of build B, where 112 injections went into the host-route ways and 308 lookups punted
-  on a way's word, and fails on seed 2 of build B (next entry). On build A `ipv4_smoke`,
-  `ipv4_full_rate` (seeds 1 and 2), `ipv4_backpressure`, `ipv4_formats`, `ipv6_single_pass`,
-  `ipv6_recirculation` (seeds 1 and 2), `ipv6_backpressure`, `ipv6_admission`, `ecc_punt`,
-  `ecc_random` (seeds 1 to 3), `ecc_replace_line`, `ecc_ancestor_copy`, `ecc_ecmp_replace`,
-  `ecc_descriptor_rewrite`, `ecc_command_fifo`, `ecc_drain` (seeds 1 and 2),
-  `ipv6_cmd_ecc_second_pass`, `cmd_host_error`, `reset_mid_traffic`, `reset_churn`, `scrub_slots`,
-  `scrub_pass_churn` and `scrub_correct` pass, and on build B `ipv4_smoke`, `ipv4_full_rate`,
-  `ecc_punt` and `ipv6_recirculation` pass. `scrub_correct` first reached the test runner's
-  30-minute limit at a load average of 15 to 17 on 8 cores, and passed in 990 seconds when run
-  again at a lower load. The other tests of both lists were not run with the timed walk.
-- `ecc_random_deep` seed 2 fails on build B and is listed there as known. Every response and
-  counter check passes, but the cover point `ecc.random.punt` is not reached at cycle 101,035:
-  none of the 3,000 lookups alone punts, because none of the double-bit words left after the
-  repairs (at most two) lies on their walks (0 uncorrectable reads, `ECC_UNCORRECTABLE` 0). The
-  test does not place a double-bit word where the lookups alone must read it, which is a weakness
-  of the test.
+  words a lookup uses. The walks count the lookups' ECC events by the rules of the interface
+  specification, and the tests compare `ECC_LOOKUP_CORRECTED`, `ECC_LOOKUP_UNCORRECTABLE` and
+  `ECC_LOOKUP_LAST` with them exactly, under route churn and the scrubber as well. The counters of
+  all readers are compared exactly only where lookups are the only readers, and as lower bounds
+  otherwise. The RTL does not have the lookup counters yet, so `csr_map`, `ecc_punt`,
+  `ecc_random` (seeds 1 to 3), `ecc_random_deep` (seeds 1 and 2 of both builds),
+  `ecc_host_churn` (seeds 1 and 2, build B) and `scrub_correct` are listed as known: a write or
+  read of those registers is answered `SLVERR`, which stopped `ecc_punt`, `ecc_random_deep` (seeds
+  1 and 2) and `ecc_host_churn` (seeds 1 and 2) on build B at their first write. The other runs
+  of the committed testbench were not made. Every listed run except `csr_map` was made on an
+  uncommitted copy of the testbench that leaves those registers alone and reports, instead of
+  failing, where the all-reader counters differ from the walks' events. There `ecc_random` passes
+  on seeds 1 to 3 (the all-reader counters equal the walks' events in all 18 counting steps of
+  seed 1), and `ecc_random_deep` passes on seeds 1 and 2 of build B, where the three placed
+  lookups and 124 others punted among the lookups alone of seed 2. In `ecc_random_deep` the
+  all-reader counters exceed the walks' events, as the specification no longer allows, by about
+  the lookup reads that met errors only in words they do not use (seed 2 of build B, lookups
+  alone: `ECC_CORRECTED` 11,115 against 10,855 events, with 260 such reads). `ecc_punt` on
+  build A reads `ECC_CORRECTED` 6 against 3 events after a single-bit error in an ECMP member
+  that other lookups of the group do not choose, and `ECC_UNCORRECTABLE` 64 against none after a
+  double-bit error in an unused quarter, and passes otherwise. `ecc_random_deep` (seeds 1 and 2)
+  and `scrub_correct` pass on build A, the pass taking 4,206,657 cycles. `ecc_host_churn` fails on
+  seeds 1 and 2: a host route whose word was made uncorrectable is added again with `OK`, and a
+  modify of it then completes with `NOT_FOUND` (cycles 128,317 and 86,030), where the
+  specification has the add place a new copy that later changes find. `ecc_punt` on build B was
+  not run with the copy after its unused quarter was corrected. `csr_map` fails at its first read
+  of `ECC_LOOKUP_CORRECTED`. `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
+  invisible to the rule that drops a stale scrubber write-back. The random injection skips a word
+  that already holds an error, because three flipped bits can decode as a single-bit error, which
+  SECDED cannot detect.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and once took 300 seconds (`make model`, on
   a machine shared with simulator builds), the five-minute limit set for each run. The last
