@@ -442,7 +442,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   `ecc_host_churn` (seeds 1 and 2, build B) and `scrub_correct` are listed as known: a write or
   read of those registers is answered `SLVERR`, which stopped `ecc_punt`, `ecc_random_deep` (seeds
   1 and 2) and `ecc_host_churn` (seeds 1 and 2) on build B at their first write. The other runs
-  of the committed testbench were not made. Every listed run except `csr_map` was made on an
+  of the committed testbench were not made. Every listed run was made on an
   uncommitted copy of the testbench that leaves those registers alone and reports, instead of
   failing, where the all-reader counters differ from the walks' events. There `ecc_random` passes
   on seeds 1 to 3 (the all-reader counters equal the walks' events in all 18 counting steps of
@@ -458,8 +458,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   seeds 1 and 2: a host route whose word was made uncorrectable is added again with `OK`, and a
   modify of it then completes with `NOT_FOUND` (cycles 128,317 and 86,030), where the
   specification has the add place a new copy that later changes find. `ecc_punt` on build B was
-  not run with the copy after its unused quarter was corrected. `csr_map` fails at its first read
-  of `ECC_LOOKUP_CORRECTED`. `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
+  not run with the copy after its unused quarter was corrected. `csr_map`, which the copy leaves
+  as it is, fails at its first read of `ECC_LOOKUP_CORRECTED`. `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
   invisible to the rule that drops a stale scrubber write-back. The random injection skips a word
   that already holds an error, because three flipped bits can decode as a single-bit error, which
   SECDED cannot detect.
