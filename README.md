@@ -480,38 +480,26 @@ CSR unit (41,244 cells) is already over it.
   top-level test fills a root class.
 - The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
   edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
-  words a lookup uses. The interface specification now lists, per memory, the words whose errors a
-  lookup counts, and adds lookup-side counters (`ECC_LOOKUP_CORRECTED`, `ECC_LOOKUP_UNCORRECTABLE`
-  and `ECC_LOOKUP_LAST`), but the testbench does not read those registers yet. It still checks
-  `ECC_CORRECTED` and `ECC_UNCORRECTABLE` exactly only with lookups alone and errors in used
-  words, and as lower bounds otherwise, because update-side and scrubber reads count too.
-  `ecc_random_deep` runs with the scrubber off, because a backdoor write of a new table version is
-  invisible to the rule that drops a stale scrubber write-back. No test injects errors into the
-  host-route ways while host routes change, so the specified handling of an uncorrectable slot
-  word by a host-route change (it is taken to hold no route) is not tested. The random injection
-  skips a word that already holds an error, because three flipped bits can decode as a single-bit
-  error, which SECDED cannot detect. Before lookups counted only the words they use,
-  `ECC_UNCORRECTABLE` read 13 against the walks' 6 uncorrectable reads on build A seed 2 with
-  lookups alone, and 98 against 84 on build B seed 1. A probe of the events traced both excesses to
-  ECMP member words other than the chosen member (7 and 14 reads). Under traffic the same runs also
-  counted unused quarters of walk run lines. With the change, `ecc_random_deep` reads
-  `ECC_CORRECTED` and `ECC_UNCORRECTABLE` equal to the walks' reads in both of its phases on build
-  A seeds 1 and 2 (seed 2: 38,253 and 1,390 under traffic, 6,052 and 6 with lookups alone) and on
-  build B seed 1 (51,814 and 1,671 under traffic, 12,157 and 84 with lookups alone). Build B
-  seed 2 fails (next entry). With this change `ecc_punt`, `ecc_random` (seeds 1 to 3),
-  `ecc_random_deep` (seeds 1 and 2) and `scrub_correct` pass on build A, and `ecc_punt` and
-  `ecc_random_deep` seed 1 on build B. `scrub_correct` passed after 1,993 seconds at a high
-  machine load, which is over the test runner's 30-minute limit. The other tests of both lists
-  were not run with this change.
-- `ecc_random_deep` seed 2 fails on build B and is listed there as known. Since lookups count
-  only the words they use, it stops under traffic with `ECC_CORRECTED` at 52,048 below the walks'
-  52,049 reads with a corrected word. The walks still count the host-route way reads of a lookup
-  that walk stage 8 ends with an uncorrectable word, which the interface specification excludes,
-  and one such read held a corrected word. Before that change every counter check passed, but the
-  cover point `ecc.random.punt` was not reached at cycle 101,035: none of the 3,000 lookups alone
-  punted, because none of the double-bit words left after the repairs (at most two) lay on their
-  walks. The test does not place a double-bit word where the lookups alone must read it, which is
-  a weakness of the test.
+  words a lookup uses. The interface specification lists, per memory, the words whose errors a
+  lookup counts, and has lookup-side counters (`ECC_LOOKUP_CORRECTED`, `ECC_LOOKUP_UNCORRECTABLE`
+  and `ECC_LOOKUP_LAST`). The walks count the lookups' ECC events by those rules, and the tests
+  compare the lookup-side counters with them exactly, under route churn and the scrubber as well.
+  The counters of all readers are compared exactly only where lookups are the only readers, and as
+  lower bounds otherwise, because update-side and scrubber reads count too. Before lookups counted
+  only the words they use, `ECC_UNCORRECTABLE` read 13 against the walks' 6 uncorrectable reads on
+  build A seed 2 with lookups alone, and 98 against 84 on build B seed 1. A probe of the events
+  traced both excesses to ECMP member words other than the chosen member (7 and 14 reads), and
+  under traffic the same runs also counted unused quarters of walk run lines. `ecc_random_deep`
+  runs with the scrubber off, because a backdoor write of a new table version is invisible to the
+  rule that drops a stale scrubber write-back. The random injection skips a word that already
+  holds an error, because three flipped bits can decode as a single-bit error, which SECDED cannot
+  detect. `ecc_random_deep` now places a double-bit word on the walk of one generated lookup,
+  sent three times among the lookups alone, so its punt cover point is reached by construction.
+- `ecc_host_churn` (build B) fails on seeds 1 and 2 on the design the tests were written against:
+  a host route whose slot word was made uncorrectable is added again with `OK`, and a later modify
+  of it completes with `NOT_FOUND` (cycles 128,317 and 86,030), where the interface specification
+  has the add place a new copy that later changes find. The cause in the host-route unit has not
+  been traced.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and once took 300 seconds (`make model`, on
   a machine shared with simulator builds), the five-minute limit set for each run. The last
