@@ -106,9 +106,15 @@ class kl_tb_command_model;
   int unsigned units_folded;
   int unsigned searches;
   int unsigned open_units_seen;
+  int unsigned factored;
+  int unsigned factor_checks;
+  bit factor_check;
+  int unsigned search_limit = SEARCH_LIMIT;
 
   function new(kl_tb_model model);
     this.model = model;
+    void'($value$plusargs("SEARCH_LIMIT=%d", search_limit));
+    factor_check = $test$plusargs("FACTOR_CHECK");
     clear();
   endfunction
 
@@ -685,13 +691,22 @@ class kl_tb_command_model;
   local function bit view_lookup(kl_tb_command_vrf vrf_state, kl_tb_change_unit list[$], bit chosen[],
                                  bit family, bit [ADDR_W-1:0] address,
                                  output kl_tb_result_t result, output int unsigned length);
+    return range_lookup(vrf_state, list, chosen, family, address, 0,
+                        kl_tb_route_table::max_length(family), result, length);
+  endfunction
+
+  // the same over prefix lengths from shortest to longest
+  local function bit range_lookup(kl_tb_command_vrf vrf_state, kl_tb_change_unit list[$],
+                                  bit chosen[], bit family, bit [ADDR_W-1:0] address,
+                                  int unsigned shortest, int unsigned longest,
+                                  output kl_tb_result_t result, output int unsigned length);
     kl_tb_route_key_t key;
     bit decided;
     bit present;
     kl_tb_change_op op;
     result = '0;
     length = 0;
-    for (int l = int'(kl_tb_route_table::max_length(family)); l >= 0; l--) begin
+    for (int l = int'(longest); l >= int'(shortest); l--) begin
       decided = 0;
       present = 0;
       for (int j = list.size() - 1; j >= 0 && !decided; j--) begin
@@ -749,6 +764,238 @@ class kl_tb_command_model;
     return highest;
   endfunction
 
+  // response of a version
+  local function kl_tb_lookup_response view_response(kl_tb_command_vrf vrf_state,
+                                                     kl_tb_change_unit list[$], bit chosen[],
+                                                     kl_tb_lookup_request request, longint k);
+    bit enabled;
+    action_e miss_action;
+    bit found;
+    kl_tb_result_t result;
+    int unsigned length;
+    route_view(vrf_state, list, chosen, request, enabled, miss_action, found, result, length);
+    if (!found) return kl_tb_lookup_response::miss(miss_action);
+    return model.resolve(result, length, request, k, k);
+  endfunction
+
+  // The window searched key by key, exactly as the search below would search it one version at a
+  // time. With no transaction and no result write in the window, the covering changes of one lock
+  // key decide the longest match over that key's lengths alone (the root's 0 to 16, or one
+  // cluster's eight), so a version's response is the longest of the keys' own matches and the
+  // versions are the product of each key's choices. Gives the number of versions, of those that
+  // give the response, and the changes that all of them hold; 0 when the window does not factor.
+  local function bit factor_window(kl_tb_command_vrf vrf_state, kl_tb_change_unit list[$],
+                                   int covering[$], kl_tb_lookup_request request,
+                                   kl_tb_lookup_response got, longint k, output longint versions,
+                                   output longint matching, ref bit required[]);
+    int unsigned ranges;
+    int unsigned members[$][$];
+    int key[$];
+    bit chosen[];
+    bit consistent[$][$];
+    bit found[$][$];
+    bit needed[$][$];
+    kl_tb_result_t result[$][$];
+    int unsigned length[$][$];
+    longint none[$];
+    longint options[$];
+    longint above;
+    longint below;
+    longint ways;
+    int unsigned low;
+    int unsigned high;
+    int unsigned range;
+    int floor_position;
+    bit fits;
+    bit hit;
+    kl_tb_result_t hit_result;
+    int unsigned hit_length;
+    bit enabled;
+    action_e miss_action;
+    versions = 0;
+    matching = 0;
+    foreach (list[j]) if (list[j].barrier) return 0;
+    ranges = 1 + (kl_tb_route_table::max_length(request.family) - ROOT_BITS) / STRIDE_BITS;
+    for (int unsigned r = 0; r < ranges; r++) begin
+      members.push_back('{});
+      key.push_back(r == 0 ? ROOT_KEY : 0);
+    end
+    foreach (covering[c]) begin
+      range = 0;
+      if (!list[covering[c]].configure && list[covering[c]].key != ROOT_KEY)
+        range = (list[covering[c]].ops[0].length - ROOT_BITS - 1) / STRIDE_BITS + 1;
+      members[range].push_back(covering[c]);
+      key[range] = list[covering[c]].key;
+    end
+
+    // each key's own match for every prefix of its covering changes; a prefix that leaves out a
+    // change before one on the floor is not a version
+    for (int unsigned r = 0; r < ranges; r++) begin
+      low  = r == 0 ? 0 : ROOT_BITS + STRIDE_BITS * (r - 1) + 1;
+      high = r == 0 ? ROOT_BITS : low + STRIDE_BITS - 1;
+      floor_position = -1;
+      foreach (list[j])
+        if (list[j].key == key[r] && vrf_state.floor.exists(list[j].seq)) floor_position = j;
+      consistent.push_back('{});
+      found.push_back('{});
+      needed.push_back('{});
+      result.push_back('{});
+      length.push_back('{});
+      none.push_back(0);
+      options.push_back(0);
+      for (int unsigned count = 0; count <= members[r].size(); count++) begin
+        chosen = new[list.size()];
+        foreach (chosen[j]) chosen[j] = vrf_state.floor.exists(list[j].seq);
+        for (int unsigned m = 0; m < count; m++) chosen[members[r][m]] = 1;
+        fits = 1;
+        foreach (members[r][m])
+          if (int'(members[r][m]) < floor_position && !chosen[members[r][m]]) fits = 0;
+        hit = range_lookup(vrf_state, list, chosen, request.family, request.address, low, high,
+                           hit_result, hit_length);
+        consistent[r].push_back(fits);
+        found[r].push_back(hit);
+        needed[r].push_back(0);
+        result[r].push_back(hit_result);
+        length[r].push_back(hit_length);
+        if (!fits) continue;
+        options[r]++;
+        if (!hit) none[r]++;
+      end
+    end
+
+    // the root's choice also sets the family's enable and miss action; every product of choices
+    // that gives the response marks its choices as needed
+    for (int unsigned count = 0; count <= members[0].size(); count++) begin
+      if (!consistent[0][count]) continue;
+      chosen = new[list.size()];
+      foreach (chosen[j]) chosen[j] = vrf_state.floor.exists(list[j].seq);
+      for (int unsigned m = 0; m < count; m++) chosen[members[0][m]] = 1;
+      route_view(vrf_state, list, chosen, request, enabled, miss_action, hit, hit_result,
+                 hit_length);
+      below = 1;
+      for (int unsigned r = 1; r < ranges; r++) below *= options[r];
+      versions += below;
+      if (!enabled) begin
+        if (!kl_tb_lookup_response::miss(miss_action).same(got)) continue;
+        matching += below;
+        needed[0][count] = 1;
+        for (int unsigned r = 1; r < ranges; r++)
+          foreach (needed[r][c]) if (consistent[r][c]) needed[r][c] = 1;
+        continue;
+      end
+      above = 1;
+      for (int unsigned r = ranges - 1; r >= 1; r--) begin
+        below /= options[r];
+        foreach (found[r][c]) begin
+          if (!consistent[r][c] || !found[r][c]) continue;
+          if (!model.resolve(result[r][c], length[r][c], request, k, k).same(got)) continue;
+          ways = above * below;
+          if (ways == 0) continue;
+          matching += ways;
+          needed[0][count] = 1;
+          needed[r][c] = 1;
+          for (int unsigned a = r + 1; a < ranges; a++)
+            foreach (needed[a][d]) if (consistent[a][d] && !found[a][d]) needed[a][d] = 1;
+          for (int unsigned b = 1; b < r; b++)
+            foreach (needed[b][d]) if (consistent[b][d]) needed[b][d] = 1;
+        end
+        above *= none[r];
+      end
+      if (above == 0) continue;
+      if (found[0][count] ?
+          model.resolve(result[0][count], length[0][count], request, k, k).same(got) :
+          kl_tb_lookup_response::miss(miss_action).same(got)) begin
+        matching += above;
+        needed[0][count] = 1;
+        for (int unsigned a = 1; a < ranges; a++)
+          foreach (needed[a][d]) if (consistent[a][d] && !found[a][d]) needed[a][d] = 1;
+      end
+    end
+
+    // A change is needed when every version that gives the response holds it. Keys are
+    // independent, so that is the closure of each key's shortest needed prefix.
+    required = new[list.size()];
+    foreach (required[j]) required[j] = vrf_state.floor.exists(list[j].seq);
+    if (matching == 0) return 1;
+    for (int unsigned r = 0; r < ranges; r++) begin
+      foreach (needed[r][c]) begin
+        if (!needed[r][c]) continue;
+        for (int unsigned m = 0; m < c; m++) required[members[r][m]] = 1;
+        break;
+      end
+    end
+    closure(list, required);
+    return 1;
+  endfunction
+
+  // the window of a lookup the search gave up on: the covering changes in command order, each
+  // with the response of the version that holds it and every earlier one, and the next change
+  // queued after the response
+  local function string window_report(kl_tb_command_vrf vrf_state, kl_tb_change_unit list[$],
+                                      int covering[$], kl_tb_lookup_request request,
+                                      kl_tb_lookup_response got,
+                                      longint responded, longint k_floor, longint k_high);
+    bit chosen[];
+    bit needed[];
+    longint versions;
+    longint matching;
+    kl_tb_change_unit later[$];
+    string text;
+    string mark;
+    text = $sformatf("; answered at %0d with %s", responded, got.show());
+    if (k_floor != k_high)
+      text = {text, $sformatf(" (result writes %0d to %0d in the window, versions not counted)",
+                              k_floor, k_high)};
+    else if (factor_window(vrf_state, list, covering, request, got, k_floor, versions, matching,
+                           needed))
+      text = {text, $sformatf(" (%0d versions, %0d of them give the response)", versions,
+                              matching)};
+    else text = {text, " (a transaction is in the window, versions not counted)"};
+    chosen = new[list.size()];
+    foreach (chosen[j]) chosen[j] = vrf_state.floor.exists(list[j].seq);
+    text = {text, $sformatf("\n  certain table and floor: %s",
+                            view_response(vrf_state, list, chosen, request, k_floor).show())};
+    foreach (covering[c]) begin
+      chosen[covering[c]] = 1;
+      mark = vrf_state.floor.exists(list[covering[c]].seq) ? " (floor)" : "";
+      text = {
+        text,
+        $sformatf(
+            "\n  + %s queued at %0d, certain at %0d%s: %s",
+            list[covering[c]].command == null ? "?" : list[covering[c]].command.show(),
+            list[covering[c]].opened,
+            list[covering[c]].certain,
+            mark,
+            view_response(vrf_state, list, chosen, request, k_floor).show()
+        )
+      };
+    end
+    foreach (vrf_state.units[j]) begin
+      if (vrf_state.units[j].opened > responded && covers(vrf_state.units[j], request)) begin
+        later.push_back(vrf_state.units[j]);
+        break;
+      end
+    end
+    if (later.size() == 0) text = {text, "\n  no covering change queued after the response"};
+    else begin
+      chosen = new[list.size() + 1];
+      foreach (list[j]) chosen[j] = 1;
+      chosen[list.size()] = 1;
+      list.push_back(later[0]);
+      text = {
+        text,
+        $sformatf(
+            "\n  next, outside the window: %s queued at %0d, certain at %0d: %s",
+            later[0].command == null ? "?" : later[0].command.show(),
+            later[0].opened,
+            later[0].certain,
+            view_response(vrf_state, list, chosen, request, k_floor).show()
+        )
+      };
+    end
+    return text;
+  endfunction
+
   // "" when the response equals the longest match of some version the lookup could have seen
   function string check(kl_tb_lookup_request request, kl_tb_lookup_response got, longint responded);
     kl_tb_command_vrf vrf_state;
@@ -765,6 +1012,10 @@ class kl_tb_command_model;
     bit matched;
     bit consistent;
     int unsigned tried;
+    longint estimate;
+    bit factored_now;
+    longint versions;
+    longint matching;
     longint k_low;
     longint k_high;
     longint k_floor;
@@ -820,66 +1071,104 @@ class kl_tb_command_model;
     k_high = model.results.opened_by(responded);
     matched = 0;
     tried = 0;
-    do begin
-      int seen_in_group[$];
-      foreach (chosen[j]) chosen[j] = vrf_state.floor.exists(list[j].seq);
-      foreach (counts[i]) seen_in_group.push_back(0);
-      foreach (covering[c]) begin
-        g = group_of[c];
-        if (seen_in_group[g] < counts[g]) chosen[covering[c]] = 1;
-        seen_in_group[g]++;
-      end
-      // the chosen covering set must survive the closure, and so on for every result write
-      viewed = 0;
-      for (longint k2 = k_floor; k2 <= k_high; k2++) begin
-        write = k2 > k_floor ? model.results.entry(k2 - 1) : null;
-        closed = chosen;
-        if (write != null && write.seq != 0)
-          foreach (list[j]) if (list[j].seq < write.seq) closed[j] = 1;
-        closure(list, closed);
-        consistent = 1;
-        foreach (covering[c]) if (closed[covering[c]] != chosen[covering[c]]) consistent = 0;
-        if (!consistent) continue;
-        k_low = model.results.before_seq(max_seq(list, closed));
-        if (k_low < k_floor) k_low = k_floor;
-        if (!viewed) begin
-          route_view(vrf_state, list, closed, request, enabled, miss_action, found, result, length);
-          viewed = 1;
+
+    // a window too large to search one version at a time is searched key by key where it can be
+    estimate = 1;
+    foreach (group_size[i]) if (estimate <= search_limit) estimate *= group_size[i] + 1;
+    factored_now = 0;
+    if (estimate > search_limit && k_floor == k_high)
+      factored_now = factor_window(vrf_state, list, covering, request, got, k_floor, versions,
+                                   matching, required);
+    if (factored_now) begin
+      factored++;
+      if (matching == 0)
+        return $sformatf(
+            "%s admitted at %0d: got %s, which no version of the window gives%s",
+            request.show(),
+            request.admitted,
+            got.show(),
+            window_report(vrf_state, list, covering, request, got, responded, k_floor, k_high)
+        );
+      matched = 1;
+    end else begin
+      do begin
+        int seen_in_group[$];
+        foreach (chosen[j]) chosen[j] = vrf_state.floor.exists(list[j].seq);
+        foreach (counts[i]) seen_in_group.push_back(0);
+        foreach (covering[c]) begin
+          g = group_of[c];
+          if (seen_in_group[g] < counts[g]) chosen[covering[c]] = 1;
+          seen_in_group[g]++;
         end
-        for (longint k1 = k_low; k1 <= k2; k1++) begin
-          // the group read matters only for an ecmp result
-          if (k1 > k_low && !(found && result[RESULT_W-1])) break;
-          tried++;
-          if (tried > SEARCH_LIMIT) break;
-          if (!found) expected = kl_tb_lookup_response::miss(miss_action);
-          else expected = model.resolve(result, length, request, k1, k2);
-          if (expected.same(got)) begin
-            matched = 1;
-            foreach (required[j]) required[j] &= closed[j];
-          end else if (shown < 8) begin
-            shown++;
-            text = expected.show();
-            if (!(text inside {wanted})) wanted.push_back(text);
+        // the chosen covering set must survive the closure, and so on for every result write
+        viewed = 0;
+        for (longint k2 = k_floor; k2 <= k_high; k2++) begin
+          write = k2 > k_floor ? model.results.entry(k2 - 1) : null;
+          closed = chosen;
+          if (write != null && write.seq != 0)
+            foreach (list[j]) if (list[j].seq < write.seq) closed[j] = 1;
+          closure(list, closed);
+          consistent = 1;
+          foreach (covering[c]) if (closed[covering[c]] != chosen[covering[c]]) consistent = 0;
+          if (!consistent) continue;
+          k_low = model.results.before_seq(max_seq(list, closed));
+          if (k_low < k_floor) k_low = k_floor;
+          if (!viewed) begin
+            route_view(vrf_state, list, closed, request, enabled, miss_action, found, result,
+                       length);
+            viewed = 1;
+          end
+          for (longint k1 = k_low; k1 <= k2; k1++) begin
+            // the group read matters only for an ecmp result
+            if (k1 > k_low && !(found && result[RESULT_W-1])) break;
+            tried++;
+            if (tried > search_limit) break;
+            if (!found) expected = kl_tb_lookup_response::miss(miss_action);
+            else expected = model.resolve(result, length, request, k1, k2);
+            if (expected.same(got)) begin
+              matched = 1;
+              foreach (required[j]) required[j] &= closed[j];
+            end else if (shown < 8) begin
+              shown++;
+              text = expected.show();
+              if (!(text inside {wanted})) wanted.push_back(text);
+            end
           end
         end
-      end
-      if (tried > SEARCH_LIMIT)
-        return $sformatf(
-            "%s: more than %0d candidate versions, beyond the scoreboard's search",
-            request.show(),
-            SEARCH_LIMIT
-        );
+        if (tried > search_limit)
+          return $sformatf(
+              "%s admitted at %0d: more than %0d candidate versions, beyond the scoreboard's search%s",
+              request.show(),
+              request.admitted,
+              search_limit,
+              window_report(vrf_state, list, covering, request, got, responded, k_floor, k_high)
+          );
 
-      // next choice
-      carry = 1;
-      foreach (counts[i]) begin
-        if (!carry) break;
-        counts[i]++;
-        if (counts[i] > group_size[i]) counts[i] = 0;
-        else carry = 0;
+        // next choice
+        carry = 1;
+        foreach (counts[i]) begin
+          if (!carry) break;
+          counts[i]++;
+          if (counts[i] > group_size[i]) counts[i] = 0;
+          else carry = 0;
+        end
+      end while (!carry);
+      searches += tried;
+
+      // +FACTOR_CHECK compares the search by key with the search above wherever both apply
+      if (factor_check && k_floor == k_high && covering.size() > 0
+          && factor_window(vrf_state, list, covering, request, got, k_floor, versions, matching,
+                           closed)) begin
+        consistent = 1;
+        foreach (closed[j]) if (matched && closed[j] != required[j]) consistent = 0;
+        if ((matching > 0) != matched || (matched && !consistent))
+          return $sformatf("%s admitted at %0d: the search by key disagrees (%0d matching)%s",
+                           request.show(), request.admitted, matching,
+                           window_report(vrf_state, list, covering, request, got, responded,
+                                         k_floor, k_high));
+        factor_checks++;
       end
-    end while (!carry);
-    searches += tried;
+    end
 
     if (!matched) begin
       text = "";
@@ -918,10 +1207,12 @@ class kl_tb_command_model;
 
   function string figures();
     return $sformatf(
-        "command model: units folded=%0d lookups with open changes=%0d versions tried=%0d unforeseen failures=%0d",
+        "command model: units folded=%0d lookups with open changes=%0d versions tried=%0d windows searched by key=%0d (compared %0d) unforeseen failures=%0d",
         units_folded,
         open_units_seen,
         searches,
+        factored,
+        factor_checks,
         unforeseen_failures
     );
   endfunction
