@@ -42,6 +42,7 @@ class kl_tb_command_agent;
     this.env = env;
     this.model = model;
     trace = $test$plusargs("CMD_TRACE");
+    void'($value$plusargs("PROGRESS_LIMIT=%d", progress_limit));
     reset();
   endfunction
 

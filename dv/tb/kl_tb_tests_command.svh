@@ -17,11 +17,17 @@ virtual class kl_tb_command_test extends kl_tb_test;
   endfunction
 
   virtual task run();
+    longint status_every;
     env.watchdog = 4000000;
+    void'($value$plusargs("WATCHDOG=%d", env.watchdog));
     env.start();
     env.reset(8);
     env.wait_init();
     setup();
+    if ($value$plusargs("STATUS_EVERY=%d", status_every))
+      fork
+        watch_status(status_every);
+      join_none
     body();
     env.commands.wait_idle();
     env.wait_lookups_done();
@@ -41,6 +47,63 @@ virtual class kl_tb_command_test extends kl_tb_test;
     routes.group_high = 16;
     routes.group_percent = 8;
     env.commands.start();
+  endtask
+
+  // Update-side state at a fixed interval, for a run that stalls: the agent's oldest outstanding
+  // command and the CSR counts. Classes are listed as in use, free and deferred where not all free.
+  task watch_status(longint every);
+    localparam int unsigned CLASSES = kl_tb_unit_audit::CLASSES;
+    bit [31:0] status;
+    bit [31:0] cpl_count;
+    bit [31:0] cmd_free;
+    bit [31:0] accepted;
+    bit [31:0] failed;
+    bit [31:0] flips;
+    bit [31:0] free;
+    bit [31:0] deferred;
+    string oldest;
+    string classes;
+    forever begin
+      env.wait_cycles(every);
+      env.read_ok(REG_STATUS, status);
+      env.read_ok(REG_CPL_COUNT, cpl_count);
+      env.read_ok(REG_CMD_FREE, cmd_free);
+      env.read_ok(REG_CMD_ACCEPTED, accepted);
+      env.read_ok(REG_CMD_FAILED, failed);
+      env.read_ok(REG_FLIPS, flips);
+      classes = "";
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        env.write_ok(REG_FREE_SELECT, 32'(c));
+        env.read_ok(REG_FREE_COUNT, free);
+        env.read_ok(REG_DEFERRED_COUNT, deferred);
+        if (c < kl_tb_unit_audit::RECORD_CLASS && free == kl_tb_unit_audit::capacity(c)
+            && deferred == 0)
+          continue;
+        classes = {classes, $sformatf(" [%0d %s] %0d %0d %0d", c, kl_tb_unit_audit::class_name(c),
+                                      c < kl_tb_unit_audit::RECORD_CLASS ?
+                                      kl_tb_unit_audit::capacity(c) - free - deferred : 0, free,
+                                      deferred)};
+      end
+      oldest = "none";
+      if (env.commands.outstanding.size() > 0)
+        oldest = $sformatf("%s queued at %0d", env.commands.outstanding[0].show(),
+                           env.commands.outstanding[0].queued);
+      kl_tb_report::note($sformatf(
+                         "status: pushed=%0d completed=%0d outstanding=%0d last completion at %0d, oldest %s; STATUS=%08h CPL_COUNT=%0d CMD_FREE=%0d CMD_ACCEPTED=%0d CMD_FAILED=%0d FLIPS=%0d; classes in use, free, deferred:%s",
+                         env.commands.pushed,
+                         env.commands.completed,
+                         env.commands.outstanding.size(),
+                         env.commands.last_completion,
+                         oldest,
+                         status,
+                         cpl_count,
+                         cmd_free,
+                         accepted,
+                         failed,
+                         flips,
+                         classes
+                         ));
+    end
   endtask
 
   // counters and FIFO levels once every command has completed
