@@ -228,11 +228,19 @@ choice of the uncertain changes that had opened by edge r, under these rules.
   route change that the lookup sees brings in every write queued before it.
 
 Only the changes whose prefix covers the address are chosen freely, and the others come in as the
-ordering rules require. The search stops a test when one lookup has more than 20,000 candidate
-versions, so a test keeps the commands in flight of one VRF and the result writes in flight to a
-few dozen. The response must equal the longest match of one such choice, formed as the
-response table of the interface specification gives it. The changes that every matching choice
+ordering rules require. The response must equal the longest match of one such choice, formed as
+the response table of the interface specification gives it. The changes that every matching choice
 needed join the VRF's floor, so no later lookup sees less.
+
+The choices are tried one at a time up to 20,000 candidate versions. A larger window with no
+transaction and no result write in flight is searched key by key instead. The covering changes of
+one lock key decide the longest match over that key's own lengths (0 to 16 for the root, eight for
+a cluster), so each key's prefixes are looked up once and the versions are counted as the product
+of the keys' choices. It is meant to give the same matches and the same floor as the search one
+version at a time, which ``+FACTOR_CHECK`` compares. A larger window that holds a transaction or a result write stops the test, so a test keeps
+those in flight to a few dozen. A failing window is printed with the number of its versions and of
+those that give the response, and with the response of the version that holds each covering change
+and every earlier one, in command order.
 
 Unit audit
 ~~~~~~~~~~
@@ -369,6 +377,27 @@ passed since the last flip. Every response is still checked by the scoreboard, s
 that fails in this mode points at the testbench. The mode says nothing about the block's update
 path. It cannot run ``cmd_host_error``, which needs host-memory traffic, nor the clusters of
 ``cmd_dense`` that need leaf lines, which the table compiler does not build yet.
+
+Plusargs for probing a failing run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``+SEARCH_LIMIT=<n>``
+     - Versions tried one at a time before a window is searched key by key (20,000)
+   * - ``+FACTOR_CHECK``
+     - Also searches key by key every window that was searched one version at a time, and stops
+       the test where the two differ in the match or the floor
+   * - ``+STATUS_EVERY=<n>``
+     - Every n cycles, prints the command agent's counts and oldest outstanding command, the
+       command CSRs and the in-use, free and deferred units of every class that is not all free
+   * - ``+WATCHDOG=<n>``, ``+PROGRESS_LIMIT=<n>``
+     - The cycle watchdog of a command test and the command watchdog (cycles without a
+       completion), for runs outside the test list
+   * - ``+CMD_TRACE``
+     - Prints every completion with its edge and status
 
 Tests
 -----
