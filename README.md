@@ -377,12 +377,28 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   beat-state RAM and the error paths merged (`make test`, seed 1 unless named), `ipv6_cmd_full_rate`
   and `ipv6_cmd_backpressure` fail at edge 2,674,322 on an add of a /128 that completes with
   `CAPACITY` where the model expects `OK`, `ipv6_cmd_churn` seeds 1 and 2 reach the testbench's
-  cycle watchdog at 4,000,000 cycles, `ipv6_cmd_flip_every_slot` stops on the command watchdog (no
-  completion for 30,000 cycles with 73 commands outstanding, the oldest an add of a /107 queued at
-  edge 67,003), and `ipv6_cmd_levels` stops at edge 1,070,529 because a lookup's response matches
-  none of the 20,000 table versions that the scoreboard searches. Whether those `CAPACITY`
-  completions come from the quarter classes of the next entry, and whether the `ipv6_cmd_levels`
-  response is wrong or only beyond the search, have not been probed. Earlier probes, before the
+  cycle watchdog at 4,000,000 cycles, and `ipv6_cmd_flip_every_slot` stops on the command watchdog
+  (no completion for 30,000 cycles with 73 commands outstanding, the oldest an add of a /107 queued
+  at edge 67,003). Whether those `CAPACITY` completions come from the quarter classes of the next
+  entry has not been probed. Runs with the probing plusargs of the verification document show slow
+  progress, not a stall. Seed 1 of `ipv6_cmd_churn` (`+CMD_TRACE`) completed 1,477 of its 1,718
+  commands by the watchdog, about 95 in every 250,000 cycles from start to end, the last at edge
+  3,998,365. With `+STATUS_EVERY=250000` it had 89 commands outstanding at every sample from edge
+  1,069,867 on, the command FIFO full and the completion FIFO empty, and no deferred units. At the
+  last sample 393 of the 448 stage-4 quarters were in use, the fullest class. Its oldest command had
+  waited up to 615,822 cycles (an add of a /128 at edge 3,580,368). `ipv6_cmd_flip_every_slot` with
+  `+PROGRESS_LIMIT=400000` completed every command within that limit, but with gaps of at least
+  38,961 cycles between completions and single commands outstanding for more than 1,284,000 cycles
+  (an add of a /56 queued at edge 67,966). It then failed at edge 3,871,417 on a delete of a /128
+  that completed with `CAPACITY` while 441 of the 448 stage-4 quarters were in use (`+STATUS_EVERY`)
+  and about 692 of its 1,056 commands had completed. `ipv6_cmd_levels` stopped at edge 1,070,529 on
+  the scoreboard's limit and not on a wrong response. A random lookup of VRF 500 at
+  2001:db8:85a3:42:1000:8a2e:370:d71, admitted at edge 1,070,437 and answered at 1,070,529 with the
+  /4 route (next hop 604), had the adds of /5 to /42 on its path queued back to back and none
+  complete. Those 38 changes over five lock keys give 28,431 versions, and the response is that of
+  the version without any of them. With `+SEARCH_LIMIT=40000` the test stopped 59 edges later on
+  47,385 versions, of which one gave the response. The scoreboard now searches such a window key by
+  key. Earlier probes, before the
   waiting set, found a deep IPv6 change taking 45,000 to 60,000 cycles once three or four contexts
   share the cluster builder and the record path (waits for the builder's grant and for record reads
   dominate), and record write-back of one word at a time (42 words at about 270 cycles each), which
