@@ -398,7 +398,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   complete. Those 38 changes over five lock keys give 28,431 versions, and the response is that of
   the version without any of them. With `+SEARCH_LIMIT=40000` the test stopped 59 edges later on
   47,385 versions, of which one gave the response. The scoreboard now searches such a window key by
-  key. Earlier probes, before the
+  key. A run of seed 1 with that search and `+FACTOR_CHECK` went past both of those lookups and had
+  not ended after 42 minutes of processor time, so its outcome is not known and the test stays
+  known. Earlier probes, before the
   waiting set, found a deep IPv6 change taking 45,000 to 60,000 cycles once three or four contexts
   share the cluster builder and the record path (waits for the builder's grant and for record reads
   dominate), and record write-back of one word at a time (42 words at about 270 cycles each), which
