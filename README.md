@@ -513,11 +513,21 @@ CSR unit (41,244 cells) is already over it.
   holds an error, because three flipped bits can decode as a single-bit error, which SECDED cannot
   detect. `ecc_random_deep` now places a double-bit word on the walk of one generated lookup,
   sent three times among the lookups alone, so its punt cover point is reached by construction.
-- `ecc_host_churn` (build B) fails on seeds 1 and 2 on the design the tests were written against:
-  a host route whose slot word was made uncorrectable is added again with `OK`, and a later modify
-  of it completes with `NOT_FOUND` (cycles 128,317 and 86,030), where the interface specification
-  has the add place a new copy that later changes find. The cause in the host-route unit has not
-  been traced.
+  On the merged design `csr_map`, `ecc_punt`, `ecc_random` (seeds 1 to 3) and `ecc_random_deep`
+  seed 1 pass on build A, and `ecc_punt` and `ecc_random_deep` (seeds 1 and 2) on build B.
+- `ecc_host_churn` (build B) fails on seeds 1 and 2. On the design before lookups counted only the
+  words they use, a host route whose slot word was made uncorrectable was added again with `OK`,
+  and a later modify of it completed with `NOT_FOUND` (cycles 128,317 and 86,030), where the
+  interface specification has the add place a new copy that later changes find. On the merged
+  design seed 1 stops at edge 128,116 on an add of a /32 host route that completes with `EXISTS`
+  where the model expects `OK`, and seed 2 at edge 105,786 on a lookup answered by a host route
+  (next hop 266, /32) where the model expects a miss. Neither has been traced, so whether seed 2 is
+  a misforward or a departure of the model from the specification is not known.
+- `ecc_random_deep` seed 2 fails on build A on the merged design: every counter check passes
+  (lookup reads and counters equal in both phases), but the cover point
+  `ecc.punt.TB_WALK_RUN.pass2` is not reached, because no random double-bit word of this run lay on
+  the second pass of an IPv6 lookup's walk through a run line. The test does not place one there,
+  which is a weakness of the test.
 - Since the rule that lets a waiting reservation close the epoch was added, the message model's
   `messages_transactions` run explores 1,880,251 states and once took 300 seconds (`make model`, on
   a machine shared with simulator builds), the five-minute limit set for each run. The last
