@@ -14,12 +14,14 @@ module kl_cmd_waiting
     output logic                              o_empty,
 
     // candidate chosen a cycle ahead, and the outcome of its examination
-    output logic             o_candidate_valid,
-    output waiting_command_t o_candidate,
-    input  logic             i_candidate_remove,
-    input  logic             i_candidate_run,
-    input  logic             i_candidate_block,
-    input  logic             i_unblock,
+    output logic                              o_candidate_valid,
+    output waiting_command_t                  o_candidate,
+    output logic             [SEQUENCE_W-1:0] o_candidate_sequence,
+    output logic                              o_candidate_oldest,
+    input  logic                              i_candidate_remove,
+    input  logic                              i_candidate_run,
+    input  logic                              i_candidate_block,
+    input  logic                              i_unblock,
 
     // the fence at the publisher
     output logic                o_running_valid,
@@ -171,6 +173,19 @@ module kl_cmd_waiting
   // behind bits cannot be set again, so a chosen entry stays eligible unless examined
   assign o_candidate_valid = candidate_valid_r && eligible[candidate_index_r];
   assign o_candidate = entry_r[candidate_index_r];
+  assign o_candidate_sequence = sequence_r[candidate_index_r];
+
+  // no other entry holds an older command
+  always_comb begin
+    o_candidate_oldest = 1'b1;
+    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
+      if (valid_r[e] && (WAIT_INDEX_W'(e) != candidate_index_r) && older(
+              sequence_r[e], sequence_r[candidate_index_r]
+          )) begin
+        o_candidate_oldest = 1'b0;
+      end
+    end
+  end
 
   // entry state
   always_comb begin
