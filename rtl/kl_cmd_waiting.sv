@@ -32,7 +32,6 @@ module kl_cmd_waiting
 );
 
   localparam int unsigned COUNT_W = WAIT_INDEX_W + 1;
-  localparam int unsigned LEVELS = WAIT_INDEX_W;
 
   waiting_command_t entry_r[WAIT_ENTRIES];
   logic [SEQUENCE_W-1:0] sequence_r[WAIT_ENTRIES];
@@ -59,17 +58,7 @@ module kl_cmd_waiting
   logic choice_valid;
   logic [WAIT_INDEX_W-1:0] choice_index;
 
-  // choice tree, leaves at level 0
-  logic tree_valid[LEVELS+1][WAIT_ENTRIES];
-  logic [WAIT_INDEX_W-1:0] tree_index[LEVELS+1][WAIT_ENTRIES];
-  logic [SEQUENCE_W-1:0] tree_sequence[LEVELS+1][WAIT_ENTRIES];
-
-  // a is older than b when b - a, modulo the sequence range, is below half of it
-  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
-    logic [SEQUENCE_W-1:0] difference;
-    difference = b - a;
-    return !difference[SEQUENCE_W-1];
-  endfunction
+  logic [WAIT_ENTRIES-1:0][SEQUENCE_W-1:0] sequences;
 
   // entries leaving at this edge
   always_comb begin
@@ -131,34 +120,18 @@ module kl_cmd_waiting
 
   // oldest choosable entry
   always_comb begin
-    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
-      tree_valid[0][e] = choosable[e];
-      tree_index[0][e] = WAIT_INDEX_W'(e);
-      tree_sequence[0][e] = sequence_r[e];
-    end
-    for (int unsigned l = 1; l <= LEVELS; l++) begin
-      for (int unsigned n = 0; n < WAIT_ENTRIES; n++) begin
-        tree_valid[l][n] = 1'b0;
-        tree_index[l][n] = '0;
-        tree_sequence[l][n] = '0;
-      end
-      for (int unsigned n = 0; n < (WAIT_ENTRIES >> l); n++) begin
-        if (tree_valid[l-1][2*n] && (!tree_valid[l-1][2*n+1] || older(
-                tree_sequence[l-1][2*n], tree_sequence[l-1][2*n+1]
-            ))) begin
-          tree_valid[l][n] = 1'b1;
-          tree_index[l][n] = tree_index[l-1][2*n];
-          tree_sequence[l][n] = tree_sequence[l-1][2*n];
-        end else begin
-          tree_valid[l][n] = tree_valid[l-1][2*n+1];
-          tree_index[l][n] = tree_index[l-1][2*n+1];
-          tree_sequence[l][n] = tree_sequence[l-1][2*n+1];
-        end
-      end
-    end
-    choice_valid = tree_valid[LEVELS][0];
-    choice_index = tree_index[LEVELS][0];
+    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) sequences[e] = sequence_r[e];
   end
+
+  kl_oldest_choice #(
+      .N      (WAIT_ENTRIES),
+      .INDEX_W(WAIT_INDEX_W)
+  ) u_choice (
+      .i_valid   (choosable),
+      .i_sequence(sequences),
+      .o_valid   (choice_valid),
+      .o_index   (choice_index)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -179,7 +152,7 @@ module kl_cmd_waiting
   always_comb begin
     o_candidate_oldest = 1'b1;
     for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
-      if (valid_r[e] && (WAIT_INDEX_W'(e) != candidate_index_r) && older(
+      if (valid_r[e] && (WAIT_INDEX_W'(e) != candidate_index_r) && sequence_older(
               sequence_r[e], sequence_r[candidate_index_r]
           )) begin
         o_candidate_oldest = 1'b0;

@@ -30,8 +30,6 @@ module kl_node_locks
     output logic [ROWS-1:0] o_held
 );
 
-  localparam int unsigned LEVELS = $clog2(ROWS);
-
   node_path_t path_r[ROWS];
   logic [NAME_LEVELS-1:0] held_r[ROWS];
   logic [NAME_LEVELS-1:0] held_nxt[ROWS];
@@ -49,16 +47,10 @@ module kl_node_locks
   logic ask_held;
   logic grant;
 
-  // choice tree, leaves at level 0
-  logic tree_valid[LEVELS+1][ROWS];
-  logic [ROW_W-1:0] tree_row[LEVELS+1][ROWS];
-  logic [SEQUENCE_W-1:0] tree_sequence[LEVELS+1][ROWS];
-
-  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
-    logic [SEQUENCE_W-1:0] difference;
-    difference = b - a;
-    return !difference[SEQUENCE_W-1];
-  endfunction
+  logic [ROWS-1:0] choosable;
+  logic [ROWS-1:0][SEQUENCE_W-1:0] sequences;
+  logic choice_valid;
+  logic [ROW_W-1:0] choice_row;
 
   // Rows whose locks include the name. The vrf, family and address bytes are compared in groups,
   // a running AND over the groups gives the match up to each level, and the name's level selects
@@ -97,40 +89,29 @@ module kl_node_locks
   // blocked until a lock is released, so that the others are examined meanwhile.
   always_comb begin
     for (int unsigned r = 0; r < ROWS; r++) begin
-      tree_valid[0][r] = i_ask_valid[r] && !blocked_r[r] &&
+      choosable[r] = i_ask_valid[r] && !blocked_r[r] &&
           !(choice_valid_r && (choice_row_r == ROW_W'(r)));
-      tree_row[0][r] = ROW_W'(r);
-      tree_sequence[0][r] = sequence_r[r];
-    end
-    for (int unsigned l = 1; l <= LEVELS; l++) begin
-      for (int unsigned n = 0; n < ROWS; n++) begin
-        tree_valid[l][n] = 1'b0;
-        tree_row[l][n] = '0;
-        tree_sequence[l][n] = '0;
-      end
-      for (int unsigned n = 0; n < (ROWS >> l); n++) begin
-        if (tree_valid[l-1][2*n] && (!tree_valid[l-1][2*n+1] || older(
-                tree_sequence[l-1][2*n], tree_sequence[l-1][2*n+1]
-            ))) begin
-          tree_valid[l][n] = 1'b1;
-          tree_row[l][n] = tree_row[l-1][2*n];
-          tree_sequence[l][n] = tree_sequence[l-1][2*n];
-        end else begin
-          tree_valid[l][n] = tree_valid[l-1][2*n+1];
-          tree_row[l][n] = tree_row[l-1][2*n+1];
-          tree_sequence[l][n] = tree_sequence[l-1][2*n+1];
-        end
-      end
+      sequences[r] = sequence_r[r];
     end
   end
+
+  kl_oldest_choice #(
+      .N      (ROWS),
+      .INDEX_W(ROW_W)
+  ) u_choice (
+      .i_valid   (choosable),
+      .i_sequence(sequences),
+      .o_valid   (choice_valid),
+      .o_index   (choice_row)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       choice_valid_r <= 1'b0;
       choice_row_r   <= '0;
     end else begin
-      choice_valid_r <= tree_valid[LEVELS][0];
-      choice_row_r   <= tree_row[LEVELS][0];
+      choice_valid_r <= choice_valid;
+      choice_row_r   <= choice_row;
     end
   end
 
