@@ -268,7 +268,8 @@ module kl_change_control
   assign parent_byte = level_byte(change_r.address, level_r - 1'b1);
   assign reread_record = record_word_t'(beat_word(beat_data_r, parent_byte[1:0]));
   assign reread_node = node_word_t'(beat_word(beat_data_r, parent_byte[1:0]));
-  assign reread_last = (reread_step_r == 2'd2) || ((reread_step_r == 2'd1) && (level_r == LEVEL_W'(1)));
+  assign reread_last = (reread_step_r == 2'd2) ||
+      ((reread_step_r == 2'd1) && (level_r == LEVEL_W'(1)));
   assign unused_reserved = ^{reread_record.reserved, level_header.reserved};
   assign reread_match = (reread_record.present != walk_record_new[level_r]) &&
       (walk_record_new[level_r] || (reread_record.record == walk_record[level_r])) &&
@@ -823,7 +824,8 @@ module kl_change_control
 
   // a node is built only under its own lock
   a_level_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level_start |-> (level_r >= held_top_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_level_start |-> (level_r >= held_top_r));
 
   a_lock_without_shared_units :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

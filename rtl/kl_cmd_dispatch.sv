@@ -135,6 +135,7 @@ module kl_cmd_dispatch
   waiting_command_t candidate;
   logic [SEQUENCE_W-1:0] candidate_sequence;
   logic candidate_oldest;
+  node_name_t candidate_name;
   logic candidate_remove;
   logic candidate_run;
   logic candidate_block;
@@ -157,6 +158,9 @@ module kl_cmd_dispatch
 
   // change contexts and their locks
   logic [CONTEXTS-1:0] held;
+  node_name_t ask_name;
+  logic [SEQUENCE_W-1:0] ask_sequence;
+  logic ask_behind;
   logic head_lock_held;
   logic wait_lock_held;
   logic [CONTEXTS-1:0] lock_release;
@@ -242,7 +246,7 @@ module kl_cmd_dispatch
     head_waiting.result = head_command_r.result;
     head_waiting.fence = (head_kind_r == KIND_FENCE);
     head_waiting.spilled = head_spilled_r;
-    head_waiting.key = head_key_r;
+    head_waiting.level = head_key_r.level;
   end
 
   // waiting set
@@ -259,6 +263,9 @@ module kl_cmd_dispatch
       .o_candidate         (candidate),
       .o_candidate_sequence(candidate_sequence),
       .o_candidate_oldest  (candidate_oldest),
+      .i_ask_name          (ask_name),
+      .i_ask_sequence      (ask_sequence),
+      .o_ask_behind        (ask_behind),
       .i_candidate_remove  (candidate_remove),
       .i_candidate_run     (candidate_run),
       .i_candidate_block   (candidate_block),
@@ -271,6 +278,10 @@ module kl_cmd_dispatch
   );
 
   // lock table
+  assign candidate_name = node_name(
+      candidate.vrf, candidate.family, candidate.level, candidate.address[ADDR_W-1-:PATH_W]
+  );
+
   assign done_take = i_done_valid && o_done_ready;
 
   always_comb begin
@@ -286,15 +297,19 @@ module kl_cmd_dispatch
       .i_take_path(node_path(
           issue_source.vrf, issue_source.family, issue_source.address[ADDR_W-1-:PATH_W]
       )),
-      .i_take_level(issue_source.key.level),
+      .i_take_level(issue_source.level),
       .i_take_sequence(issue_sequence),
       .i_release(lock_release),
       .i_ask_valid(i_lock_valid),
       .i_ask_level(i_lock_level),
       .o_grant(o_lock_grant),
+      .o_ask_name(ask_name),
+      .o_ask_sequence(ask_sequence),
+      .i_ask_behind(ask_behind),
       .i_head_name(head_key_r),
       .o_head_taken(head_lock_held),
-      .i_wait_name(candidate.key),
+      .i_wait_name(candidate_name),
+      .i_wait_sequence(candidate_sequence),
       .o_wait_taken(wait_lock_held),
       .o_held(held)
   );
@@ -559,7 +574,7 @@ module kl_cmd_dispatch
   always_ff @(posedge i_clk) begin
     if (issue_take) begin
       issue_context_r <= free_index;
-      issue_level_r <= issue_source.key.level;
+      issue_level_r <= issue_source.level;
       issue_change_r <= '{
           tag: issue_source.tag,
           opcode: issue_source.opcode,
