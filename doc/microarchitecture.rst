@@ -1064,17 +1064,45 @@ fits one 2.78 ns cycle after its registered inputs. The choice of the oldest wai
 (a tree of 7-bit compares over 16 entries) is registered one cycle ahead of its compare, so that a
 grant in one cycle is seen by the next examination.
 
-Lock key in the RTL
-^^^^^^^^^^^^^^^^^^^
+Locks in the RTL
+^^^^^^^^^^^^^^^^
 
-The change contexts do not yet ask for ancestor locks, so the RTL locks per /16. Its lock table
-(``kl_node_locks``) holds one key per context from issue to the engine's done report, and the key
-(``lock_key_t`` in ``kl_update_pkg``) is the VRF, the family and address bits 127:112 for a change
-above /16, and the VRF alone for a change of length 16 or less, shared by both families. The
-waiting set (``kl_cmd_waiting``) and the lock table compare whole keys, so the node name of the
-first lock can later replace the key without changing either. Until then, changes of sibling
-clusters under one /16, and changes of a cluster and of its ancestors, run one at a time in
-command order, and the ``i_lock_*`` ports and ``o_change_level`` are not built.
+The RTL locks nodes by the names above, with the lock table, the waiting set and the lock port of
+this section. Ancestor requests are examined on their own compare port in the same cycle as the
+waiting candidate. Besides the fences and host routes below, the RTL departs from the design in four
+points.
+
+A change takes no lock of its path while an older change may still take it. The path of a change
+is level 0 alone for a root-level change, and otherwise the levels from 1 down to its first lock.
+A head change is placed behind every waiting entry whose path runs through its first lock, not only
+behind entries with the same first lock, and is not issued while a context's path runs through it.
+A waiting change, and an ancestor request, is refused while a context with an older sequence number
+has the node on its path, and an ancestor request also while an older waiting entry has it on its
+path. Changes that share a node, an ancestor included, therefore complete in command order, which
+the interface does not require for changes of different nodes. Their deep levels are still built in
+parallel, and only the levels of the shared node and above wait. No wait cycle can form, because the
+oldest change never waits for a lock.
+
+A context's locks are freed when the engine reports it done, and ``i_lock_release`` is not built.
+The publisher answers an edit once, after it is published or staged, and the context writes its
+records only after that answer, so the locks would be released only a few record writes and frees
+earlier. Because a change holds its locks until its completion, a later change of its node cannot
+start before it, and a change that ends without an edit is never reported before an earlier change
+of its node.
+
+A context that finds, after an ancestor's lock is granted, that the ancestor's child record word
+in its parent record no longer names the record the walk found (the ancestor was created or removed
+by another change meanwhile) does not plan the level again. It frees the units it has built, unlinks
+a sub-record it made, returns its reservation and starts over from its reservation and walk with
+the locks it holds. What the walk reads at and below the shallowest of those locks is then final,
+so a change starts over at most once per level. A context that finds the record unchanged takes the
+child node word and the full-length position word it read again in place of the walk's, and builds
+the level.
+
+A change that is about to make a new /8 sub-record first asks for every ancestor lock on its path,
+one at a time and deepest-first, and makes the sub-record only once it holds them all. Other changes
+of the /8 wait for a pending sub-record while they hold their first locks, so a maker that asked for
+one of those locks later could wait for them while they wait for it.
 
 The RTL also sends one fence at a time to the publisher, because the publisher's done pulse does
 not name the VRF. A fence of another VRF waits in the waiting set until that done pulse. A host

@@ -281,7 +281,8 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   recirculates once, taking the admission slot 48 cycles after its own, and walks stages 1 to 6
   over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - Route changes through commands, end to end: the command dispatcher (`kl_cmd_dispatch`) with
-  per-/16 locks, a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers,
+  locks per cluster (the first lock named by the node of the change, and ancestor locks that the
+  change contexts ask for deepest-first), a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers,
   eight change contexts (`kl_change_engine`) that walk the shadow records through the record agent,
   rebuild clusters, copy ancestors with one pointer replaced and write new lines through the write
   slots, the root publisher (`kl_root_publisher`) with compact roots, overlays of direct-root VRFs
@@ -349,27 +350,27 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 
 ## Known issues
 
-- Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask for
-  ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences for
-  begin and commit of the specification, so a change whose lock is held waits aside while later
-  commands issue. Its lock table keys a change by its VRF, family and address bits 127:112 (the VRF
-  alone at the root level) instead of the node name of its first lock, and the `i_lock_*` ports,
-  ancestor locks taken deepest-first and an edit answered when accepted and when published are not
-  built (see the dispatch section of the microarchitecture). Changes of sibling clusters under one
-  /16 therefore still run one at a time. The dispatcher also sends one fence at a time to the
-  publisher, and a host route of build B waits at the head instead of in the waiting set. The review
-  of the per-node design (rows 46 to 50 of the design review) found three High faults: a reservation
-  that waits while its change holds its first lock can deadlock against the holder of a lower lock,
-  a change that fails without an edit can complete before an earlier change of its node, and a
-  failed add frees a /8 sub-record that is still linked. The fixes of the first two are in the
-  specification and in the node-lock model (`nodes_failures` in `make model`, and one variant each
-  in `make model-variants`), but not in the RTL, which needs them only once ancestor locks are
-  built. The third is fixed in the per-/16 RTL and the specification (row 48). The High rows of the
-  review of the pool and 512-run roots (31, 32, 33 and 35: record numbers cut to 17 bits, two
-  waiting reservations owning each other's pools, the drain reading past 256 runs, and the chain
-  check ignoring an IPv6 change's unlinked units) are fixed in the specification, and of them only
-  row 33 is built, because the pool allocator is not in the RTL and the root edit does not carry the
-  unlinked count. Rows 34, 36 to 45, 49 and 50 are open.
+- The RTL's node locks depart from the specification in the points that the microarchitecture
+  lists under Locks in the RTL. A change takes no lock of its path while an older change may still
+  take it, so changes that share a node or an ancestor complete in command order, and only their
+  deepest levels are built in parallel. A context's locks are freed when it is reported done
+  (`i_lock_release` is not built, and the publisher answers an edit once, after publication). A
+  context that finds an ancestor created or removed by another change once its lock is granted
+  starts over from its reservation with the locks it holds, instead of planning the level again. A
+  change that makes a new /8 sub-record takes every ancestor lock first. This last point mends a gap
+  in the specification found by reasoning, not by a test: other changes of the /8 wait for a pending
+  sub-record while they hold their first locks, and the specification lets the sub-record's maker
+  ask for one of those locks afterwards, which deadlocks. The dispatcher also sends one fence at a
+  time to the publisher, and a host route of build B waits at the head instead of in the waiting
+  set. The three High faults of the review of the per-node design (rows 46 to 48) are handled in
+  the RTL: a free list answers a reservation wait only when deferred units cover it (row 46), a
+  change holds its locks until its completion and a change refused for `i_fatal` waits for every
+  older command (row 47), and a failed add unlinks its pending /8 sub-record before freeing it (row
+  48). The High rows of the review of the pool and 512-run roots (31, 32, 33 and 35: record numbers
+  cut to 17 bits, two waiting reservations owning each other's pools, the drain reading past 256
+  runs, and the chain check ignoring an IPv6 change's unlinked units) are fixed in the
+  specification, and of them only row 33 is built, because the pool allocator is not in the RTL and
+  the root edit does not carry the unlinked count. Rows 34, 36 to 45, 49 and 50 are open.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A waiting reservation is served before any new one, and a wait closes the epoch (see the epochs
