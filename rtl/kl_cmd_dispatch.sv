@@ -158,9 +158,6 @@ module kl_cmd_dispatch
 
   // change contexts and their locks
   logic [CONTEXTS-1:0] held;
-  node_name_t ask_name;
-  logic [SEQUENCE_W-1:0] ask_sequence;
-  logic ask_behind;
   logic head_lock_held;
   logic wait_lock_held;
   logic [CONTEXTS-1:0] lock_release;
@@ -263,9 +260,6 @@ module kl_cmd_dispatch
       .o_candidate         (candidate),
       .o_candidate_sequence(candidate_sequence),
       .o_candidate_oldest  (candidate_oldest),
-      .i_ask_name          (ask_name),
-      .i_ask_sequence      (ask_sequence),
-      .o_ask_behind        (ask_behind),
       .i_candidate_remove  (candidate_remove),
       .i_candidate_run     (candidate_run),
       .i_candidate_block   (candidate_block),
@@ -303,13 +297,9 @@ module kl_cmd_dispatch
       .i_ask_valid(i_lock_valid),
       .i_ask_level(i_lock_level),
       .o_grant(o_lock_grant),
-      .o_ask_name(ask_name),
-      .o_ask_sequence(ask_sequence),
-      .i_ask_behind(ask_behind),
       .i_head_name(head_key_r),
       .o_head_taken(head_lock_held),
       .i_wait_name(candidate_name),
-      .i_wait_sequence(candidate_sequence),
       .o_wait_taken(wait_lock_held),
       .o_held(held)
   );

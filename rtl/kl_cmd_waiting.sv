@@ -13,11 +13,6 @@ module kl_cmd_waiting
     output logic                              o_full,
     output logic                              o_empty,
 
-    // an ancestor lock request, against the older changes waiting here that may take it
-    input  node_name_t                  i_ask_name,
-    input  logic       [SEQUENCE_W-1:0] i_ask_sequence,
-    output logic                        o_ask_behind,
-
     // candidate chosen a cycle ahead, and the outcome of its examination
     output logic                              o_candidate_valid,
     output waiting_command_t                  o_candidate,
@@ -53,7 +48,6 @@ module kl_cmd_waiting
   node_name_t head_name;
   node_name_t entry_name[WAIT_ENTRIES];
   logic [WAIT_ENTRIES-1:0] head_match;
-  logic [WAIT_ENTRIES-1:0] ask_match;
   logic [WAIT_ENTRIES-1:0] head_behind;
   logic [WAIT_ENTRIES-1:0] free;
   logic [WAIT_INDEX_W-1:0] free_index;
@@ -85,29 +79,21 @@ module kl_cmd_waiting
     end
   end
 
-  // Head compares: a fence follows its whole vrf, a change the fences of its vrf and every entry
-  // whose path runs through its first lock. An entry that leaves in this cycle still counts, to
-  // keep the examination off this path, and its bit is cleared at the next edge.
+  // Head compares: a fence follows its whole vrf, a change the fences of its vrf and its key. An
+  // entry that leaves in this cycle still counts, to keep the examination off this path, and its
+  // bit is cleared at the next edge.
   always_comb begin
     for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
       if (i_head.fence || entry_r[e].fence) begin
         head_match[e] = (entry_r[e].vrf == i_head.vrf);
       end else begin
-        head_match[e] = name_on_path(entry_name[e], head_name);
+        head_match[e] = (entry_name[e] == head_name);
       end
     end
     head_behind = head_match & valid_r;
   end
 
   assign o_head_behind = |head_behind;
-
-  always_comb begin
-    o_ask_behind = 1'b0;
-    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
-      ask_match[e] = valid_r[e] && !entry_r[e].fence && name_on_path(entry_name[e], i_ask_name);
-      if (ask_match[e] && sequence_older(sequence_r[e], i_ask_sequence)) o_ask_behind = 1'b1;
-    end
-  end
 
   // free entry for the head
   always_comb begin

@@ -21,17 +21,11 @@ module kl_node_locks
     input  logic [ROWS-1:0][NAME_LEVEL_W-1:0] i_ask_level,
     output logic [ROWS-1:0]                   o_grant,
 
-    // the request under examination, against older waiting entries whose paths cover it
-    output node_name_t                  o_ask_name,
-    output logic       [SEQUENCE_W-1:0] o_ask_sequence,
-    input  logic                        i_ask_behind,
-
-    // first locks of the head and of the waiting candidate
-    input  node_name_t                  i_head_name,
-    output logic                        o_head_taken,
-    input  node_name_t                  i_wait_name,
-    input  logic       [SEQUENCE_W-1:0] i_wait_sequence,
-    output logic                        o_wait_taken,
+    // first locks of the head and of the waiting candidate, against held and asked locks
+    input  node_name_t i_head_name,
+    output logic       o_head_taken,
+    input  node_name_t i_wait_name,
+    output logic       o_wait_taken,
 
     output logic [ROWS-1:0] o_held
 );
@@ -43,13 +37,7 @@ module kl_node_locks
   logic [ROWS-1:0] active;
   logic [ROWS-1:0] blocked_r;
   logic [ROWS-1:0] blocked_nxt;
-  logic [NAME_LEVELS-1:0] covered[ROWS];
-  logic [NAME_LEVEL_W-1:0] first_r[ROWS];
-  logic [ROWS-1:0] head_rows;
-  logic [ROWS-1:0] wait_rows;
-  logic [ROWS-1:0] wait_older;
-  logic [ROWS-1:0] ask_rows;
-  logic [ROWS-1:0] ask_older;
+  logic [NAME_LEVELS-1:0] taken[ROWS];
 
   // request under examination, chosen a cycle ahead
   logic choice_valid_r;
@@ -64,9 +52,11 @@ module kl_node_locks
   logic choice_valid;
   logic [ROW_W-1:0] choice_row;
 
-  // Rows whose path runs through the name. The vrf, family and address bytes are compared in
-  // groups, and a running AND over the groups gives the match up to each level.
-  function automatic logic [ROWS-1:0] on_path(node_name_t name, node_path_t path[ROWS]);
+  // Rows whose locks include the name. The vrf, family and address bytes are compared in groups,
+  // a running AND over the groups gives the match up to each level, and the name's level selects
+  // one lock bit.
+  function automatic logic [ROWS-1:0] holders(node_name_t name, node_path_t path[ROWS],
+                                              logic [NAME_LEVELS-1:0] locks[ROWS]);
     logic [ROWS-1:0] rows;
     logic [NAME_LEVELS-1:0] prefix;
     logic [PATH_BYTES-1:0] byte_equal;
@@ -77,51 +67,23 @@ module kl_node_locks
       prefix[0] = 1'b1;
       prefix[1] = (path[r].family == name.family) && byte_equal[0] && byte_equal[1];
       for (int unsigned l = 2; l < NAME_LEVELS; l++) prefix[l] = prefix[l-1] && byte_equal[l];
-      rows[r] = (path[r].vrf == name.vrf) && prefix[name.level];
+      rows[r] = (path[r].vrf == name.vrf) && locks[r][name.level] && prefix[name.level];
     end
     return rows;
   endfunction
 
-  // Levels of every row's path, from its first lock up to level 1, or level 0 alone. A change
-  // takes no lock of its path before an older change that may still take it, so that changes
-  // sharing a node, an ancestor included, complete in command order.
+  // held and asked levels of every row
   always_comb begin
     for (int unsigned r = 0; r < ROWS; r++) begin
       active[r] = (held_r[r] != '0);
-      for (int unsigned l = 0; l < NAME_LEVELS; l++) begin
-        covered[r][l] = active[r] &&
-            ((l == 0) ? (first_r[r] == '0) : (NAME_LEVEL_W'(l) <= first_r[r]));
-      end
+      taken[r]  = held_r[r];
+      if (i_ask_valid[r]) taken[r][i_ask_level[r]] = 1'b1;
     end
   end
 
-  function automatic logic [ROWS-1:0] level_rows(logic [NAME_LEVELS-1:0] levels[ROWS],
-                                                 logic [NAME_LEVEL_W-1:0] level);
-    logic [ROWS-1:0] rows;
-    for (int unsigned r = 0; r < ROWS; r++) rows[r] = levels[r][level];
-    return rows;
-  endfunction
-
-  function automatic logic [ROWS-1:0] older_rows(logic [SEQUENCE_W-1:0] reference,
-                                                 logic [SEQUENCE_W-1:0] rows_sequence[ROWS]);
-    logic [ROWS-1:0] rows;
-    for (int unsigned r = 0; r < ROWS; r++) rows[r] = sequence_older(rows_sequence[r], reference);
-    return rows;
-  endfunction
-
   assign o_held = active;
-
-  // every row is older than the head
-  assign head_rows = on_path(i_head_name, path_r) & level_rows(covered, i_head_name.level);
-  assign o_head_taken = |head_rows;
-
-  assign wait_rows = on_path(i_wait_name, path_r);
-  assign wait_older = older_rows(i_wait_sequence, sequence_r);
-  assign o_wait_taken = |(wait_rows & ((level_rows(
-      covered, i_wait_name.level
-  ) & wait_older) | level_rows(
-      held_r, i_wait_name.level
-  )));
+  assign o_head_taken = |holders(i_head_name, path_r, taken);
+  assign o_wait_taken = |holders(i_wait_name, path_r, taken);
 
   // Oldest request not blocked, left out while it is examined. A request whose node is held is
   // blocked until a lock is released, so that the others are examined meanwhile.
@@ -161,18 +123,7 @@ module kl_node_locks
           level: i_ask_level[choice_row_r],
           address: path_r[choice_row_r].address
       };
-  always_comb begin
-    ask_rows = on_path(ask_name, path_r);
-    ask_rows[choice_row_r] = 1'b0;
-  end
-  assign ask_older = older_rows(sequence_r[choice_row_r], sequence_r);
-  assign ask_held = i_ask_behind || (|(ask_rows & ((level_rows(
-      covered, ask_name.level
-  ) & ask_older) | level_rows(
-      held_r, ask_name.level
-  ))));
-  assign o_ask_name = ask_name;
-  assign o_ask_sequence = sequence_r[choice_row_r];
+  assign ask_held = |holders(ask_name, path_r, held_r);
   assign grant = examine && !ask_held;
 
   always_comb begin
@@ -208,7 +159,6 @@ module kl_node_locks
   always_ff @(posedge i_clk) begin
     if (i_take_valid) begin
       path_r[i_take_row] <= i_take_path;
-      first_r[i_take_row] <= i_take_level;
       sequence_r[i_take_row] <= i_take_sequence;
     end
   end
@@ -250,13 +200,12 @@ module kl_node_locks
     for (int unsigned r = 0; r < ROWS; r++) begin
       for (int unsigned l = 0; l < NAME_LEVELS; l++) begin
         if (held_r[r][l] && ($countones(
-                on_path(
+                holders(
                     node_name(
                         path_r[r].vrf, path_r[r].family, NAME_LEVEL_W'(l), path_r[r].address
                     ),
-                    path_r
-                ) & level_rows(
-                    held_r, NAME_LEVEL_W'(l)
+                    path_r,
+                    held_r
                 )
             ) > 1)) begin
           clash = 1'b1;

@@ -194,15 +194,6 @@ package kl_update_pkg;
     return name;
   endfunction
 
-  // whether a change with the first lock first may take the lock name: level 0 alone, or the levels
-  // from 1 down to its first lock
-  function automatic logic name_on_path(node_name_t first, node_name_t name);
-    if (first.vrf != name.vrf) return 1'b0;
-    if (name.level == '0) return (first.level == '0);
-    return (first.level >= name.level) && (first.family == name.family) &&
-        ((first.address & level_mask(name.level)) == name.address);
-  endfunction
-
   function automatic node_path_t node_path(logic [VRF_W-1:0] vrf, logic family,
                                            logic [PATH_W-1:0] address);
     return '{vrf: vrf, family: family, address: address};
