@@ -110,6 +110,7 @@ module kl_cmd_dispatch
   command_kind_e head_kind_r;
   status_e head_fault_status_r;
   node_name_t head_key_r;
+  node_name_t head_target_r;
   logic [SEQUENCE_W-1:0] head_sequence_r;
   logic [SEQUENCE_W-1:0] sequence_r;
   waiting_command_t head_waiting;
@@ -136,6 +137,7 @@ module kl_cmd_dispatch
   logic [SEQUENCE_W-1:0] candidate_sequence;
   logic candidate_oldest;
   node_name_t candidate_name;
+  node_name_t candidate_target;
   logic candidate_remove;
   logic candidate_run;
   logic candidate_block;
@@ -275,6 +277,14 @@ module kl_cmd_dispatch
   assign candidate_name = node_name(
       candidate.vrf, candidate.family, candidate.level, candidate.address[ADDR_W-1-:PATH_W]
   );
+  assign candidate_target = node_name(
+      candidate.vrf,
+      candidate.family,
+      prefix_level(
+          candidate.length
+      ),
+      candidate.address[ADDR_W-1-:PATH_W]
+  );
 
   assign done_take = i_done_valid && o_done_ready;
 
@@ -292,14 +302,17 @@ module kl_cmd_dispatch
           issue_source.vrf, issue_source.family, issue_source.address[ADDR_W-1-:PATH_W]
       )),
       .i_take_level(issue_source.level),
+      .i_take_target(prefix_level(issue_source.length)),
       .i_take_sequence(issue_sequence),
       .i_release(lock_release),
       .i_ask_valid(i_lock_valid),
       .i_ask_level(i_lock_level),
       .o_grant(o_lock_grant),
       .i_head_name(head_key_r),
+      .i_head_target(head_target_r),
       .o_head_taken(head_lock_held),
       .i_wait_name(candidate_name),
+      .i_wait_target(candidate_target),
       .o_wait_taken(wait_lock_held),
       .o_held(held)
   );
@@ -531,6 +544,9 @@ module kl_cmd_dispatch
               i_cmd.family, i_cmd.length
           ),
           i_cmd.address[ADDR_W-1-:PATH_W]
+      );
+      head_target_r <= node_name(
+          i_cmd.vrf, i_cmd.family, prefix_level(i_cmd.length), i_cmd.address[ADDR_W-1-:PATH_W]
       );
     end
     if (host_spill) begin

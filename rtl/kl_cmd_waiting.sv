@@ -47,6 +47,8 @@ module kl_cmd_waiting
   logic [WAIT_ENTRIES-1:0] leaving;
   node_name_t head_name;
   node_name_t entry_name[WAIT_ENTRIES];
+  node_name_t head_target;
+  node_name_t entry_target[WAIT_ENTRIES];
   logic [WAIT_ENTRIES-1:0] head_match;
   logic [WAIT_ENTRIES-1:0] head_behind;
   logic [WAIT_ENTRIES-1:0] free;
@@ -73,9 +75,19 @@ module kl_cmd_waiting
   always_comb begin
     head_name =
         node_name(i_head.vrf, i_head.family, i_head.level, i_head.address[ADDR_W-1-:PATH_W]);
+    head_target = node_name(i_head.vrf, i_head.family, prefix_level(i_head.length),
+                            i_head.address[ADDR_W-1-:PATH_W]);
     for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
       entry_name[e] = node_name(entry_r[e].vrf, entry_r[e].family, entry_r[e].level,
                                 entry_r[e].address[ADDR_W-1-:PATH_W]);
+      entry_target[e] = node_name(
+        entry_r[e].vrf,
+        entry_r[e].family,
+        prefix_level(
+          entry_r[e].length
+        ),
+        entry_r[e].address[ADDR_W-1-:PATH_W]
+      );
     end
   end
 
@@ -87,7 +99,7 @@ module kl_cmd_waiting
       if (i_head.fence || entry_r[e].fence) begin
         head_match[e] = (entry_r[e].vrf == i_head.vrf);
       end else begin
-        head_match[e] = (entry_name[e] == head_name);
+        head_match[e] = (entry_name[e] == head_name) || (entry_target[e] == head_target);
       end
     end
     head_behind = head_match & valid_r;

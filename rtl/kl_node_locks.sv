@@ -13,6 +13,7 @@ module kl_node_locks
     input logic       [       ROW_W-1:0] i_take_row,
     input node_path_t                    i_take_path,
     input logic       [NAME_LEVEL_W-1:0] i_take_level,
+    input logic       [NAME_LEVEL_W-1:0] i_take_target,
     input logic       [  SEQUENCE_W-1:0] i_take_sequence,
     input logic       [        ROWS-1:0] i_release,
 
@@ -23,8 +24,10 @@ module kl_node_locks
 
     // first locks of the head and of the waiting candidate, against held and asked locks
     input  node_name_t i_head_name,
+    input  node_name_t i_head_target,
     output logic       o_head_taken,
     input  node_name_t i_wait_name,
+    input  node_name_t i_wait_target,
     output logic       o_wait_taken,
 
     output logic [ROWS-1:0] o_held
@@ -38,6 +41,12 @@ module kl_node_locks
   logic [ROWS-1:0] blocked_r;
   logic [ROWS-1:0] blocked_nxt;
   logic [NAME_LEVELS-1:0] taken[ROWS];
+  logic [NAME_LEVELS-1:0] targets[ROWS];
+  logic [NAME_LEVEL_W-1:0] target_r[ROWS];
+  logic [ROWS-1:0] head_rows;
+  logic [ROWS-1:0] head_target_rows;
+  logic [ROWS-1:0] wait_rows;
+  logic [ROWS-1:0] wait_target_rows;
 
   // request under examination, chosen a cycle ahead
   logic choice_valid_r;
@@ -78,12 +87,21 @@ module kl_node_locks
       active[r] = (held_r[r] != '0);
       taken[r]  = held_r[r];
       if (i_ask_valid[r]) taken[r][i_ask_level[r]] = 1'b1;
+      targets[r] = '0;
+      targets[r][target_r[r]] = active[r];
     end
   end
 
   assign o_held = active;
-  assign o_head_taken = |holders(i_head_name, path_r, taken);
-  assign o_wait_taken = |holders(i_wait_name, path_r, taken);
+
+  // A change also waits for the changes of the cluster that holds its prefix, so that a change of a
+  // cluster's full-length prefix, which locks the child below, keeps command order with them.
+  assign head_rows = holders(i_head_name, path_r, taken);
+  assign head_target_rows = holders(i_head_target, path_r, targets);
+  assign wait_rows = holders(i_wait_name, path_r, taken);
+  assign wait_target_rows = holders(i_wait_target, path_r, targets);
+  assign o_head_taken = (head_rows != '0) || (head_target_rows != '0);
+  assign o_wait_taken = (wait_rows != '0) || (wait_target_rows != '0);
 
   // Oldest request not blocked, left out while it is examined. A request whose node is held is
   // blocked until a lock is released, so that the others are examined meanwhile.
@@ -159,6 +177,7 @@ module kl_node_locks
   always_ff @(posedge i_clk) begin
     if (i_take_valid) begin
       path_r[i_take_row] <= i_take_path;
+      target_r[i_take_row] <= i_take_target;
       sequence_r[i_take_row] <= i_take_sequence;
     end
   end

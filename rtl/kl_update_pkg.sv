@@ -168,6 +168,14 @@ package kl_update_pkg;
     return mask;
   endfunction
 
+  // level of the cluster that holds a prefix
+  function automatic logic [NAME_LEVEL_W-1:0] prefix_level(logic [LENGTH_W-1:0] length);
+    logic [LENGTH_W-1:0] offset;
+    offset = length - LENGTH_W'(ROOT_BITS + 1);
+    if (length <= LENGTH_W'(ROOT_BITS)) return '0;
+    return NAME_LEVEL_W'(offset >> 3) + 1'b1;
+  endfunction
+
   // Level of the first lock. A prefix with the full length of its cluster locks the child below
   // it, whose header leaf it is, unless the cluster is on the family's last level.
   function automatic logic [NAME_LEVEL_W-1:0] first_level(logic family,
