@@ -1069,19 +1069,17 @@ Locks in the RTL
 
 The RTL locks nodes by the names above, with the lock table, the waiting set and the lock port of
 this section. Ancestor requests are examined on their own compare port in the same cycle as the
-waiting candidate. Besides the fences and host routes below, the RTL departs from the design in four
+waiting candidate, so the candidate's first lock is compared with asked levels as well as held
+ones. Besides the fences and host routes below, the RTL departs from the design in four
 points.
 
-A change takes no lock of its path while an older change may still take it. The path of a change
-is level 0 alone for a root-level change, and otherwise the levels from 1 down to its first lock.
-A head change is placed behind every waiting entry whose path runs through its first lock, not only
-behind entries with the same first lock, and is not issued while a context's path runs through it.
-A waiting change, and an ancestor request, is refused while a context with an older sequence number
-has the node on its path, and an ancestor request also while an older waiting entry has it on its
-path. Changes that share a node, an ancestor included, therefore complete in command order, which
-the interface does not require for changes of different nodes. Their deep levels are still built in
-parallel, and only the levels of the shared node and above wait. No wait cycle can form, because the
-oldest change never waits for a lock.
+A route change is also issued only when no context holds, and no waiting entry ahead of it holds, a
+change whose prefix lies in the same cluster (the cluster of level (L - 9) / 8 with its first
+8 × level + 8 address bits, or level 0 for L of 16 or less). The head is placed behind such entries
+as well as behind entries with the same first lock. A change of a cluster's full-length prefix,
+which locks the child below, therefore keeps command order with the other changes of that
+cluster, which the interface does not require. The wait is taken before issue, while the change
+holds nothing.
 
 A context's locks are freed when the engine reports it done, and ``i_lock_release`` is not built.
 The publisher answers an edit once, after it is published or staged, and the context writes its

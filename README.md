@@ -351,9 +351,10 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 ## Known issues
 
 - The RTL's node locks depart from the specification in the points that the microarchitecture
-  lists under Locks in the RTL. A change takes no lock of its path while an older change may still
-  take it, so changes that share a node or an ancestor complete in command order, and only their
-  deepest levels are built in parallel. A context's locks are freed when it is reported done
+  lists under Locks in the RTL. A route change is not issued while a change of the cluster that
+  holds its prefix is in flight or waits ahead of it, so a change of a cluster's full-length prefix
+  keeps command order with the other changes of that cluster, as the testbench's command model
+  expects. A context's locks are freed when it is reported done
   (`i_lock_release` is not built, and the publisher answers an edit once, after publication). A
   context that finds an ancestor created or removed by another change once its lock is granted
   starts over from its reservation with the locks it holds, instead of planning the level again. A
