@@ -336,7 +336,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
 | Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,511 (1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
-| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
+| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 2.56 (all eight change contexts busy at most); 2.29 under sixteen /16s; 1.21 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
@@ -519,13 +519,14 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   which the specification orders with the changes of the child below it. It therefore accepts such
   a change and a change inside that child completing in either order (`node_header_pair` checks
   only the final lookups). The key table grows by one entry per cluster named and is never pruned.
-- `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
-  1, with the waiting set, twelve /32 adds in different /24s of 10.1/16 pushed with four /24
-  modifies took 37,117 cycles, 1.22 changes in flight at once against a single change's 2,830
-  cycles, with at most one change context busy. Sixteen /48 adds in sibling /40 clusters under
-  2001:db8::/32 ran 0.65 at once with one context busy, while sixteen /32 adds under sixteen /16s
-  ran 2.30 at once with all eight contexts busy. The dispatcher locks a change's whole /16 instead
-  of the clusters on its path.
+- `node_siblings` fails on its IPv6 case. With node locks, on seed 1, twelve /32 adds in different
+  /24s of 10.1/16 pushed with four /24 modifies took 17,567 cycles, 2.56 changes in flight at once
+  against a single change's 2,814 cycles, with all eight change contexts busy at most, which meets
+  the test's bound of 2.0 (1.22 with per-/16 locks). Sixteen /32 adds under sixteen /16s ran 2.29
+  at once. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran only 1.21 at once
+  (0.65 with per-/16 locks). Every one of them copies the /32 cluster and the levels above it, and
+  a context holds those locks until it is reported done, which is after its publication, so the
+  copies and publications of the sixteen changes run one at a time.
 - `direct_txn_overlay_limit` fails because it expects more than the specification allows. It
   expects every staged edit of one transaction on an empty direct-root VRF to be accepted up to an
   overlay of 512 runs, but a staged edit is refused with `CAPACITY` once its transaction's chain
@@ -553,9 +554,9 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K,
   because the testbench's stage memories hold only a few thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
-  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
-  and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
-  kept, not the per-cluster cases of the review. In `node_waiting_full` (seed 1) 11 of the 12
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with node locks on
+  the seeds of the test list. The figures that follow were measured with per-/16 locks and were
+  not measured again. In `node_waiting_full` (seed 1) 11 of the 12
   changes of other clusters (IPv4) and all 12 (IPv6) completed before the last change of the busy
   cluster, and `node_two_creators` passed its record-number check. `node_txn_fence` slows its first
   change by raising the host-memory model's read latency to 4,000 to 5,000 cycles for every read
