@@ -335,7 +335,7 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 1,034 (959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,476 under one /16; beside a loaded table 1,511 (1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,878 over both families, 1,399 under one /16 with node locks (1,476 with per-/16 locks); beside a loaded table 1,511 (1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 2.56 (all eight change contexts busy at most); 2.29 under sixteen /16s; 1.21 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -550,9 +550,11 @@ above. Layout adds buffers, so a unit close to the limit (CSR unit, result stage
   change over 1,665 loaded IPv4 routes. With both merged, seed 1 takes 1,511 cycles per change over
   1,639 loaded routes (3,022,230 cycles), above the target, with no lookup slot lost beyond the
   write slot. The two runs did not apply the same changes, and whether the beat-state RAM causes the
-  difference has not been measured. `cmd_burst_one16` passes at 1,476 cycles per change under one
-  /16 (no target). `cmd_burst_loaded` loads 2,000 routes in the reference paper's shape, not 64K,
-  because the testbench's stage memories hold only a few thousand.
+  difference has not been measured. `cmd_burst_one16` passes at 1,399 cycles per change under one
+  /16 with node locks (1,476 with per-/16 locks, no target). `cmd_burst`, `cmd_burst_mixed` and
+  `cmd_burst_loaded` were not run again with node locks. `cmd_burst_loaded` loads 2,000 routes in
+  the reference paper's shape, not 64K, because the testbench's stage memories hold only a few
+  thousand.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
   `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with node locks on
   the seeds of the test list. The figures that follow were measured with per-/16 locks and were
