@@ -97,7 +97,7 @@ ports were tied off. The update-side units were run afterwards from the same con
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
 | CSR unit (`csr`) | 37,898 | 16 | +1,472.2 ps | `i_init_index[14]` to a `u_command_ram` macro, 5 (15) |
 | Sum of the lookup side | 574,364 | 4,068 | | |
-| Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
+| Command dispatcher with its waiting set and node lock table (`cmd_dispatch`) | 86,515 | 0 | +513.7 ps | `i_lock_level[21]` to `o_lock_grant[5]` |
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
