@@ -496,9 +496,8 @@ High rows (46, 47 and 48) are now in the specification and in the node-lock mode
        hold, so ``CAPACITY`` is answered when unreserved free units and deferred units cannot cover
        the demand, and a wait ends with a grace period. The lock text and the free-list text now say
        that a reserving change holds its first lock and waits only for deferred units or for an
-       owner that waits for them. The outcome stays timing-dependent, as row 24 states. Built in
-       the RTL's free lists: a reservation is answered wait only when the free units that no
-       granted reservation holds, together with the deferred units, cover it.
+       owner that waits for them. The outcome stays timing-dependent, as row 24 states. Not built
+       in the RTL.
      - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_reserve_unheld``
        deadlocks with the old check). Planned: a top-level case with a nearly full stage-1 class, a
        stage-2 change issued first and a stage-1 change of its parent behind it.
@@ -517,10 +516,7 @@ High rows (46, 47 and 48) are now in the specification and in the node-lock mode
        when it ends, and is reported only after every edit accepted before then has been answered.
        A route change refused for ``i_fatal`` stays at the head or in its waiting entry until no
        context and no waiting entry holds an older command. The node-lock model has changes that
-       end with ``EXISTS``, ``NOT_FOUND`` or ``CAPACITY``. The ``i_fatal`` rule is built in the
-       RTL. The RTL frees a change's locks only when it is reported done, so a change that ends
-       without an edit cannot be reported before an earlier change of its node, and the done order
-       by the publisher's answers is not built (microarchitecture, Locks in the RTL).
+       end with ``EXISTS``, ``NOT_FOUND`` or ``CAPACITY``. Not built in the RTL.
      - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_failed_early``
        completes an ``EXISTS`` before the earlier add of its node). Planned: both orders of add and
        repeated add, and add and delete of an absent prefix, in one cluster, with the flip held back
@@ -537,7 +533,7 @@ High rows (46, 47 and 48) are now in the specification and in the node-lock mode
      - A new /8 sub-record is pending until its change is published or staged, and every other
        change of that /8 above length 8 waits for it after its top-record read. A change that fails
        unlinks its pending sub-record under the mutex and only then frees the record number. This
-       is built in the RTL and is part of the per-node specification. The node-lock model
+       is built in the per-/16 RTL and is part of the per-node specification. The node-lock model
        keeps a failed change's sub-record linked and allocated instead, which shows only that a
        linked sub-record is never freed.
      - Written: ``cmd_failed_add_subrecord`` (refused adds under new /8s, one at a time and four

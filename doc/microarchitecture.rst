@@ -1099,42 +1099,17 @@ fits one 2.78 ns cycle after its registered inputs. The choice of the oldest wai
 (a tree of 7-bit compares over 16 entries) is registered one cycle ahead of its compare, so that a
 grant in one cycle is seen by the next examination.
 
-Locks in the RTL
-^^^^^^^^^^^^^^^^
+Lock key in the RTL
+^^^^^^^^^^^^^^^^^^^
 
-The RTL locks nodes by the names above, with the lock table, the waiting set and the lock port of
-this section. Ancestor requests are examined on their own compare port in the same cycle as the
-waiting candidate, so the candidate's first lock is compared with asked levels as well as held
-ones. Besides the host routes of build B (below), the RTL departs from the design in four points.
-
-A route change is also issued only when no context holds, and no waiting entry ahead of it holds, a
-change whose prefix lies in the same cluster (the cluster of level (L - 9) / 8 with its first
-8 × level + 8 address bits, or level 0 for L of 16 or less). The head is placed behind such entries
-as well as behind entries with the same first lock. A change of a cluster's full-length prefix,
-which locks the child below, therefore keeps command order with the other changes of that
-cluster, which the interface does not require. The wait is taken before issue, while the change
-holds nothing.
-
-A context's locks are freed when the engine reports it done, and ``i_lock_release`` is not built.
-The publisher answers an edit once, after it is published or staged, and the context writes its
-records only after that answer, so the locks would be released only a few record writes and frees
-earlier. Because a change holds its locks until its completion, a later change of its node cannot
-start before it, and a change that ends without an edit is never reported before an earlier change
-of its node.
-
-A context that finds, after an ancestor's lock is granted, that the ancestor's child record word
-in its parent record no longer names the record the walk found (the ancestor was created or removed
-by another change meanwhile) does not plan the level again. It frees the units it has built, unlinks
-a sub-record it made, returns its reservation and starts over from its reservation and walk with
-the locks it holds. What the walk reads at and below the shallowest of those locks is then final,
-so a change starts over at most once per level. A context that finds the record unchanged takes the
-child node word and the full-length position word it read again in place of the walk's, and builds
-the level.
-
-A change that is about to make a new /8 sub-record first asks for every ancestor lock on its path,
-one at a time and deepest-first, and makes the sub-record only once it holds them all. Other changes
-of the /8 wait for a pending sub-record while they hold their first locks, so a maker that asked for
-one of those locks later could wait for them while they wait for it.
+The change contexts do not yet ask for ancestor locks, so the RTL locks per /16. Its lock table
+(``kl_node_locks``) holds one key per context from issue to the engine's done report, and the key
+(``lock_key_t`` in ``kl_update_pkg``) is the VRF, the family and address bits 127:112 for a change
+above /16, and the VRF alone for a change of length 16 or less, shared by both families. The
+waiting set (``kl_cmd_waiting``) and the lock table compare whole keys, so the node name of the
+first lock can later replace the key without changing either. Until then, changes of sibling
+clusters under one /16, and changes of a cluster and of its ancestors, run one at a time in
+command order, and the ``i_lock_*`` ports and ``o_change_level`` are not built.
 
 Fences of different VRFs are at the publisher together, as the Fences section describes, because
 the publisher's done pulse names the VRF. A host route of build B does not enter the waiting set.

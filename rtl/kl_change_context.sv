@@ -17,7 +17,6 @@ module kl_change_context
     // change
     input  logic    i_start,
     input  change_t i_change,
-    input  logic [LEVEL_W-1:0] i_change_level,
     output logic    o_busy,
     output logic    o_done_valid,
     input  logic    i_done_ready,
@@ -50,11 +49,6 @@ module kl_change_context
     input  logic           [       BEAT_W-1:0] i_record_rsp_beat,
     input  logic           [  BEAT_DATA_W-1:0] i_record_rsp_data,
     input  logic                               i_record_rsp_last,
-
-    // ancestor locks
-    output logic               o_lock_valid,
-    output logic [LEVEL_W-1:0] o_lock_level,
-    input  logic               i_lock_grant,
 
     // shared resources
     output logic o_mutex_request,
@@ -295,7 +289,6 @@ module kl_change_context
       .i_rst_n                 (i_rst_n),
       .i_start                 (i_start),
       .i_change                (i_change),
-      .i_change_level          (i_change_level),
       .o_staged                (staged),
       .o_vrf                   (vrf),
       .o_busy                  (o_busy),
@@ -323,9 +316,6 @@ module kl_change_context
       .i_job_stopped           (job_stopped),
       .i_beat_valid            (beat_valid),
       .i_beat_data             (beat_data),
-      .o_lock_valid            (o_lock_valid),
-      .o_lock_level            (o_lock_level),
-      .i_lock_grant            (i_lock_grant),
       .o_mutex_request         (o_mutex_request),
       .i_mutex_grant           (i_mutex_grant),
       .i_builder_grant         (i_builder_grant || i_copy_grant),

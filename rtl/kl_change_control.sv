@@ -13,15 +13,14 @@ module kl_change_control
     input logic i_rst_n,
 
     // change
-    input  logic                  i_start,
-    input  change_t               i_change,
-    input  logic    [LEVEL_W-1:0] i_change_level,
-    output logic                  o_staged,
-    output logic    [  VRF_W-1:0] o_vrf,
-    output logic                  o_busy,
-    output logic                  o_done_valid,
-    input  logic                  i_done_ready,
-    output status_e               o_done_status,
+    input  logic                i_start,
+    input  change_t             i_change,
+    output logic                o_staged,
+    output logic    [VRF_W-1:0] o_vrf,
+    output logic                o_busy,
+    output logic                o_done_valid,
+    input  logic                i_done_ready,
+    output status_e             o_done_status,
 
     // publisher
     output logic       o_edit_valid,
@@ -47,11 +46,6 @@ module kl_change_control
     input  logic                         i_job_stopped,
     input  logic                         i_beat_valid,
     input  logic       [BEAT_DATA_W-1:0] i_beat_data,
-
-    // ancestor locks, one request at a time held until granted
-    output logic               o_lock_valid,
-    output logic [LEVEL_W-1:0] o_lock_level,
-    input  logic               i_lock_grant,
 
     // shared resources
     output logic o_mutex_request,
@@ -133,9 +127,6 @@ module kl_change_control
 );
 
   localparam int unsigned RETRY_W = 4;
-  localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
-  localparam logic [BEAT_W-1:0] CHILD_NODE_BEAT = BEAT_W'(128);
-  localparam logic [BEAT_W-1:0] FULL_POSITION_BEAT = BEAT_W'(64);
 
   typedef enum logic [5:0] {
     ST_IDLE,
@@ -147,10 +138,6 @@ module kl_change_control
     ST_WALK_WAIT,
     ST_LV_START,
     ST_LV_WAIT,
-    ST_LOCK,
-    ST_REREAD,
-    ST_REREAD_WAIT,
-    ST_AGAIN,
     ST_EDIT,
     ST_EDIT_WAIT,
     ST_WRITE,
@@ -218,30 +205,6 @@ module kl_change_control
     if (i_beat_valid) beat_data_r <= i_beat_data;
   end
 
-  // locks held from level held_top_r down, and the words of the last ancestor read again
-  logic [LEVEL_W-1:0] held_top_r;
-  logic [LEVEL_W-1:0] held_top_nxt;
-  logic [1:0] reread_step_r;
-  logic [1:0] reread_step_nxt;
-  logic fresh_r;
-  logic fresh_nxt;
-  node_word_t fresh_old_r;
-  node_word_t fresh_old_nxt;
-  position_word_t fresh_header_r;
-  position_word_t fresh_header_nxt;
-  logic again_r;
-  logic again_nxt;
-  logic path_request;
-  logic lock_needed;
-  logic [STRIDE_BITS-1:0] parent_byte;
-  record_word_t reread_record;
-  node_word_t reread_node;
-  logic reread_last;
-  logic reread_match;
-  logic unused_reserved;
-  node_word_t level_old;
-  position_word_t level_header;
-
   // current level
   logic [LEVEL_W-1:0] stage;
   stage_bases_t bases;
@@ -259,22 +222,6 @@ module kl_change_control
   end
   assign byte_here = level_byte(change_r.address, level_r);
   assign level_up = level_r + 1'b1;
-  assign level_old = fresh_r ? fresh_old_r : walk_old[level_r];
-  assign level_header = fresh_r ? fresh_header_r : walk_header[level_r];
-
-  // An ancestor's child words in its parent record were only a guess before its lock. They are
-  // read again once it is granted, and the change starts over from its reservation when the
-  // ancestor's record is no longer the one the walk found.
-  assign lock_needed = (level_r < held_top_r);
-  assign parent_byte = level_byte(change_r.address, level_r - 1'b1);
-  assign reread_record = record_word_t'(beat_word(beat_data_r, parent_byte[1:0]));
-  assign reread_node = node_word_t'(beat_word(beat_data_r, parent_byte[1:0]));
-  assign reread_last = (reread_step_r == 2'd2) ||
-      ((reread_step_r == 2'd1) && (level_r == LEVEL_W'(1)));
-  assign unused_reserved = ^{reread_record.reserved, level_header.reserved};
-  assign reread_match = (reread_record.present != walk_record_new[level_r]) &&
-      (walk_record_new[level_r] || (reread_record.record == walk_record[level_r])) &&
-      (fresh_old_r.present == walk_old[level_r].present);
   assign header_case = (walk_deepest != target_level);
 
   // post-publication record writes
@@ -379,17 +326,15 @@ module kl_change_control
       .o_top_window     (o_top_window),
       .o_sub_key        (o_sub_key),
       .i_sub_busy       (i_sub_busy),
-      .i_window_busy    (i_window_busy),
-      .o_path_request   (path_request),
-      .i_path_held      (held_top_r <= LEVEL_W'(1))
+      .i_window_busy    (i_window_busy)
   );
 
   // one node at a time, from the deepest level up
-  assign o_level_start = (state_r == ST_LV_START) && !lock_needed;
+  assign o_level_start = (state_r == ST_LV_START);
   assign o_level_stage = stage;
   assign o_level_bases = bases;
   assign o_level_address = byte_here;
-  assign o_level_old = level_old;
+  assign o_level_old = walk_old[level_r];
   assign o_level_new = walk_record_new[level_r];
 
   // A full-length prefix that appears or disappears over a child moves the attached leaf of its
@@ -405,12 +350,12 @@ module kl_change_control
 
   always_comb begin
     o_level_header_valid  = 1'b0;
-    o_level_header_result = level_header.result;
+    o_level_header_result = walk_header[level_r].result;
     if (header_case && (level_r == walk_deepest)) begin
       o_level_header_valid  = changed_word.present;
       o_level_header_result = changed_word.result;
     end else if (level_r > LEVEL_W'(1)) begin
-      o_level_header_valid = level_header.present;
+      o_level_header_valid = walk_header[level_r].present;
     end
   end
 
@@ -434,12 +379,6 @@ module kl_change_control
     reserved_nxt = reserved_r;
     retry_nxt = retry_r;
     write_step_nxt = write_step_r;
-    held_top_nxt = held_top_r;
-    reread_step_nxt = reread_step_r;
-    fresh_nxt = fresh_r;
-    fresh_old_nxt = fresh_old_r;
-    fresh_header_nxt = fresh_header_r;
-    again_nxt = again_r;
 
     o_job_valid = 1'b0;
     o_job_op = RECORD_READ;
@@ -466,21 +405,8 @@ module kl_change_control
           empty_nxt = '0;
           status_nxt = STATUS_OK;
           reserved_nxt = 1'b0;
-          held_top_nxt = i_change_level;
-          fresh_nxt = 1'b0;
-          again_nxt = 1'b0;
           state_nxt = ST_PREPARE;
         end
-      end
-
-      // a change that met a changed ancestor starts over with the locks it holds
-      ST_AGAIN: begin
-        new_node_nxt = '0;
-        empty_nxt = '0;
-        reserved_nxt = 1'b0;
-        fresh_nxt = 1'b0;
-        again_nxt = 1'b0;
-        state_nxt = ST_PREPARE;
       end
 
       // the worst case is worked out from the registered change, off the dispatcher's path
@@ -526,54 +452,12 @@ module kl_change_control
         end
       end
 
-      // nodes from the deepest level up, each under its lock
+      // nodes from the deepest level up
       ST_LV_START: begin
-        state_nxt = lock_needed ? ST_LOCK : ST_LV_WAIT;
-      end
-      ST_LOCK: begin
-        if (i_lock_grant) begin
-          held_top_nxt = level_r;
-          reread_step_nxt = '0;
-          state_nxt = walk_record_new[level_r-1'b1] ? ST_LV_START : ST_REREAD;
-        end
-      end
-      ST_REREAD: begin
-        o_job_valid  = 1'b1;
-        o_job_record = walk_record[level_r-1'b1];
-        case (reread_step_r)
-          2'd0: o_job_beat = CHILD_NODE_BEAT + BEAT_W'(parent_byte >> 2);
-          2'd1: o_job_beat = CHILD_RECORD_BEAT + BEAT_W'(parent_byte >> 2);
-          default: o_job_beat = FULL_POSITION_BEAT + BEAT_W'(parent_byte >> 2);
-        endcase
-        o_job_last = o_job_beat;
-        o_job_use_open = (reread_step_r != '0);
-        o_job_keep_open = !reread_last;
-        state_nxt = ST_REREAD_WAIT;
-      end
-      ST_REREAD_WAIT: begin
-        if (i_job_done && i_job_failed) begin
-          status_nxt = failure(STATUS_HOST_MEMORY, i_job_stopped);
-          state_nxt  = ST_FAIL_FREE;
-        end else if (i_job_done) begin
-          reread_step_nxt = reread_step_r + 1'b1;
-          state_nxt = ST_REREAD;
-          case (reread_step_r)
-            2'd0: fresh_old_nxt = reread_node;
-            2'd1: fresh_header_nxt = walk_header[level_r];
-            default: fresh_header_nxt = position_word_t'(beat_word(beat_data_r, parent_byte[1:0]));
-          endcase
-          if ((reread_step_r == 2'd1) && !reread_match) begin
-            again_nxt = 1'b1;
-            state_nxt = ST_FAIL_FREE;
-          end else if (reread_last) begin
-            fresh_nxt = 1'b1;
-            state_nxt = ST_LV_START;
-          end
-        end
+        state_nxt = ST_LV_WAIT;
       end
       ST_LV_WAIT: begin
         if (i_level_done) begin
-          fresh_nxt = 1'b0;
           new_node_nxt[level_r] = i_level_node;
           empty_nxt[level_r] = i_level_empty;
           level_nxt = level_r - 1'b1;
@@ -674,11 +558,11 @@ module kl_change_control
 
       ST_RETURN: begin
         if (!reserved_r || (remaining_r == '0)) begin
-          state_nxt = again_r ? ST_AGAIN : ST_DONE;
+          state_nxt = ST_DONE;
         end else begin
           if (i_return_ready) begin
             reserved_nxt = 1'b0;
-            state_nxt = again_r ? ST_AGAIN : ST_DONE;
+            state_nxt = ST_DONE;
           end
         end
       end
@@ -723,17 +607,10 @@ module kl_change_control
     end
 
     if (alloc_now) remaining_nxt[alloc_class] = remaining_r[alloc_class] - 1'b1;
-
-    // every ancestor lock, asked by a walk about to make a /8 sub-record
-    if (o_lock_valid && i_lock_grant && (state_r == ST_WALK_WAIT)) held_top_nxt = held_top_r - 1'b1;
   end
 
-  assign o_lock_valid = (state_r == ST_LOCK) ||
-      ((state_r == ST_WALK_WAIT) && path_request && (held_top_r > LEVEL_W'(1)));
-  assign o_lock_level = (state_r == ST_LOCK) ? level_r : held_top_r - 1'b1;
-
   assign o_unlinked_class = i_level_unlinked_class;
-  assign o_unlinked_unit = i_level_unlinked_unit;
+  assign o_unlinked_unit  = i_level_unlinked_unit;
 
   always_comb begin
     o_alloc = '0;
@@ -755,7 +632,7 @@ module kl_change_control
   assign o_done_status = status_r;
 
   // unit lists
-  assign o_lists_clear = (state_r == ST_IDLE) || (state_r == ST_AGAIN);
+  assign o_lists_clear = (state_r == ST_IDLE);
   assign o_free_level = (state_r == ST_LV_WAIT);
   assign o_free_unlinked = (state_r == ST_FREE_UNLINKED);
   assign o_free_records = (state_r == ST_FREE_RECORDS) || (state_r == ST_FAIL_RECORD);
@@ -770,16 +647,12 @@ module kl_change_control
       retry_r <= '0;
       level_r <= '0;
       write_step_r <= '0;
-      held_top_r <= '0;
-      again_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       reserved_r <= reserved_nxt;
       retry_r <= retry_nxt;
       level_r <= level_nxt;
       write_step_r <= write_step_nxt;
-      held_top_r <= held_top_nxt;
-      again_r <= again_nxt;
     end
   end
 
@@ -789,10 +662,6 @@ module kl_change_control
     empty_r <= empty_nxt;
     status_r <= status_nxt;
     remaining_r <= remaining_nxt;
-    reread_step_r <= reread_step_nxt;
-    fresh_r <= fresh_nxt;
-    fresh_old_r <= fresh_old_nxt;
-    fresh_header_r <= fresh_header_nxt;
   end
 
   // assertions
@@ -823,15 +692,6 @@ module kl_change_control
 
   a_job_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> i_job_idle);
-
-  // a node is built only under its own lock
-  a_level_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_level_start |-> (level_r >= held_top_r));
-
-  a_lock_without_shared_units :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lock_valid |-> (!o_mutex_request && !i_builder_grant));
 `endif
 
 endmodule

@@ -39,21 +39,15 @@ module kl_change_engine
     input logic i_rst_n,
 
     // changes from the dispatcher
-    output logic    [    CONTEXTS-1:0] o_context_busy,
-    input  logic                       i_change_valid,
-    output logic                       o_change_ready,
-    input  logic    [   CONTEXT_W-1:0] i_change_context,
-    input  change_t                    i_change,
-    input  logic    [NAME_LEVEL_W-1:0] i_change_level,
-    output logic                       o_done_valid,
-    input  logic                       i_done_ready,
-    output logic    [   CONTEXT_W-1:0] o_done_context,
-    output status_e                    o_done_status,
-
-    // ancestor locks, one request per context held until granted
-    output logic [CONTEXTS-1:0]                   o_lock_valid,
-    output logic [CONTEXTS-1:0][NAME_LEVEL_W-1:0] o_lock_level,
-    input  logic [CONTEXTS-1:0]                   i_lock_grant,
+    output logic    [ CONTEXTS-1:0] o_context_busy,
+    input  logic                    i_change_valid,
+    output logic                    o_change_ready,
+    input  logic    [CONTEXT_W-1:0] i_change_context,
+    input  change_t                 i_change,
+    output logic                    o_done_valid,
+    input  logic                    i_done_ready,
+    output logic    [CONTEXT_W-1:0] o_done_context,
+    output status_e                 o_done_status,
 
     // edits to the publisher
     output logic                         o_edit_valid,
@@ -491,10 +485,6 @@ module kl_change_engine
         .i_rst_n(i_rst_n),
         .i_start(start[c]),
         .i_change(i_change),
-        .i_change_level(i_change_level),
-        .o_lock_valid(o_lock_valid[c]),
-        .o_lock_level(o_lock_level[c]),
-        .i_lock_grant(i_lock_grant[c]),
         .o_busy(busy[c]),
         .o_done_valid(done_valid[c]),
         .i_done_ready(done_grant[c] && i_done_ready),

@@ -55,11 +55,7 @@ module kl_change_walk
     output logic                 o_top_window,
     output logic [SUB_KEY_W-1:0] o_sub_key,
     input  logic                 i_sub_busy,
-    input  logic                 i_window_busy,
-
-    // every ancestor lock, taken before a new /8 sub-record is made
-    output logic o_path_request,
-    input  logic i_path_held
+    input  logic                 i_window_busy
 );
 
   localparam logic [BEAT_W-1:0] CHILD_RECORD_BEAT = BEAT_W'(192);
@@ -89,8 +85,7 @@ module kl_change_walk
     ST_UNLINK,
     ST_UNLINK_WAIT,
     ST_UNLINK_HOLD,
-    ST_UNLINK_DONE,
-    ST_CREATE_PATH
+    ST_UNLINK_DONE
   } state_e;
 
   // change geometry
@@ -333,19 +328,13 @@ module kl_change_walk
               state_nxt = ST_LEVEL;
             end else if (is_add) begin
               create_level_nxt = '0;
-              state_nxt = ST_CREATE_PATH;
+              state_nxt = ST_CREATE_LOCK;
             end else begin
               status_nxt = STATUS_NOT_FOUND;
               state_nxt  = ST_DONE;
             end
           end
         end
-      end
-
-      // Changes of the /8 wait for a pending sub-record while they hold their first locks, so its
-      // maker holds its whole path before it makes one and never waits for them.
-      ST_CREATE_PATH: begin
-        if (i_path_held) state_nxt = ST_CREATE_LOCK;
       end
 
       // new records, under the mutex shared by all contexts
@@ -666,7 +655,6 @@ module kl_change_walk
   assign o_top_window = ((state_r == ST_TOP) || (state_r == ST_TOP_WAIT)) &&
       (change_r.length > LENGTH_W'(STRIDE_BITS));
   assign o_sub_key = {change_r.vrf, change_r.family, top_byte};
-  assign o_path_request = (state_r == ST_CREATE_PATH);
 
   // assertions
 `ifndef SYNTHESIS
@@ -684,10 +672,6 @@ module kl_change_walk
   a_levels_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != ST_IDLE) && !root_level |-> (target_level <= max_level));
-
-  a_sub_record_path_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (alloc_now && (create_level_r == '0)) |-> i_path_held);
 
   a_unlink_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_unlink |-> (state_r == ST_IDLE));

@@ -21,21 +21,15 @@ module kl_cmd_dispatch
 
     // change contexts (kl_change_engine): o_change_valid transfers when i_change_ready; the
     // engine starts context o_change_context, which must be idle (i_context_busy low)
-    input  logic    [    CONTEXTS-1:0] i_context_busy,
-    output logic                       o_change_valid,
-    input  logic                       i_change_ready,
-    output logic    [   CONTEXT_W-1:0] o_change_context,
-    output change_t                    o_change,
-    output logic    [NAME_LEVEL_W-1:0] o_change_level,
-    input  logic                       i_done_valid,
-    output logic                       o_done_ready,
-    input  logic    [   CONTEXT_W-1:0] i_done_context,
-    input  status_e                    i_done_status,
-
-    // ancestor locks of the change contexts, each request held until granted
-    input  logic [CONTEXTS-1:0]                   i_lock_valid,
-    input  logic [CONTEXTS-1:0][NAME_LEVEL_W-1:0] i_lock_level,
-    output logic [CONTEXTS-1:0]                   o_lock_grant,
+    input  logic    [ CONTEXTS-1:0] i_context_busy,
+    output logic                    o_change_valid,
+    input  logic                    i_change_ready,
+    output logic    [CONTEXT_W-1:0] o_change_context,
+    output change_t                 o_change,
+    input  logic                    i_done_valid,
+    output logic                    o_done_ready,
+    input  logic    [CONTEXT_W-1:0] i_done_context,
+    input  status_e                 i_done_status,
 
     // vrf configuration and transactions (kl_root_publisher): a configuration alone, fences of
     // different vrfs at once, each done pulse naming its vrf
@@ -111,8 +105,7 @@ module kl_cmd_dispatch
   head_command_t head_command_r;
   command_kind_e head_kind_r;
   status_e head_fault_status_r;
-  node_name_t head_key_r;
-  node_name_t head_target_r;
+  lock_key_t head_key_r;
   logic [SEQUENCE_W-1:0] head_sequence_r;
   logic [SEQUENCE_W-1:0] sequence_r;
   waiting_command_t head_waiting;
@@ -136,10 +129,6 @@ module kl_cmd_dispatch
   logic waiting_empty;
   logic candidate_valid;
   waiting_command_t candidate;
-  logic [SEQUENCE_W-1:0] candidate_sequence;
-  logic candidate_oldest;
-  node_name_t candidate_name;
-  node_name_t candidate_target;
   logic candidate_remove;
   logic candidate_run;
   logic candidate_block;
@@ -181,13 +170,11 @@ module kl_cmd_dispatch
   logic wait_issue;
   logic issue_take;
   waiting_command_t issue_source;
-  logic [SEQUENCE_W-1:0] issue_sequence;
   logic unused_fence;
   logic issue_staged;
   logic issue_valid_r;
   logic [CONTEXT_W-1:0] issue_context_r;
   change_t issue_change_r;
-  logic [NAME_LEVEL_W-1:0] issue_level_r;
   logic done_take;
 
   // host routes: the head's route still aimed at the table, and routes the trie took instead
@@ -251,48 +238,34 @@ module kl_cmd_dispatch
     head_waiting.result = head_command_r.result;
     head_waiting.fence = (head_kind_r == KIND_FENCE);
     head_waiting.spilled = head_spilled_r;
-    head_waiting.level = head_key_r.level;
+    head_waiting.key = head_key_r;
   end
 
   // waiting set
   kl_cmd_waiting u_waiting (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_head              (head_waiting),
-      .i_head_sequence     (head_sequence_r),
-      .o_head_behind       (head_behind),
-      .i_insert            (head_insert),
-      .o_full              (waiting_full),
-      .o_empty             (waiting_empty),
-      .o_candidate_valid   (candidate_valid),
-      .o_candidate         (candidate),
-      .o_candidate_sequence(candidate_sequence),
-      .o_candidate_oldest  (candidate_oldest),
-      .i_candidate_remove  (candidate_remove),
-      .i_candidate_run     (candidate_run),
-      .i_candidate_block   (candidate_block),
-      .i_unblock           (unblock),
-      .o_running_valid     (running_valid),
-      .o_running_count     (running_count),
-      .o_running_tag       (running_tag),
-      .o_running_opcode    (running_opcode),
-      .i_running_done      (fence_done),
-      .i_running_done_vrf  (i_control_vrf)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_head            (head_waiting),
+      .i_head_sequence   (head_sequence_r),
+      .o_head_behind     (head_behind),
+      .i_insert          (head_insert),
+      .o_full            (waiting_full),
+      .o_empty           (waiting_empty),
+      .o_candidate_valid (candidate_valid),
+      .o_candidate       (candidate),
+      .i_candidate_remove(candidate_remove),
+      .i_candidate_run   (candidate_run),
+      .i_candidate_block (candidate_block),
+      .i_unblock         (unblock),
+      .o_running_valid   (running_valid),
+      .o_running_count   (running_count),
+      .o_running_tag     (running_tag),
+      .o_running_opcode  (running_opcode),
+      .i_running_done    (fence_done),
+      .i_running_done_vrf(i_control_vrf)
   );
 
   // lock table
-  assign candidate_name = node_name(
-      candidate.vrf, candidate.family, candidate.level, candidate.address[ADDR_W-1-:PATH_W]
-  );
-  assign candidate_target = node_name(
-      candidate.vrf,
-      candidate.family,
-      prefix_level(
-          candidate.length
-      ),
-      candidate.address[ADDR_W-1-:PATH_W]
-  );
-
   assign done_take = i_done_valid && o_done_ready;
 
   always_comb begin
@@ -301,27 +274,17 @@ module kl_cmd_dispatch
   end
 
   kl_node_locks u_locks (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_take_valid(issue_take),
-      .i_take_row(free_index),
-      .i_take_path(node_path(
-          issue_source.vrf, issue_source.family, issue_source.address[ADDR_W-1-:PATH_W]
-      )),
-      .i_take_level(issue_source.level),
-      .i_take_target(prefix_level(issue_source.length)),
-      .i_take_sequence(issue_sequence),
-      .i_release(lock_release),
-      .i_ask_valid(i_lock_valid),
-      .i_ask_level(i_lock_level),
-      .o_grant(o_lock_grant),
-      .i_head_name(head_key_r),
-      .i_head_target(head_target_r),
-      .o_head_taken(head_lock_held),
-      .i_wait_name(candidate_name),
-      .i_wait_target(candidate_target),
-      .o_wait_taken(wait_lock_held),
-      .o_held(held)
+      .i_take_row  (free_index),
+      .i_take_key  (issue_source.key),
+      .i_release   (lock_release),
+      .i_head_key  (head_key_r),
+      .o_head_held (head_lock_held),
+      .i_wait_key  (candidate.key),
+      .o_wait_held (wait_lock_held),
+      .o_held      (held)
   );
 
   // contexts
@@ -374,8 +337,7 @@ module kl_cmd_dispatch
       if (wait_lock_held) begin
         candidate_block = 1'b1;
       end else if (i_fatal) begin
-        // refused only after every older command, so that its completion keeps command order
-        if (changes_quiet && candidate_oldest && cpl_room_push) begin
+        if (cpl_room_push) begin
           candidate_remove = 1'b1;
           wait_push = 1'b1;
           wait_cpl.status = STATUS_FATAL;
@@ -458,7 +420,7 @@ module kl_cmd_dispatch
                 retire = 1'b1;
               end
             end else if (i_fatal) begin
-              if (changes_quiet && waiting_empty && cpl_room_push) begin
+              if (cpl_room_push) begin
                 head_push = 1'b1;
                 head_cpl.status = STATUS_FATAL;
                 retire = 1'b1;
@@ -547,16 +509,8 @@ module kl_cmd_dispatch
       head_spilled_r <= 1'b0;
       head_sequence_r <= sequence_r;
       head_fault_status_r <= i_cmd_ecc_error ? STATUS_ECC : STATUS_BAD_COMMAND;
-      head_key_r <= node_name(
-          i_cmd.vrf,
-          i_cmd.family,
-          first_level(
-              i_cmd.family, i_cmd.length
-          ),
-          i_cmd.address[ADDR_W-1-:PATH_W]
-      );
-      head_target_r <= node_name(
-          i_cmd.vrf, i_cmd.family, prefix_level(i_cmd.length), i_cmd.address[ADDR_W-1-:PATH_W]
+      head_key_r <= lock_key(
+          i_cmd.vrf, i_cmd.family, i_cmd.length, i_cmd.address[ADDR_W-1-:ROOT_BITS]
       );
     end
     if (host_spill) begin
@@ -568,7 +522,6 @@ module kl_cmd_dispatch
   // issue register, held until the engine takes the change
   assign issue_take = head_issue || wait_issue;
   assign issue_source = wait_issue ? candidate : head_waiting;
-  assign issue_sequence = wait_issue ? candidate_sequence : head_sequence_r;
 
   // A change at the head is not behind a fence that completes in the same cycle, so it takes the
   // open bit that the fence leaves.
@@ -590,7 +543,6 @@ module kl_cmd_dispatch
   always_ff @(posedge i_clk) begin
     if (issue_take) begin
       issue_context_r <= free_index;
-      issue_level_r <= issue_source.level;
       issue_change_r <= '{
           tag: issue_source.tag,
           opcode: issue_source.opcode,
@@ -738,7 +690,6 @@ module kl_cmd_dispatch
   assign o_change_valid = i_rst_n && issue_valid_r;
   assign o_change_context = issue_context_r;
   assign o_change = issue_change_r;
-  assign o_change_level = issue_level_r;
 
   assign o_control_valid = i_rst_n && ((head_state_r == HEAD_CONTROL) || fence_send_r);
 

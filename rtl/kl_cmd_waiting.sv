@@ -16,14 +16,12 @@ module kl_cmd_waiting
     output logic                              o_empty,
 
     // candidate chosen a cycle ahead, and the outcome of its examination
-    output logic                              o_candidate_valid,
-    output waiting_command_t                  o_candidate,
-    output logic             [SEQUENCE_W-1:0] o_candidate_sequence,
-    output logic                              o_candidate_oldest,
-    input  logic                              i_candidate_remove,
-    input  logic                              i_candidate_run,
-    input  logic                              i_candidate_block,
-    input  logic                              i_unblock,
+    output logic             o_candidate_valid,
+    output waiting_command_t o_candidate,
+    input  logic             i_candidate_remove,
+    input  logic             i_candidate_run,
+    input  logic             i_candidate_block,
+    input  logic             i_unblock,
 
     // fences at the publisher, and the one whose done pulse names its vrf
     output logic                  o_running_valid,
@@ -34,6 +32,7 @@ module kl_cmd_waiting
     input  logic    [  VRF_W-1:0] i_running_done_vrf
 );
 
+  localparam int unsigned LEVELS = WAIT_INDEX_W;
 
   waiting_command_t entry_r[WAIT_ENTRIES];
   logic [SEQUENCE_W-1:0] sequence_r[WAIT_ENTRIES];
@@ -47,10 +46,6 @@ module kl_cmd_waiting
   logic [COUNT_W-1:0] count_r;
 
   logic [WAIT_ENTRIES-1:0] leaving;
-  node_name_t head_name;
-  node_name_t entry_name[WAIT_ENTRIES];
-  node_name_t head_target;
-  node_name_t entry_target[WAIT_ENTRIES];
   logic [WAIT_ENTRIES-1:0] head_match;
   logic [WAIT_ENTRIES-1:0] head_behind;
   logic [WAIT_ENTRIES-1:0] free;
@@ -65,33 +60,23 @@ module kl_cmd_waiting
   logic choice_valid;
   logic [WAIT_INDEX_W-1:0] choice_index;
 
-  logic [WAIT_ENTRIES-1:0][SEQUENCE_W-1:0] sequences;
+  // choice tree, leaves at level 0
+  logic tree_valid[LEVELS+1][WAIT_ENTRIES];
+  logic [WAIT_INDEX_W-1:0] tree_index[LEVELS+1][WAIT_ENTRIES];
+  logic [SEQUENCE_W-1:0] tree_sequence[LEVELS+1][WAIT_ENTRIES];
+
+  // a is older than b when b - a, modulo the sequence range, is below half of it
+  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
+    logic [SEQUENCE_W-1:0] difference;
+    difference = b - a;
+    return !difference[SEQUENCE_W-1];
+  endfunction
 
   // entries leaving at this edge
   always_comb begin
     leaving = '0;
     if (i_candidate_remove) leaving[candidate_index_r] = 1'b1;
     if (i_running_done) leaving[running_index] = 1'b1;
-  end
-
-  // first locks of the head and of every entry
-  always_comb begin
-    head_name =
-        node_name(i_head.vrf, i_head.family, i_head.level, i_head.address[ADDR_W-1-:PATH_W]);
-    head_target = node_name(i_head.vrf, i_head.family, prefix_level(i_head.length),
-                            i_head.address[ADDR_W-1-:PATH_W]);
-    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
-      entry_name[e] = node_name(entry_r[e].vrf, entry_r[e].family, entry_r[e].level,
-                                entry_r[e].address[ADDR_W-1-:PATH_W]);
-      entry_target[e] = node_name(
-        entry_r[e].vrf,
-        entry_r[e].family,
-        prefix_level(
-          entry_r[e].length
-        ),
-        entry_r[e].address[ADDR_W-1-:PATH_W]
-      );
-    end
   end
 
   // Head compares: a fence follows its whole vrf, a change the fences of its vrf and its key. An
@@ -102,7 +87,7 @@ module kl_cmd_waiting
       if (i_head.fence || entry_r[e].fence) begin
         head_match[e] = (entry_r[e].vrf == i_head.vrf);
       end else begin
-        head_match[e] = (entry_name[e] == head_name) || (entry_target[e] == head_target);
+        head_match[e] = (entry_r[e].key == i_head.key);
       end
     end
     head_behind = head_match & valid_r;
@@ -149,18 +134,34 @@ module kl_cmd_waiting
 
   // oldest choosable entry
   always_comb begin
-    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) sequences[e] = sequence_r[e];
+    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
+      tree_valid[0][e] = choosable[e];
+      tree_index[0][e] = WAIT_INDEX_W'(e);
+      tree_sequence[0][e] = sequence_r[e];
+    end
+    for (int unsigned l = 1; l <= LEVELS; l++) begin
+      for (int unsigned n = 0; n < WAIT_ENTRIES; n++) begin
+        tree_valid[l][n] = 1'b0;
+        tree_index[l][n] = '0;
+        tree_sequence[l][n] = '0;
+      end
+      for (int unsigned n = 0; n < (WAIT_ENTRIES >> l); n++) begin
+        if (tree_valid[l-1][2*n] && (!tree_valid[l-1][2*n+1] || older(
+                tree_sequence[l-1][2*n], tree_sequence[l-1][2*n+1]
+            ))) begin
+          tree_valid[l][n] = 1'b1;
+          tree_index[l][n] = tree_index[l-1][2*n];
+          tree_sequence[l][n] = tree_sequence[l-1][2*n];
+        end else begin
+          tree_valid[l][n] = tree_valid[l-1][2*n+1];
+          tree_index[l][n] = tree_index[l-1][2*n+1];
+          tree_sequence[l][n] = tree_sequence[l-1][2*n+1];
+        end
+      end
+    end
+    choice_valid = tree_valid[LEVELS][0];
+    choice_index = tree_index[LEVELS][0];
   end
-
-  kl_oldest_choice #(
-      .N      (WAIT_ENTRIES),
-      .INDEX_W(WAIT_INDEX_W)
-  ) u_choice (
-      .i_valid   (choosable),
-      .i_sequence(sequences),
-      .o_valid   (choice_valid),
-      .o_index   (choice_index)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,19 +176,6 @@ module kl_cmd_waiting
   // behind bits cannot be set again, so a chosen entry stays eligible unless examined
   assign o_candidate_valid = candidate_valid_r && eligible[candidate_index_r];
   assign o_candidate = entry_r[candidate_index_r];
-  assign o_candidate_sequence = sequence_r[candidate_index_r];
-
-  // no other entry holds an older command
-  always_comb begin
-    o_candidate_oldest = 1'b1;
-    for (int unsigned e = 0; e < WAIT_ENTRIES; e++) begin
-      if (valid_r[e] && (WAIT_INDEX_W'(e) != candidate_index_r) && sequence_older(
-              sequence_r[e], sequence_r[candidate_index_r]
-          )) begin
-        o_candidate_oldest = 1'b0;
-      end
-    end
-  end
 
   // entry state
   always_comb begin

@@ -210,9 +210,7 @@ module kl_free_list
   assign hungry_nxt  = (buffer_count_nxt == '0) && (fetch_nxt == '0) && (fetchable_nxt != '0);
 
   // reservations
-  // Units that granted reservations hold come back only when their changes end, and those changes
-  // may wait for a lock that the asking change holds, so a wait is given only for deferred units.
-  assign unallocated = CAPACITY_COUNT - allocated_r - reserved_r;
+  assign unallocated = CAPACITY_COUNT - allocated_r;
 
   always_comb begin
     available_wide = '0;

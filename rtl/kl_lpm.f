@@ -26,7 +26,6 @@ rtl/kl_command_fifo.sv
 rtl/kl_completion_fifo.sv
 rtl/kl_csr.sv
 rtl/kl_cmd_check.sv
-rtl/kl_oldest_choice.sv
 rtl/kl_node_locks.sv
 rtl/kl_cmd_waiting.sv
 rtl/kl_cmd_dispatch.sv

@@ -210,10 +210,6 @@ module kl_lpm
   logic change_valid;
   logic change_ready;
   logic [CONTEXT_W-1:0] change_context;
-  logic [NAME_LEVEL_W-1:0] change_level;
-  logic [CONTEXTS-1:0] lock_valid;
-  logic [CONTEXTS-1:0][NAME_LEVEL_W-1:0] lock_level;
-  logic [CONTEXTS-1:0] lock_grant;
   change_t change;
   logic done_valid;
   logic done_ready;
@@ -826,14 +822,10 @@ module kl_lpm
     .i_change_ready  (change_ready),
     .o_change_context(change_context),
     .o_change        (change),
-    .o_change_level  (change_level),
     .i_done_valid    (done_valid),
     .o_done_ready    (done_ready),
     .i_done_context  (done_context),
     .i_done_status   (done_status),
-    .i_lock_valid    (lock_valid),
-    .i_lock_level    (lock_level),
-    .o_lock_grant    (lock_grant),
     .o_control_valid (control_valid),
     .i_control_ready (control_ready),
     .o_control       (control),
@@ -873,14 +865,10 @@ module kl_lpm
     .o_change_ready      (change_ready),
     .i_change_context    (change_context),
     .i_change            (change),
-    .i_change_level      (change_level),
     .o_done_valid        (done_valid),
     .i_done_ready        (done_ready),
     .o_done_context      (done_context),
     .o_done_status       (done_status),
-    .o_lock_valid        (lock_valid),
-    .o_lock_level        (lock_level),
-    .i_lock_grant        (lock_grant),
     .o_edit_valid        (edit_valid),
     .i_edit_ready        (edit_ready),
     .o_edit              (edit),

@@ -136,75 +136,25 @@ package kl_update_pkg;
     result_t result;
   } change_t;
 
-  // node names: a cluster of the walk, or the root level of a vrf
-  localparam int unsigned NAME_LEVEL_W = 4;
-  localparam int unsigned NAME_LEVELS = 15;
-  localparam int unsigned PATH_BYTES = 15;
-  localparam int unsigned PATH_W = PATH_BYTES * 8;
-  localparam int unsigned IPV4_LAST_LEVEL = 2;
-  localparam int unsigned IPV6_LAST_LEVEL = 14;
-
+  // Lock key of a route change: the vrf and the /16 above its cluster, one key for the root level
+  // of both families of a vrf
   typedef struct packed {
     logic [VRF_W-1:0] vrf;
     logic family;
-    logic [NAME_LEVEL_W-1:0] level;
-    logic [PATH_W-1:0] address;
-  } node_name_t;
+    logic root;
+    logic [ROOT_BITS-1:0] prefix;
+  } lock_key_t;
 
-  // the path of a change: every lock it takes lies on it
-  typedef struct packed {
-    logic [VRF_W-1:0] vrf;
-    logic family;
-    logic [PATH_W-1:0] address;
-  } node_path_t;
+  localparam int unsigned LOCK_KEY_W = $bits(lock_key_t);
 
-  // address bits 127:8 kept by a name of each level
-  function automatic logic [PATH_W-1:0] level_mask(logic [NAME_LEVEL_W-1:0] level);
-    logic [PATH_W-1:0] mask;
-    mask = '0;
-    for (int unsigned b = 0; b < PATH_BYTES; b++) begin
-      if ((level != '0) && (b <= 32'(level))) mask[PATH_W-1-8*b-:8] = 8'hff;
-    end
-    return mask;
-  endfunction
-
-  // level of the cluster that holds a prefix
-  function automatic logic [NAME_LEVEL_W-1:0] prefix_level(logic [LENGTH_W-1:0] length);
-    logic [LENGTH_W-1:0] offset;
-    offset = length - LENGTH_W'(ROOT_BITS + 1);
-    if (length <= LENGTH_W'(ROOT_BITS)) return '0;
-    return NAME_LEVEL_W'(offset >> 3) + 1'b1;
-  endfunction
-
-  // Level of the first lock. A prefix with the full length of its cluster locks the child below
-  // it, whose header leaf it is, unless the cluster is on the family's last level.
-  function automatic logic [NAME_LEVEL_W-1:0] first_level(logic family,
-                                                          logic [LENGTH_W-1:0] length);
-    logic [LENGTH_W-1:0] offset;
-    logic [NAME_LEVEL_W-1:0] target;
-    logic [NAME_LEVEL_W-1:0] last;
-    offset = length - LENGTH_W'(ROOT_BITS + 1);
-    target = NAME_LEVEL_W'(offset >> 3) + 1'b1;
-    last   = family ? NAME_LEVEL_W'(IPV6_LAST_LEVEL) : NAME_LEVEL_W'(IPV4_LAST_LEVEL);
-    if (length <= LENGTH_W'(ROOT_BITS)) return '0;
-    if ((offset[2:0] == 3'd7) && (target < last)) return target + 1'b1;
-    return target;
-  endfunction
-
-  function automatic node_name_t node_name(logic [VRF_W-1:0] vrf, logic family,
-                                           logic [NAME_LEVEL_W-1:0] level,
-                                           logic [PATH_W-1:0] address);
-    node_name_t name;
-    name.vrf = vrf;
-    name.family = (level == '0) ? 1'b0 : family;
-    name.level = level;
-    name.address = address & level_mask(level);
-    return name;
-  endfunction
-
-  function automatic node_path_t node_path(logic [VRF_W-1:0] vrf, logic family,
-                                           logic [PATH_W-1:0] address);
-    return '{vrf: vrf, family: family, address: address};
+  function automatic lock_key_t lock_key(logic [VRF_W-1:0] vrf, logic family,
+                                         logic [LENGTH_W-1:0] length, logic [ROOT_BITS-1:0] prefix);
+    lock_key_t key;
+    key.vrf = vrf;
+    key.root = (length <= LENGTH_W'(ROOT_BITS));
+    key.family = key.root ? 1'b0 : family;
+    key.prefix = key.root ? '0 : prefix;
+    return key;
   endfunction
 
   // where the dispatcher sends a command, decided as it enters the head
@@ -221,13 +171,6 @@ package kl_update_pkg;
   localparam int unsigned WAIT_INDEX_W = 4;
   localparam int unsigned SEQUENCE_W = 7;
 
-  // a is older than b when b - a, modulo the sequence range, is below half of it
-  function automatic logic sequence_older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
-    logic [SEQUENCE_W-1:0] difference;
-    difference = b - a;
-    return !difference[SEQUENCE_W-1];
-  endfunction
-
   // route change or fence waiting aside
   typedef struct packed {
     logic [15:0] tag;
@@ -239,7 +182,7 @@ package kl_update_pkg;
     result_t result;
     logic fence;
     logic spilled;
-    logic [NAME_LEVEL_W-1:0] level;
+    lock_key_t key;
   } waiting_command_t;
 
   // edits of a compact root, overlay or default route, from a change context to the publisher

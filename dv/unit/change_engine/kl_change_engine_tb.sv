@@ -14,9 +14,6 @@ module kl_change_engine_tb;
 
   kl_change_engine_if vif (.clk(clk));
 
-  // the testbench runs one change of a node at a time, so every ancestor lock is granted at once
-  logic [CONTEXTS-1:0] lock_valid;
-
   assign vif.reserve_context = u_dut.reserve_index;
 
   initial begin
@@ -39,14 +36,10 @@ module kl_change_engine_tb;
       .o_change_ready      (vif.change_ready),
       .i_change_context    (vif.change_context),
       .i_change            (vif.change),
-      .i_change_level      (first_level(vif.change.family, vif.change.length)),
       .o_done_valid        (vif.done_valid),
       .i_done_ready        (vif.done_ready),
       .o_done_context      (vif.done_context),
       .o_done_status       (vif.done_status),
-      .o_lock_valid        (lock_valid),
-      .o_lock_level        (),
-      .i_lock_grant        (lock_valid),
       .o_edit_valid        (vif.edit_valid),
       .i_edit_ready        (vif.edit_ready),
       .o_edit              (vif.edit),

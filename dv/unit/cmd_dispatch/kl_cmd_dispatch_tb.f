@@ -3,7 +3,6 @@ rtl/kl_update_pkg.sv
 rtl/kl_host_pkg.sv
 rtl/kl_epoch_tracker.sv
 rtl/kl_cmd_check.sv
-rtl/kl_oldest_choice.sv
 rtl/kl_node_locks.sv
 rtl/kl_cmd_waiting.sv
 rtl/kl_cmd_dispatch.sv

@@ -4,7 +4,7 @@ package kl_cmd_dispatch_tb_pkg;
 
   localparam int unsigned IN_FLIGHT_LIMIT = 90;
   localparam int unsigned DRAIN_LIMIT = 200_000;
-  localparam int unsigned KEY_W = VRF_W + 1 + 4 + 120;
+  localparam int unsigned KEY_W = VRF_W + 2 + ROOT_BITS;
   // the head, the waiting set and the change offered to the engine
   localparam int unsigned HEAD_AND_WAITING = WAIT_ENTRIES + 2;
 
@@ -63,21 +63,11 @@ package kl_cmd_dispatch_tb_pkg;
     endcase
   endfunction
 
-  // node name of a route change's first lock: vrf, family, level and the address bits the level
-  // keeps, with the full-length prefix of a cluster locking the child below it
+  // vrf, family, root flag and /16 of a route change
   function automatic logic [KEY_W-1:0] spec_key(command_t c);
-    int unsigned level;
-    int unsigned last;
-    int unsigned kept;
-    logic [119:0] bits;
-    last = c.family ? 14 : 2;
-    if (c.length <= 16) level = 0;
-    else if (((c.length - 16) % 8 == 0) && ((c.length - 16) / 8 < last)) level = (c.length - 16) / 8 + 1;
-    else level = (c.length - 9) / 8;
-    kept = (level == 0) ? 0 : 8 * level + 8;
-    bits = c.address[127:8];
-    for (int unsigned b = 0; b < 120; b++) if (b >= kept) bits[119-b] = 1'b0;
-    return {c.vrf, (level == 0) ? 1'b0 : c.family, 4'(level), bits};
+    bit root;
+    root = c.length <= 16;
+    return {c.vrf, c.family, root, root ? 16'h0 : c.address[127:112]};
   endfunction
 
   function automatic bit is_route(opcode_e opcode);

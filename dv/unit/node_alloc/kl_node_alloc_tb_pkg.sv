@@ -228,7 +228,7 @@ package kl_node_alloc_tb_pkg;
         foreach (classes[c]) begin
           m = classes[c];
           if (m.free_count() - m.reserved < e.reserve_count[c]) fits = 1'b0;
-          if (m.capacity - m.allocated_count() - m.reserved < e.reserve_count[c]) covers = 1'b0;
+          if (m.capacity - m.allocated_count() < e.reserve_count[c]) covers = 1'b0;
         end
         expected_answer = fits ? ANSWER_GRANTED : (covers ? ANSWER_WAIT : ANSWER_CAPACITY);
         if (fits) begin

@@ -110,7 +110,7 @@ figures.
 | Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
 | CSR unit (`csr`) | 41,244 | 16 | +1,347.8 ps | `i_unit_leaks[0]` to `counter_r[1][125]`, 16 (20) |
 | Sum of the lookup side | 643,159 | 4,424 | | |
-| Command dispatcher with its waiting set and node lock table (`cmd_dispatch`) | 86,515 | 0 | +513.7 ps | `i_lock_level[21]` to `o_lock_grant[5]` |
+| Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
@@ -326,8 +326,7 @@ CSR unit (41,244 cells) is already over it.
   recirculates once, taking the admission slot 48 cycles after its own, and walks stages 1 to 6
   over address bits 47:0. It responds 92 cycles after admission with the response port ready.
 - Route changes through commands, end to end: the command dispatcher (`kl_cmd_dispatch`) with
-  locks per cluster (the first lock named by the node of the change, and ancestor locks that the
-  change contexts ask for deepest-first), a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers,
+  per-/16 locks, a waiting set of 16 entries, per-VRF fences for begin and commit, and barriers,
   eight change contexts (`kl_change_engine`) that walk the shadow records through the record agent,
   rebuild clusters, copy ancestors with one pointer replaced and write new lines through the write
   slots, the root publisher (`kl_root_publisher`) with compact roots, overlays of direct-root VRFs
@@ -383,7 +382,7 @@ CSR unit (41,244 cells) is already over it.
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
 | Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,434 over both families, 1,415 under one /16 and 1,311 beside a loaded table (1,878, 1,476 and 1,511 before ancestor copies took a path of their own and new records were built without a read; beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
-| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 2.56 (all eight change contexts busy at most); 2.29 under sixteen /16s; 1.21 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
+| Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
@@ -397,27 +396,27 @@ CSR unit (41,244 cells) is already over it.
 
 ## Known issues
 
-- The RTL's node locks depart from the specification in the points that the microarchitecture
-  lists under Locks in the RTL. A route change is not issued while a change of the cluster that
-  holds its prefix is in flight or waits ahead of it, so a change of a cluster's full-length prefix
-  keeps command order with the other changes of that cluster, as the testbench's command model
-  expects. A context's locks are freed when it is reported done
-  (`i_lock_release` is not built, and the publisher answers an edit once, after publication). A
-  context that finds an ancestor created or removed by another change once its lock is granted
-  starts over from its reservation with the locks it holds, instead of planning the level again. A
-  change that makes a new /8 sub-record takes every ancestor lock first. This last point mends a gap
-  in the specification found by reasoning, not by a test: other changes of the /8 wait for a pending
-  sub-record while they hold their first locks, and the specification lets the sub-record's maker
-  ask for one of those locks afterwards, which deadlocks. A host route of build B waits at the head
-  instead of in the waiting set. The three High faults of the review of the per-node design (rows 46 to 48) are handled in
-  the RTL: a free list answers a reservation wait only when deferred units cover it (row 46), a
-  change holds its locks until its completion and a change refused for `i_fatal` waits for every
-  older command (row 47), and a failed add unlinks its pending /8 sub-record before freeing it (row
-  48). The High rows of the review of the pool and 512-run roots (31, 32, 33 and 35: record numbers
-  cut to 17 bits, two waiting reservations owning each other's pools, the drain reading past 256
-  runs, and the chain check ignoring an IPv6 change's unlinked units) are fixed in the
-  specification, and of them only row 33 is built, because the pool allocator is not in the RTL and
-  the root edit does not carry the unlinked count. Rows 34, 36 to 45, 49 and 50 are open.
+- Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask for
+  ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences for
+  begin and commit of the specification, so a change whose lock is held waits aside while later
+  commands issue. Its lock table keys a change by its VRF, family and address bits 127:112 (the VRF
+  alone at the root level) instead of the node name of its first lock, and the `i_lock_*` ports,
+  ancestor locks taken deepest-first and an edit answered when accepted and when published are not
+  built (see the dispatch section of the microarchitecture). Changes of sibling clusters under one
+  /16 therefore still run one at a time. A host route of build B waits at the head instead of in
+  the waiting set. The review of the per-node design (rows 46 to 50 of the design review) found
+  three High faults: a reservation
+  that waits while its change holds its first lock can deadlock against the holder of a lower lock,
+  a change that fails without an edit can complete before an earlier change of its node, and a
+  failed add frees a /8 sub-record that is still linked. The fixes of the first two are in the
+  specification and in the node-lock model (`nodes_failures` in `make model`, and one variant each
+  in `make model-variants`), but not in the RTL, which needs them only once ancestor locks are
+  built. The third is fixed in the per-/16 RTL and the specification (row 48). The High rows of the
+  review of the pool and 512-run roots (31, 32, 33 and 35: record numbers cut to 17 bits, two
+  waiting reservations owning each other's pools, the drain reading past 256 runs, and the chain
+  check ignoring an IPv6 change's unlinked units) are fixed in the specification, and of them only
+  row 33 is built, because the pool allocator is not in the RTL and the root edit does not carry the
+  unlinked count. Rows 34, 36 to 45, 49 and 50 are open.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
   every stage it walks per level, so a deep IPv6 change needs 32 of a stage's 128 in the testbench.
   A waiting reservation is served before any new one, and a wait closes the epoch (see the epochs
@@ -579,14 +578,13 @@ CSR unit (41,244 cells) is already over it.
   which the specification orders with the changes of the child below it. It therefore accepts such
   a change and a change inside that child completing in either order (`node_header_pair` checks
   only the final lookups). The key table grows by one entry per cluster named and is never pruned.
-- `node_siblings` fails on its IPv6 case. With node locks, on seed 1, twelve /32 adds in different
-  /24s of 10.1/16 pushed with four /24 modifies took 17,567 cycles, 2.56 changes in flight at once
-  against a single change's 2,814 cycles, with all eight change contexts busy at most, which meets
-  the test's bound of 2.0 (1.22 with per-/16 locks). Sixteen /32 adds under sixteen /16s ran 2.29
-  at once. Sixteen /48 adds in sibling /40 clusters under 2001:db8::/32 ran only 1.21 at once
-  (0.65 with per-/16 locks). Every one of them copies the /32 cluster and the levels above it, and
-  a context holds those locks until it is reported done, which is after its publication, so the
-  copies and publications of the sixteen changes run one at a time.
+- `node_siblings` fails: changes of sibling clusters under one /16 still run one at a time. On seed
+  1, with the waiting set, twelve /32 adds in different /24s of 10.1/16 pushed with four /24
+  modifies took 37,117 cycles, 1.22 changes in flight at once against a single change's 2,830
+  cycles, with at most one change context busy. Sixteen /48 adds in sibling /40 clusters under
+  2001:db8::/32 ran 0.65 at once with one context busy, while sixteen /32 adds under sixteen /16s
+  ran 2.30 at once with all eight contexts busy. The dispatcher locks a change's whole /16 instead
+  of the clusters on its path.
 - `direct_txn_overlay_limit` fails because it expects more than the specification allows. It
   expects every staged edit of one transaction on an empty direct-root VRF to be accepted up to an
   overlay of 512 runs, but a staged edit is refused with `CAPACITY` once its transaction's chain
@@ -615,9 +613,9 @@ CSR unit (41,244 cells) is already over it.
   another do not overlap, because the builder has one set of prefix and child memories. These
   figures come from a monitor in the testbench that was not kept.
 - The node-ordering tests `node_header_pair`, `node_two_creators`, `node_txn_fence`,
-  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with node locks on
-  the seeds of the test list. The figures that follow were measured with per-/16 locks and were
-  not measured again. In `node_waiting_full` (seed 1) 11 of the 12
+  `node_removed_wait`, `node_waiting_full` and `node_sibling_add_delete` pass with the waiting set
+  and per-VRF fences, but the dispatcher still locks whole /16s, so they show the command order
+  kept, not the per-cluster cases of the review. In `node_waiting_full` (seed 1) 11 of the 12
   changes of other clusters (IPv4) and all 12 (IPv6) completed before the last change of the busy
   cluster, and `node_two_creators` passed its record-number check. `node_txn_fence` slows its first
   change by raising the host-memory model's read latency to 4,000 to 5,000 cycles for every read
