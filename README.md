@@ -420,9 +420,9 @@ CSR unit (41,244 cells) is already over it.
   Node-name locks with ancestor locks taken deepest-first were built together with the fix of row
   46 in the free lists (a reservation waits only when deferred units cover it beside the units that
   granted reservations hold). With both, `node_siblings` ran 2.56 changes at once under one /16,
-  but 17 update tests of `make test` (among them `cmd_burst`, `cmd_route_churn`, `cmd_dense`,
-  `ecc_random` and three IPv6 change tests) ended on `CAPACITY` completions at the testbench's
-  sizes, so neither is in the RTL. That the free-list rule causes those completions is likely,
+  but 17 update tests in the part of `make test` that was run (among them `cmd_burst`,
+  `cmd_route_churn`, `cmd_dense`, `ecc_random` and three IPv6 change tests) ended on `CAPACITY`
+  completions at the testbench's sizes, so neither is in the RTL. That the free-list rule causes those completions is likely,
   because the fixed classes at the testbench's sizes are smaller than eight contexts'
   reservations, but it was not probed.
 - IPv6 route changes at the top level fail. A change above /16 reserves 16 leaf-backed lines of
