@@ -378,10 +378,10 @@ CSR unit (41,244 cells) is already over it.
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 938 (1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 955 (938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,434 over both families, 1,415 under one /16 and 1,311 beside a loaded table (1,878, 1,476 and 1,511 before ancestor copies took a path of their own and new records were built without a read; beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,453 over both families (fails the target), 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
@@ -431,12 +431,14 @@ CSR unit (41,244 cells) is already over it.
   section of the microarchitecture). With the waiting set, the per-VRF fences, the record agent's
   beat-state RAM and the error paths merged (`make test`, seed 1 unless named), `ipv6_cmd_full_rate`
   and `ipv6_cmd_backpressure` fail at edge 2,674,322 on an add of a /128 that completes with
-  `CAPACITY` where the model expects `OK`, `ipv6_cmd_churn` seeds 1 and 2 reach the testbench's
-  cycle watchdog at 4,000,000 cycles, and `ipv6_cmd_flip_every_slot` stops on the command watchdog
+  `CAPACITY` where the model expects `OK`, and `ipv6_cmd_flip_every_slot` stops on the command watchdog
   (no completion for 30,000 cycles with 73 commands outstanding, the oldest an add of a /107 queued
   at edge 67,003). Whether those `CAPACITY` completions come from the quarter classes of the next
   entry has not been probed. Runs with the probing plusargs of the verification document show slow
-  progress, not a stall. Seed 1 of `ipv6_cmd_churn` (`+CMD_TRACE`) completed 1,477 of its 1,718
+  progress, not a stall. Before ancestor copies took a path of their own and fences of several
+  VRFs went to the publisher together, `ipv6_cmd_churn` seeds 1 and 2 reached the testbench's cycle
+  watchdog at 4,000,000 cycles. With both they pass (756 s and 834 s in `make test`). Seed 1 of
+  `ipv6_cmd_churn` (`+CMD_TRACE`) on the earlier design completed 1,477 of its 1,718
   commands by the watchdog, about 95 in every 250,000 cycles from start to end, the last at edge
   3,998,365. With `+STATUS_EVERY=250000` it had 89 commands outstanding at every sample from edge
   1,069,867 on, the command FIFO full and the completion FIFO empty, and no deferred units. At the
@@ -571,16 +573,14 @@ CSR unit (41,244 cells) is already over it.
   another VRF's edit ready at the publisher by then. Configurations run alone, so they cannot do it.
   Sending fences of different VRFs to the publisher together did not change it either (seed 1, 791
   flips in 721,627 cycles, none one write slot apart), because the test has no transactions.
-- `txn_flip_every_slot` seed 2 fails on the command watchdog before any transaction is opened: no
-  command completes for 30,000 cycles while the tables are built through IPv6 and IPv4 changes
-  (at cycle 288,079, with an IPv4 /24 add queued at edge 77,405 the oldest outstanding), as it did
-  before fences of different VRFs were sent together (cycle 261,753). The change contexts build
-  deep IPv6 paths slowly (see the IPv6 entry above). With the watchdog raised to 200,000 cycles
-  (`+CMD_PROGRESS_LIMIT=200000`), seed 2 passes, with 22 of its 64 commit flips one write slot
-  after the previous. Seed 1 passes: the four commits of a round reach the publisher while the
-  first one's flip waits, a commit writes no descriptor, and 24 of the 64 commit flips came one
-  write slot after the previous (shortest spacing 16 cycles, the last commit of a round completed
-  173 to 230 cycles after the first push).
+- `txn_flip_every_slot` passes on seeds 1 and 2. Seed 2 failed on the command watchdog before any
+  transaction was opened, with no command completing for 30,000 cycles while the tables were built
+  through IPv6 and IPv4 changes (cycle 288,079 with fences of several VRFs at the publisher, 261,753
+  before). With ancestor copies on a path of their own as well it passes (96 s in `make test`). On
+  seed 1 the four commits of a round reach the publisher while the first one's flip waits, a commit
+  writes no descriptor, and 24 of the 64 commit flips came one write slot after the previous
+  (shortest spacing 16 cycles, the last commit of a round completed 173 to 230 cycles after the
+  first push).
 - The testbench's command model orders route changes by the cluster that the prefix length ends
   in, so it does not follow the first-lock rule for a change to a cluster's full-length prefix,
   which the specification orders with the changes of the child below it. It therefore accepts such
@@ -609,8 +609,12 @@ CSR unit (41,244 cells) is already over it.
   test runner's 30 minutes on a loaded machine.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
-  `cmd_burst_mixed` passes on seed 1 at 1,434 cycles per change, 6 below the target of 1,440, so a
-  slower host-memory draw or another seed may fail it. `cmd_burst_loaded` loads 2,000 routes in the
+  `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
+  (2,906,479 cycles), above the target of 1,440, with no lookup slot lost beyond the write slot.
+  It took 1,878 before ancestor copies had a path of their own, and 1,434 with that path before
+  fences of several VRFs at the publisher and the overlay drain beside its other jobs were merged.
+  The runs do not apply the same changes, because the burst draws from the random stream that
+  the design's timing also shifts. `cmd_burst_loaded` loads 2,000 routes in the
   reference paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
 - The cluster builder is held for about 490 cycles per rebuild of a record that is read: the
   262-cycle expansion and the streamed read of the record's 192 position and child beats, which
