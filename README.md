@@ -456,7 +456,8 @@ CSR unit (41,244 cells) is already over it.
   the version without any of them. With `+SEARCH_LIMIT=40000` the test stopped 59 edges later on
   47,385 versions, of which one gave the response. The scoreboard now searches such a window key by
   key. A run of seed 1 with that search and `+FACTOR_CHECK` went past both of those lookups and had
-  not ended after 42 minutes of processor time, so its outcome is not known and the test stays
+  not ended after 42 minutes of processor time, and in `make test` (without `+FACTOR_CHECK`)
+  seed 1 reaches the test runner's 30-minute limit, so its outcome is not known and the test stays
   known. Earlier probes, before the
   waiting set, found a deep IPv6 change taking 45,000 to 60,000 cycles once three or four contexts
   share the cluster builder and the record path (waits for the builder's grant and for record reads
