@@ -11,19 +11,19 @@ module kl_lpm
       24576, 8192, 4096, 4096, 1024, 1024, 1024, 1024
   },
   parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{
-      98304, 32768, 32768, 32768, 8192, 8192, 8192, 8192
+      98304, 32768, 32768, 32768, 12288, 12288, 8192, 8192
   },
   parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{
       STAGE_RUN_LINES[0] / 8,
       STAGE_RUN_LINES[1] / 8,
-      STAGE_RUN_LINES[2] / 8,
+      STAGE_RUN_LINES[2] / 4,
       STAGE_RUN_LINES[3] / 8,
       STAGE_RUN_LINES[4] / 8,
       STAGE_RUN_LINES[5] / 8,
       STAGE_RUN_LINES[6] / 8,
       STAGE_RUN_LINES[7] / 8
   },
-  parameter int unsigned RECORD_COUNT = 524288,
+  parameter int unsigned RECORD_COUNT = 655360,
   parameter bit BUILD_B = 1'b0,
   parameter int unsigned HOST_TABLE_LINES = HOST_LINES,
   parameter int unsigned HOST_GENERATION_BITS = GENERATION_W
