@@ -1,7 +1,8 @@
 CAPACITY_DIR := $(BUILD)/capacity
 CAPACITY_SEED ?= 1
 
-# a miss is reported and does not fail the target; a table that cannot be built does
+# any miss of the clustered or blocks placement fails the target, and so does a memory miss of the
+# random placement; its compact roots past the run limit are listed and counted as a known miss
 .PHONY: capacity
 capacity:
 	@mkdir -p $(CAPACITY_DIR)
