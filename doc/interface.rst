@@ -35,11 +35,14 @@ use smaller stage memories, which changes only how many routes fit.
      - 24K, 8K, 4K, 4K, 1K, 1K, 1K, 1K
      - Fence lines of walk stages 1 to 8
    * - ``STAGE_RUN_LINES[8]``
-     - 96K, 32K, 32K, 32K, 8K, 8K, 8K, 8K
+     - 96K, 32K, 32K, 32K, 12K, 12K, 8K, 8K
      - Run lines (512 bits) of walk stages 1 to 8
    * - ``STAGE_LEAF_LINES[8]``
-     - one eighth of ``STAGE_RUN_LINES``
+     - one eighth of ``STAGE_RUN_LINES``, one quarter in stage 3
      - Leaf lines of walk stages 1 to 8, which back the first run lines of each stage
+   * - ``RECORD_COUNT``
+     - 655,360
+     - Shadow records in host memory, of which the first 6,144 are top and run-list records
    * - ``BUILD_B``
      - 0
      - 1 adds the host-route table (build B)

@@ -685,14 +685,15 @@ cycle reaches the read in flight. The instances are the following.
      - pool lines / 1,024, rounded up
      - 6 x 64
 
-The full-size defaults of ``kl_lpm`` hold the capacity shape of the verification plan (``make
-capacity CAPACITY_SIZES=proposed``) with the pool margins. They differ from the sizes of the fixed
-classes in four places. Stage 1 grows to 114,688 run lines because 512K IPv4 routes placed at random
-put 86,000 lines of mostly quarter and half nodes there. Stages 5 and 6 grow to 12,288 run lines
-because their IPv6 nodes with margin and room need 9,759 and 8,789. Stage 3 keeps 8,192 leaf lines
-instead of an eighth of its run lines because IPv6 /33 to /39 routes over /48 children need 5,431
-leaf-backed lines with the reserve. ``RECORD_COUNT`` grows to 655,360 because random placement
-needs 546,431 records, and the root fence RAM widens to 1,280-bit lines.
+The full-size defaults of ``kl_lpm`` hold the capacity shape of the verification plan with the pool
+margins and reserves, and also the random and blocks placements there, apart from the compact roots
+of the random placement (``make capacity``). They differ from the earlier sizes in three places.
+Stages 5 and 6 grow to 12,288 run lines because their IPv6 nodes, with margin, reserve and deferred
+units, need 9,168 and 8,202 lines. Stage 3 has a leaf line for a quarter of its run lines instead of
+an eighth, because IPv6 /33 to /39 routes over /48 children need 4,762 leaf-backed lines beside the
+reserve of 256. ``RECORD_COUNT`` grows to 655,360 because the random placement needs 543,289 record
+numbers. Stage 1 keeps 98,304 run lines, which hold the random placement's 95,954 lines with its
+margins.
 
 .. list-table:: Full-size defaults
    :header-rows: 1
@@ -700,13 +701,14 @@ needs 546,431 records, and the root fence RAM widens to 1,280-bit lines.
    * - Parameter
      - Value
    * - ``STAGE_RUN_LINES``
-     - 114,688, 32,768, 32,768, 32,768, 12,288, 12,288, 8,192, 8,192
+     - 98,304, 32,768, 32,768, 32,768, 12,288, 12,288, 8,192, 8,192
    * - ``STAGE_LEAF_LINES``
-     - 14,336, 4,096, 8,192, 4,096, 1,536, 1,536, 1,024, 1,024
+     - 12,288, 4,096, 8,192, 4,096, 1,536, 1,536, 1,024, 1,024 (an eighth of the run lines, a
+       quarter in stage 3)
    * - ``STAGE_FENCE_LINES``
-     - 24,576, 8,192, 4,096, 4,096, 1,024, 1,024, 1,024, 1,024 (unchanged)
+     - 24,576, 8,192, 4,096, 4,096, 1,024, 1,024, 1,024, 1,024
    * - ``ROOT_RUN_LINES``, ``ROOT_FENCE_LINES``
-     - 16,384, 2,048 (unchanged)
+     - 16,384, 2,048
    * - ``RECORD_COUNT``
      - 655,360
 
@@ -2268,10 +2270,11 @@ Fragmentation margin
 
 A pool can refuse a line while it holds free quarters in partial lines. The capacity model therefore
 counts quarter and half nodes packed four and two to a line and adds a fragmentation margin of one
-eighth of those lines, and it keeps room for eight contexts' worst reservations and for the units
-that one grace period defers, which are the same units again (a change unlinks at most what it
-rebuilds). The full-size defaults are chosen so that the capacity shape fits with these margins
-(see the verification plan's Capacity section).
+eighth of those lines. Beside the nodes, every memory keeps its reserve of eight worst-case
+reservations (in a walk stage's pool these are leaf-backed lines, counted once for both limits)
+and room for the units that one grace period defers, which are the same units again because a
+change unlinks at most what it rebuilds. The full-size defaults are chosen so that the capacity
+shape fits with these margins (see the verification plan's Capacity section).
 
 Publication and reclamation
 ---------------------------

@@ -1049,22 +1049,110 @@ as cover points (``host.relocation``, ``host.to_trie``, ``host.own_step``, ``hos
 Capacity
 --------
 
-``make capacity`` builds one provider-edge route set and counts the lines it takes at the full-size
-defaults of ``kl_lpm``. It holds 524,288 IPv4 and 131,072 IPv6 routes over 1,024 VRFs. Four VRFs
-are large (78% of the IPv4 and half of the IPv6 routes), and the other 1,020 have heavy-tailed sizes
-of about 110 IPv4 and 60 IPv6 routes on average. Each IPv4 table has the length mix and /16
-clustering of the ``make bits`` tables. IPv6 tables are built from provider /32 allocations under a
-few /16s, with 46% /48, 14% /64, 14% /32, 10% /56, 8% /33 to /47, and the rest spread from /17 to
-/128 (5% longer than /80).
+``make capacity`` builds one provider-edge route set in three IPv4 placements and checks that the
+full-size defaults of ``kl_lpm`` hold each of them. The set has 524,288 IPv4 and 131,072 IPv6
+routes over 1,024 VRFs. Four VRFs are large (78% of the IPv4 and half of the IPv6 routes), and the
+other 1,020 have heavy-tailed sizes of about 110 IPv4 and 60 IPv6 routes on average and up to
+about 1,200 IPv4 routes. IPv6 tables are built from provider /32 allocations under a few /16s, with 46%
+/48, 14% /64, 14% /32, 10% /56, 8% /33 to /47, and the rest spread from /17 to /128 (5% longer than
+/80). They are the same in every placement. Every IPv4 table has the length mix of the ``make
+bits`` tables.
+
+.. list-table:: IPv4 placements
+   :header-rows: 1
+
+   * - Placement
+     - Where the IPv4 prefixes lie
+     - Misses that fail the target
+   * - Clustered (the capacity shape)
+     - The /16 clustering of the ``make bits`` tables. Prefixes longer than 16 lie under a
+       heavy-tailed choice of about one /16 per 17 routes, 30% of the /16 routes over those /16s,
+       and the other /16 routes and the shorter prefixes anywhere in the unicast space.
+     - Every miss
+   * - Random
+     - Every prefix of every table at a random address of the unicast space (1.0.0.0 to
+       223.255.255.255), as in the random ``make bits`` table.
+     - Every miss except compact roots past 512 runs, which are listed with their runs
+   * - Blocks
+     - The four largest tables as in the random placement. Every prefix of a compact VRF at a random
+       address inside one /8, drawn for that VRF.
+     - Every miss
 
 Every cluster is expanded and merged into runs by the rules of the cluster formats in the
-microarchitecture specification, and its node is counted in its stage's class: quarter and half
-nodes packed four and two to a run line, line nodes, fence lines, and fence run lines in the line
-class or, when they hold a child with leaf, the leaf-backed class. Pass-2 levels count in stages 1
-to 6. The four largest IPv4 tables take the direct roots with their overlays drained, and every
-other table counts a compact root in the root node memory. Shadow records are one per cluster, one
-per /8 sub-record and one top record per table. The script prints every class against its size and
-lists each miss, which does not fail the target.
+microarchitecture specification, and pass-2 levels count in stages 1 to 6. The four largest IPv4
+tables take the direct roots with their overlays drained, and every other table, the IPv6 tables
+included, has a compact root in the root node memory. Record numbers are one per cluster and one per
+/8 sub-record, beside the 6,144 fixed top and run-list records. Each memory must hold the demand
+below, where the reserve is the specification's eight worst-case reservations of one change in that
+memory, which only reservations draw on, and the deferred units of one grace period are taken as
+the same units again, because a change unlinks at most what it rebuilds.
+
+.. list-table:: What each memory must hold
+   :header-rows: 1
+
+   * - Memory
+     - Demand counted
+   * - Leaf-backed lines of a stage
+     - Fence run lines that hold a child with leaf, and the reserve (256 lines in stages 1 to 6, 128
+       in stages 7 and 8)
+   * - Run-line pool of a stage
+     - Line nodes and fence run lines, quarter and half nodes packed four and two to a line, a
+       fragmentation margin of one eighth of those packed lines, the reserve, and the reserve again
+       for deferred units
+   * - Fence lines of a stage
+     - Fence nodes, the reserve (16 lines in stages 1 to 6, 8 in stages 7 and 8), and as many
+       deferred
+   * - Root run-line pool
+     - Compact roots packed as in the stages with the same margin, the reserve of 256 lines (eight
+       rebuilds of a 512-run root), and 384 deferred lines, because a grace period of 91 cycles
+       holds at most six descriptor write slots and a flip replaces at most the roots of both
+       families
+   * - Root fence lines
+     - Roots of more than 16 runs, 8 reserved and 12 deferred
+   * - Record numbers
+     - Allocated and fixed records, 120 reserved (eight adds of a /128, 15 records each) and 120
+       deferred
+   * - Compact roots
+     - The runs of every compact root, against the specification's limit of 512
+   * - Direct roots
+     - Four
+
+A compact root that would pass 512 runs cannot be built, so it is counted in the root pool as a
+root of 512 runs and listed as a miss. The script also fails when it cannot read a default, when a
+size does not fit its field (17-bit line numbers, 16-bit root line numbers, 20-bit record numbers)
+or when a table does not reach its route count. The run takes about 20 seconds, and the output is
+kept in ``build/capacity/capacity.txt``.
+
+.. list-table:: Results (``make capacity``, seed 1)
+   :header-rows: 1
+
+   * - Placement
+     - Result
+     - Largest shares
+   * - Clustered
+     - Fits. Largest compact root 423 runs.
+     - Stage 4 pool 78.5%, stage 5 pool 74.6%, stage 6 pool 66.7%, stage 3 fence lines 67.4%,
+       stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%
+   * - Random
+     - Every memory fits. 72 compact VRFs of 257 to 1,173 routes (40,031 routes in all) need
+       compact roots of 514 to 2,315 runs (known miss).
+     - Stage 1 pool 97.6%, record numbers 82.9%, root pool 80.3%
+   * - Blocks
+     - Fits. Largest compact root 258 runs.
+     - Stage 1 pool 91.7%, stage 4 pool 78.5%, record numbers 67.2%
+
+Seeds 2 to 4 give the same picture (stage 1 pool at most 97.7% and 68 to 73 compact roots of up to
+2,424 runs in the random placement).
+
+A compact root spends one run on each /16 that holds a longer prefix and, unless the next /16 is
+used too, one on the gap after it. Placed at random over the unicast space, nearly every route of a
+compact VRF lies in a /16 of its own, so a VRF needs about two runs per route and one of more than
+about 255 routes cannot fit the 512 runs that two root reads reach. Only four VRFs can have a
+direct root, so no size of the root memories changes this. A compact VRF of a provider edge is a VPN
+table, whose prefixes lie in the customer's own address blocks, and placed at random inside those
+blocks it takes at most one run per /16 of the blocks. Blocks that span up to about 500 /16s
+therefore always fit, and one /8 takes at most 258 runs. The blocks placement is the random
+placement that such a table can have, and the random placement is kept to show the limit.
 
 Planned tests
 -------------

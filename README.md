@@ -54,7 +54,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent is marked `equivalent` and has its `.eqy` file, or its `.sby` file and the script that runs it, in `dv/mutants/`, and the target runs that proof again and fails if it does not pass |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
-| `make capacity` | Node-memory lines, root lines and shadow records that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take, against the full-size defaults of `kl_lpm` (about 20 seconds) |
+| `make capacity` | Node-memory lines, root lines and record numbers that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take in three IPv4 placements, with the pools' margins and reserves, against the full-size defaults of `kl_lpm` (about 20 seconds) |
 | `make model` | The Murphi models of the publication protocol and of per-node ordering (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
 | `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-check-units` checks that the unit runs cover every instance of `kl_lpm`; `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
 
@@ -87,7 +87,7 @@ receiving unit's worst input slack, less the two budgets (1,390 ps). Port loads 
 modelled in these halves. The first lookup-side runs were made before the update side was wired
 into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot ports were tied off.
 Those runs gave each walk stage the module's default leaf memory of 512 lines instead of the size
-that `kl_lpm` gives it (12,288 lines in stage 1, 4,096 in stages 2 to 4 and 1,024 in stages 5
+that `kl_lpm` gave it then (12,288 lines in stage 1, 4,096 in stages 2 to 4 and 1,024 in stages 5
 to 8), which `make synth-check-units` now catches, and the walk stages have been run again with
 their own sizes. The rows of the result stage, front end and completion buffer are from those
 first runs, and their RTL has not changed since. The epoch tracker's run was repeated with the same
@@ -384,7 +384,7 @@ CSR unit (41,244 cells) is already over it.
 | Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,453 over both families (fails the target), 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
-| Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs | every memory holds them | Every memory's total fits, but six allocation classes and 15 compact roots do not (see known issues); stage 1 run lines 58.7%, stage 4 68.1%, stage 5 93.4%, shadow records 45.6% | `make capacity` |
+| Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,607 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +481.8 ps (walk stage 4), worst of the 14 units, no failing endpoint; root stage +557.1 ps | `make synth-unit-<unit>` |
@@ -672,20 +672,22 @@ CSR unit (41,244 cells) is already over it.
 - A change under a /8 whose sub-record another change has just created waits, after its top-record
   read, until that change is published or has unlinked the sub-record again, so changes under a
   new /8 run one at a time until the first is published. Its cost on throughput is not measured.
-- The full-size defaults do not hold 512K IPv4 and 128K IPv6 routes over 1,024 VRFs in the shape
-  that `make capacity` builds (seed 1), although every memory's total does. The quarter class, an
-  eighth of the ordinary run lines, is too small wherever single-route clusters dominate: stage 4
-  needs 22,192 quarter-class lines against 3,584 (68.1% of all its run lines would do), stage 5
-  6,926 against 896, stage 6 4,764 against 896, stage 7 1,837 and stage 8 2,198 against 896. Stage
-  3's leaf-backed class needs 4,919 lines against 4,096, from IPv6 /33 to /39 routes over /48
-  children. Stage 1's line class is at 96.8%. Fifteen small IPv4 VRFs of 767 to 1,173 routes in the
-  reference paper's shape need compact roots of 270 to 415 runs against the limit of 256, because
-  the shape puts 13% of routes at /16 and spreads most of those outside the clustered /16s, and all
-  four direct roots are taken by the largest VRFs. The RTL defaults are unchanged. The specification
-  now shares each stage's run lines among every node size and allows compact roots of 512 runs. The
-  RTL has compact roots of 512 runs, but it still has the fixed classes and the sizes above, and
-  `make capacity` still counts the fixed classes and roots of 256 runs. The pool allocator is not
-  built yet.
+- With IPv4 prefixes placed at random over the whole unicast space, 72 compact VRFs of 257 to 1,173
+  routes (40,031 routes in all) need compact roots of 514 to 2,315 runs against the specification's
+  limit of 512 (`make capacity`, seed 1). Each of their routes lies in a /16 of its own and costs
+  about two root runs, and two root reads reach no more than 512 runs, so no memory size fixes
+  it. Every memory holds that placement, and so does every compact root when each compact VRF's
+  prefixes are placed at random inside one /8 of its own (at most 258 runs). `make capacity`
+  lists the 72 VRFs and does not fail on them.
+- The capacity model counts the run-line pools, reserves and 512-run compact roots of the
+  specification. The allocator in this tree still divides a stage's run lines into fixed classes,
+  which do not hold the capacity shape at these sizes (the quarter classes of stages 4 to 8 run
+  out), until the pool allocator is built. The full-size defaults grew for stages 5 and 6 (12,288
+  run lines), stage 3's leaf lines (a quarter of its run lines) and `RECORD_COUNT` (655,360).
+  The synthesis results in this README were taken at the earlier sizes (8,192 run lines in
+  stages 5 and 6, 4,096 leaf lines in stage 3, 524,288 records), `syn/config.mk` still gives the
+  unit runs those sizes, and the walk stages, allocator and free lists have not been synthesized at
+  the new ones.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
