@@ -685,9 +685,9 @@ CSR unit (41,244 cells) is already over it.
   out), until the pool allocator is built. The full-size defaults grew for stages 5 and 6 (12,288
   run lines), stage 3's leaf lines (a quarter of its run lines) and `RECORD_COUNT` (655,360).
   The synthesis results in this README were taken at the earlier sizes (8,192 run lines in
-  stages 5 and 6, 4,096 leaf lines in stage 3, 524,288 records), `syn/config.mk` still gives the
-  unit runs those sizes, and the walk stages, allocator and free lists have not been synthesized at
-  the new ones.
+  stages 5 and 6, 4,096 leaf lines in stage 3, 524,288 records). `syn/config.mk` gives the unit
+  runs the new sizes (`make synth-check-units` passes), but walk stages 3, 5 and 6, the allocator
+  and the units sized by the stages have not been synthesized at them.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
