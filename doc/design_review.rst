@@ -100,8 +100,10 @@ allocator is not in the RTL and the root edit does not carry a change's unlinked
      - Sizes are parameters, and the defaults grew, with half-line nodes added.
      - ``make capacity`` counts the lines of 512K IPv4 and 128K IPv6 routes over 1,024 VRFs at the
        full-size defaults. On the three paper-shaped 64K tables of ``make bits`` its walk-stage count
-       gives 66.6, 67.1 and 66.3 bits per route, against a worst of 67.1 from ``make bits``. It finds six allocation classes and 15 compact roots short
-       (README, known issues).
+       gives 66.6, 67.1 and 66.3 bits per route, against a worst of 67.1 from ``make bits``. With the
+       run-line pools, reserves and 512-run compact roots of the specification the defaults hold the
+       capacity shape, and IPv4 prefixes placed at random over the unicast space leave 72 compact
+       roots past 512 runs (README, known issues).
    * - 10
      - 128 bits per route was missed with the first node formats.
      - High

@@ -1118,7 +1118,9 @@ the same units again, because a change unlinks at most what it rebuilds.
      - Four
 
 A compact root that would pass 512 runs cannot be built, so it is counted in the root pool as a
-root of 512 runs and listed as a miss. The script also fails when it cannot read a default, when a
+root of 512 runs and listed as a miss. The fragmentation margin is an allowance for a table built
+in an ordinary order, not a bound, because an order of adds and deletes that leaves one live
+quarter in many lines strands more (see the design review of the pool). The script also fails when it cannot read a default, when a
 size does not fit its field (17-bit line numbers, 16-bit root line numbers, 20-bit record numbers)
 or when a table does not reach its route count. The run takes about 20 seconds, and the output is
 kept in ``build/capacity/capacity.txt``.
