@@ -7,7 +7,7 @@ MODEL_RUMUR_FLAGS := --pack-state off --deadlock-detection stuck --colour off
 
 # runs of the design, each a source model and the constants it overrides
 MODEL_RUNS := messages_reclaim messages_families messages_transactions messages_direct pipeline \
-  nodes_paths nodes_fence nodes_waiting_full nodes_failures
+  nodes_paths nodes_fence nodes_waiting_full nodes_reservations nodes_stage_full nodes_failures
 
 MODEL_SOURCE_messages_reclaim := messages
 MODEL_SET_messages_reclaim :=
@@ -28,9 +28,14 @@ MODEL_SOURCE_nodes_fence := nodes
 MODEL_SET_nodes_fence := HOST_SHORT=false HOST_HEADER=false HOST_TRANSACTIONS=true
 MODEL_SOURCE_nodes_waiting_full := nodes
 MODEL_SET_nodes_waiting_full := WAIT_ENTRIES=1
+MODEL_SOURCE_nodes_reservations := nodes
+MODEL_SET_nodes_reservations := HOST_CHILD_1=false RESERVATIONS=true OUTSTANDING_LIMIT=2
+MODEL_SOURCE_nodes_stage_full := nodes
+MODEL_SET_nodes_stage_full := $(MODEL_SET_nodes_reservations) POOL_STAGE_1=2 RESERVE_STAGE_1=0 \
+  POOL_STAGE_2=2 RESERVE_STAGE_2=0
 MODEL_SOURCE_nodes_failures := nodes
-MODEL_SET_nodes_failures := HOST_HEADER=false RESERVATIONS=true HOST_REPEATS=true \
-  PUBLISHER_REFUSES=true
+MODEL_SET_nodes_failures := HOST_HEADER=false HOST_CHILD_1=false RESERVATIONS=true \
+  HOST_REPEATS=true PUBLISHER_REFUSES=true OUTSTANDING_LIMIT=2
 
 # variants, each without one rule of the design and with the result it must give
 MODEL_VARIANTS := messages_tag_compare messages_tag_compare_stopping messages_barrier_early \
@@ -38,7 +43,9 @@ MODEL_VARIANTS := messages_tag_compare messages_tag_compare_stopping messages_ba
   messages_chain_none messages_direct_early pipeline_wrap pipeline_recirculation pipeline_release \
   nodes_header_target_first nodes_header_unlocked nodes_no_reread nodes_release_early \
   nodes_head_passes nodes_no_wake nodes_grant_held nodes_done_unordered nodes_no_fence \
-  nodes_reserve_unheld nodes_failed_early nodes_sub_record_freed
+  nodes_lock_then_reserve nodes_reserve_behind_place nodes_no_owner nodes_retries_unordered \
+  nodes_no_reserve nodes_root_unreserved nodes_supply_unspent nodes_failed_early \
+  nodes_sub_record_freed
 
 MODEL_SOURCE_messages_tag_compare := messages
 MODEL_SET_messages_tag_compare := SAFE_POINTER=false STOPPING_TRAFFIC=false
@@ -124,9 +131,34 @@ MODEL_SOURCE_nodes_no_fence := nodes
 MODEL_SET_nodes_no_fence := $(MODEL_SET_nodes_fence) FENCES=false
 MODEL_EXPECT_nodes_no_fence := a change inside a transaction was published before its commit
 
-MODEL_SOURCE_nodes_reserve_unheld := nodes
-MODEL_SET_nodes_reserve_unheld := $(MODEL_SET_nodes_failures) RESERVE_COUNTS_HELD=false
-MODEL_EXPECT_nodes_reserve_unheld := deadlock
+MODEL_SOURCE_nodes_lock_then_reserve := nodes
+MODEL_SET_nodes_lock_then_reserve := $(MODEL_SET_nodes_stage_full) RESERVE_BEFORE_LOCK=false
+MODEL_EXPECT_nodes_lock_then_reserve := deadlock
+
+MODEL_SOURCE_nodes_reserve_behind_place := nodes
+MODEL_SET_nodes_reserve_behind_place := $(MODEL_SET_nodes_stage_full) ISSUE_WHEN_FIRST=false
+MODEL_EXPECT_nodes_reserve_behind_place := deadlock
+
+MODEL_SOURCE_nodes_no_owner := nodes
+MODEL_SET_nodes_no_owner := $(MODEL_SET_nodes_reservations) OWNER_RULE=false
+MODEL_EXPECT_nodes_no_owner := a waiting reservation was overtaken by more changes than there are
+
+MODEL_SOURCE_nodes_retries_unordered := nodes
+MODEL_SET_nodes_retries_unordered := $(MODEL_SET_nodes_reservations) RETRIES_FIRST=false
+MODEL_EXPECT_nodes_retries_unordered := a waiting reservation was overtaken by more changes than
+
+MODEL_SOURCE_nodes_no_reserve := nodes
+MODEL_SET_nodes_no_reserve := $(MODEL_SET_nodes_reservations) POOL_STAGE_1=1 RESERVE_STAGE_1=0
+MODEL_EXPECT_nodes_no_reserve := deadlock
+
+MODEL_SOURCE_nodes_root_unreserved := nodes
+MODEL_SET_nodes_root_unreserved := $(MODEL_SET_nodes_reservations) ROOT_SHARE=false POOL_ROOT=3 \
+  RESERVE_ROOT=0
+MODEL_EXPECT_nodes_root_unreserved := no lock is held while the publisher waits for root units
+
+MODEL_SOURCE_nodes_supply_unspent := nodes
+MODEL_SET_nodes_supply_unspent := $(MODEL_SET_nodes_reservations) SUPPLY_COUNTS_SPENT=false
+MODEL_EXPECT_nodes_supply_unspent := a change whose growth fits failed with CAPACITY
 
 MODEL_SOURCE_nodes_failed_early := nodes
 MODEL_SET_nodes_failed_early := $(MODEL_SET_nodes_failures) FAILED_IN_DONE_ORDER=false
