@@ -467,10 +467,10 @@ allocator is not in the RTL and the root edit does not carry a change's unlinked
      - Planned: a CSR test of every ``FREE_SELECT`` value.
 
 The rows from 46 come from a review of the per-node ordering of route changes, which read its
-specification and the node-lock model but not the RTL, which still locks per /16. The fixes of the
-High rows (46, 47 and 48) are now in the specification and in the node-lock model, whose
-``nodes_failures`` run passes and whose variants with each old rule fail (``make model`` and
-``make model-variants``). Rows 49 and 50 are open. The per-node design is not built.
+specification and the node-lock model but not the RTL, which still locks per /16. The fixes of rows
+47 and 48 are in the specification and in the node-lock model, whose ``nodes_failures`` run passes
+and whose variants with each old rule fail (``make model`` and ``make model-variants``). Row 46's
+fix has been replaced by rows 51 to 55. Rows 49 and 50 are open. The per-node design is not built.
 
 .. list-table::
    :header-rows: 1
@@ -492,15 +492,12 @@ High rows (46, 47 and 48) are now in the specification and in the node-lock mode
        statement that a reserving context waits for nothing a lock holder waits for is wrong, and
        the free-list text still says that a waiting change holds nothing.
      - High
-     - In the specification: both reservation checks count the units that granted reservations
-       hold, so ``CAPACITY`` is answered when unreserved free units and deferred units cannot cover
-       the demand, and a wait ends with a grace period. The lock text and the free-list text now say
-       that a reserving change holds its first lock and waits only for deferred units or for an
-       owner that waits for them. The outcome stays timing-dependent, as row 24 states. Not built
-       in the RTL.
-     - ``make model`` (``nodes_failures``), ``make model-variants`` (``nodes_reserve_unheld``
-       deadlocks with the old check). Planned: a top-level case with a nearly full stage-1 class, a
-       stage-2 change issued first and a stage-1 change of its parent behind it.
+     - Replaced by rows 51 to 55. The rule taken here (fail a change with ``CAPACITY`` whenever
+       only units held by changes in flight would cover its reservation) made nine update tests end
+       on false ``CAPACITY`` completions and is no longer in the specification. A change now
+       reserves before its first lock, and capacity is decided on growth at issue.
+     - ``make model-variants`` (``nodes_lock_then_reserve`` deadlocks when the first lock is taken
+       before the reservation). Planned: ``reserve_header_pair_full``.
    * - 47
      - A change that ends without an edit completes before an earlier change of its node. Add
        10.1.2.1/32 (A) and add it again (B). A's edit is accepted, A writes its records, releases C_2
@@ -565,3 +562,106 @@ High rows (46, 47 and 48) are now in the specification and in the node-lock mode
        eight contexts, set when a command enters the head, or state the span that the compare
        needs and hold the head when it would be exceeded.
      - Planned: a long IPv6 change under slow host memory with more than 64 later commands.
+
+Rows 51 to 55 come from a review of the reservation rule after the node-lock merge was taken back,
+which worked cases through the changed plan without reading the RTL. Rows 56 to 58 come from the
+node-lock model and from working the contract's numbers, and are open. The fixes of rows 51 to 55
+are in the specification and in the node-lock model (``make model``, ``make model-variants``) and are
+not built in the RTL. In the cases, S is the stage-1 cluster of 10.1/16 and C_x the stage-2 cluster
+of 10.1.x/24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 51
+     - Changes failed for lines the table had, and a reservation counted each level twice. Eight
+       IPv6 changes each reserve, per level, 16 plain lines beside 16 leaf-backed ones. At the
+       requirements' full load stage 5 has about 540 free lines and eight such reservations take
+       about 560, so the ninth change fails with ``CAPACITY`` while the table has room, and with
+       row 46's rule any change that only units in flight would cover fails too.
+     - High
+     - Reserve before the first lock, 16 leaf-backed lines and a fence line per level (a leaf-backed
+       line serves as a plain one), give each level's share back once its plan is known, and answer
+       a reservation only ``GRANT`` or ``WAIT``.
+     - ``make model`` (``nodes_reservations``: no ``CAPACITY`` for a change whose growth fits).
+       Planned: ``reserve_eight_fit``.
+   * - 52
+     - A place in the node's order acted as a lock held while waiting for lines. B modifies
+       10.1.2.0/24 (header of C_2) and waits for stage-2 lines. E adds 10.1.4.0/23 (node S), is
+       granted stage-1 lines and waits behind B's place, and B then needs the stage-1 lines that E
+       holds. Neither moves, and B holds back every stage-1 reservation.
+     - High
+     - A change issues, and reserves, only when it is first in the order of every node whose record
+       or header it changes. A later change of the node stays in the waiting set holding nothing.
+     - ``make model-variants`` (``nodes_reserve_behind_place`` deadlocks, ``nodes_lock_then_reserve``
+       deadlocks with the old order). Planned: ``reserve_header_pair_full``.
+   * - 53
+     - A nearly full stage refused deletes, so it could never be emptied. Stage 2 filled by quarter
+       nodes down to 16 whole free lines: a delete of 10.1.9.1/32 still asks for a 17-line
+       reservation and fails, as does every later change with a level in stage 2.
+     - High
+     - ``CAPACITY`` is decided on growth at issue, for adds and modifies whose worst growth would
+       enter the reserve of eight worst reservations. A delete is never refused for units, and
+       reservations draw on the reserve and only wait.
+     - ``make model`` (``nodes_stage_full``), ``make model-variants`` (``nodes_no_reserve``
+       deadlocks without the reserve). Planned: ``capacity_fill_delete_refill``.
+   * - 54
+     - Leaf-backed lines gated every change. VRF 5 holds 10.k.0.0/20 with 10.k.x.1/32 under it for
+       many k, using up the leaf-backed lines while stage 1 is 40% full. An add of 172.16.3.0/24 in
+       another VRF and a delete of one of the /32s then fail, or wait for ever.
+     - High
+     - The leaf-backed lines of each stage keep their own reserve of eight worst reservations, and
+       an add whose leaf-backed growth would enter it fails at issue. The class is sized as the
+       attached-leaf demand plus that reserve.
+     - Not modelled (the model has one kind of unit). Planned: ``leaf_lines_filled``.
+   * - 55
+     - The root level was outside the reservation. G adds 10.1.2.1/32, holds C_2 and S and hands its
+       pointer to the publisher, which then waits a grace period for root lines, or refuses, with
+       G's locks held.
+     - High
+     - A change below /16 reserves one compact-root or overlay rebuild before its first lock and
+       hands it to the publisher with its edit, root-level changes reserve the same at issue, and
+       the publisher returns what a folded rebuild does not use.
+     - ``make model`` (``nodes_reservations``), ``make model-variants`` (``nodes_root_unreserved``:
+       the publisher waits for root units while a lock is held). Planned:
+       ``root_reserve_deferred``.
+   * - 56
+     - The capacity check counts a change in flight twice. With the supply taken as free plus
+       deferred units, units that a change has allocated and not yet published are missing from the
+       supply while its growth is still charged. An add of 10.1.0.0/20 under an empty 10.1/16 is
+       charged one stage-1 line and allocates S's new line. An add of 10.1.2.1/32 issued before the
+       first is published sees that line twice, and fails with ``CAPACITY`` when the stage has
+       exactly the two growths free above its reserve. A change that copies a fence node of 16 run
+       lines hides 17 lines this way.
+     - High
+     - Open. Proposed: add to the supply the units that changes in flight have allocated and not
+       yet published, for example with a count returned beside the growth, so that the check is
+       made against the published table plus the charged growth.
+     - ``make model-variants`` (``nodes_supply_unspent``). The model's design runs use the proposed
+       supply. Planned: ``reserve_eight_fit`` with the eight changes overlapping.
+   * - 57
+     - A waiting reservation can be overtaken without bound. The owner rule orders only the owner:
+       when the owner is granted, its memory has no owner, and a later reservation that asks before
+       a waiting one retries is checked and granted in the memory where the waiting one is short.
+       It can happen again each time.
+     - Medium
+     - Open. Proposed: when an owner is cleared, every waiting reservation is answered again before
+       a new one is checked, so the waiting one becomes owner where it is still short.
+     - ``make model-variants`` (``nodes_retries_unordered``). The model's design runs use the
+       proposed order. Planned: ``alloc_owner`` with a third requester.
+   * - 58
+     - At the testbench's sizes the leaf-backed reserve does not fit. Stages 1 to 6 keep a
+       leaf-backed reserve of 256 lines (eight contexts, two levels, 16 lines) but have 128
+       leaf-backed lines, so every add with a level in those stages fails with ``CAPACITY``. The
+       total reserve of 256 lines is also a quarter of a 1,024-line stage.
+     - High
+     - Open. Proposed: size the testbench's leaf-backed lines above the reserve and its table's
+       attached-leaf demand, or give ``kl_lpm`` a reserve for fewer contexts at small sizes.
+       Deadlock freedom needs only one worst reservation per memory (``nodes_stage_full``).
+     - Planned: every test of the update path at the testbench's sizes.

@@ -503,18 +503,23 @@ value and are cleared by a write of any value.
      - ``FREE_SELECT``
      - RW
      - 0
-     - Allocator count shown by ``FREE_COUNT`` and ``DEFERRED_COUNT``, numbered as in the
-       microarchitecture specification's node memory allocation.
+     - Allocation class whose counts ``FREE_COUNT`` and ``DEFERRED_COUNT`` show: 5s to 5s + 4
+       for walk stage s + 1 (quarter, half, line, leaf-backed line, fence), 40 to 43 for the root
+       (quarter, half, line, fence), 44 for record numbers. Values 45 to 255 read zero.
    * - 0x094
      - ``FREE_COUNT``
      - RO
      - 0
-     - Free units of the selected class, never-used units included.
+     - Quarter class: free quarters of the stage's run-line pool, a whole line counting 4. Half
+       class: free aligned halves in partial lines. Line class: whole free lines without a leaf
+       line. Leaf-backed class: whole free leaf-backed lines. Fence and record classes: free units,
+       never-used ones included. Units held in the allocator's offered buffers are not free.
    * - 0x098
      - ``DEFERRED_COUNT``
      - RO
      - 0
-     - Units of the selected class waiting for a grace period.
+     - Quarter class: deferred quarters of the pool. Fence and record classes: deferred units.
+       Half, line and leaf-backed classes: 0.
    * - 0x0A0
      - ``ECC_LOOKUP_CORRECTED``
      - RC-W
@@ -808,11 +813,12 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - Modify or delete of a missing prefix.
    * - 0x4
      - ``CAPACITY``
-     - No room: a compact root or overlay would need more than 512 runs, a node memory (the
-       leaf-backed run lines included) cannot cover the change's reservation with its free and
-       deferred units that other changes do not hold reserved, a staged change finds too little
-       room on its transaction's chain, or in build B a host route's modify finds no place for its
-       new copy.
+     - No room: an add or modify whose worst growth, with the growth of the changes in flight,
+       would enter the reserve that a node memory (or the leaf-backed lines of a stage) keeps for
+       reservations, decided when the change is issued; a compact root or overlay that would need
+       more than 512 runs; a staged change that finds too little room on its transaction's chain;
+       or in build B a host route's modify that finds no place for its new copy. A delete never
+       fails for lack of node units.
    * - 0x5
      - ``TXN_ORDER``
      - Begin while a transaction is open, or commit without one.
@@ -890,11 +896,11 @@ Every rule below holds while lookups run at full rate.
      - Never see a newer version and then an older one, in admission order.
    * - A lookup during a next-hop or ECMP write
      - Reads the whole entry either before or after the write.
-   * - Two changes of different nodes that need the last units of one node-memory class
-     - A change completes with ``CAPACITY`` when the free and deferred units that no other change
-       holds reserved cannot cover its reservation at the moment it is answered, even if a change in
-       flight will return or free units later. Which of the two changes succeeds, or whether both
-       do, depends on timing.
+   * - Two adds that meet near a node memory's reserve
+     - An add completes with ``CAPACITY`` when its worst growth, together with the growth still
+       charged to the changes in flight, would enter the memory's reserve at its issue. Which of the
+       two succeeds, or whether both do, depends on timing. A delete waits for units instead and
+       never completes with ``CAPACITY`` for them.
    * - A command pushed during initialization
      - Held in the FIFO and processed after the pass ends.
    * - A lookup request during initialization

@@ -996,17 +996,21 @@ path (VRF, family and address bits 127:8) for its context and a lock is named by
 Issue
 ^^^^^
 
-A route change at the head is issued at once when its first lock is free, no context has asked for
-that node, no entry of the waiting set is ahead of it (see below), and a context is idle. The lowest
-idle context is chosen, and the first lock is entered for it in the lock table in the same edge. A
-context is idle when the dispatcher holds no command for it and its ``i_context_busy`` bit is low. A
-change whose only obstacle is the lack of an idle context waits at the head, because every later
-change would need a context too. A change whose first lock is held or asked for, or which has a
-waiting entry ahead of it, is placed in the waiting set. Within one cycle the dispatcher issues at
-most one change, and a ready entry of the waiting set goes before the head. A change of a VRF with
-an open transaction is issued with its staged flag set. The dispatcher keeps the path, first level,
-tag and opcode of each context, and when the engine reports the context done it posts the completion
-with the engine's status and clears the context's locks.
+A route change at the head is issued at once when it is first in the order of every node whose
+record or header it changes (no context holds a place in that order and no entry of the waiting set
+is ahead of it, see below), no reservation is due for a retry, and a context is idle. A change takes
+a place in the order of its target cluster, and a change to a cluster's full-length prefix over a
+child also in the order of that child. The lowest idle context is chosen and the places are entered
+for it in the same edge. The change then reserves (see Reservation checks) and asks for its first
+lock only once its reservation is granted. Meanwhile it holds no lock, and another change may take
+its node's lock as an ancestor lock. A context is idle when the dispatcher holds no command for it
+and its ``i_context_busy`` bit is low. A change whose only obstacle is the lack of an idle context
+waits at the head, because every later change would need a context too. A change that is not first
+in the order of one of its nodes is placed in the waiting set, where it reserves nothing. Within one
+cycle the dispatcher issues at most one change, and a ready entry of the waiting set goes before the
+head. A change of a VRF with an open transaction is issued with its staged flag set. The dispatcher
+keeps the path, first level, tag and opcode of each context, and when the engine reports the context
+done it posts the completion with the engine's status and clears the context's locks.
 
 Waiting set
 ^^^^^^^^^^^
@@ -1126,14 +1130,19 @@ candidate. A request whose node is free is granted with a pulse on ``o_lock_gran
 is set. A request whose node is held stays asked and blocked until a lock is released. A context
 releases all its locks at once, with ``i_lock_release``, and keeps running until its publication.
 
-No wait cycle can form. A waiting entry waits for nothing that a lock holder waits for. A context
-that is reserving holds its first lock, but its reservation waits only for a grace period, which
-ends without any change, or for the owner of a memory, which waits in the same way, and never for
-units that a change in flight holds (see Reservation checks). A context that waits for a lock waits
-for a level above every lock it holds, so along a chain of waits the level strictly falls, and level
-0 and level 1 locks wait for no lock. Shared units are asked for only with no lock request pending
-and are released without a lock wait, and the publisher, the scheduler and the epoch tracker never
-wait for a lock.
+No wait cycle can form. A waiting entry and a change whose reservation waits hold no lock, only
+their places in the order of their nodes, and a reservation waits only for deferred units, for units
+that granted reservations give back, or for an owner that waits in the same way. A granted change
+never waits for a reservation, so the units it holds come back without any lock wait. A context that
+waits for a lock waits for a level above every lock it holds, or, for its first lock, holds none, so
+along a chain of waits the level strictly falls, and level 0 and level 1 locks wait for no lock.
+Shared units are asked for only with no lock request pending and are released without a lock wait,
+and the publisher, the scheduler and the epoch tracker never wait for a lock. The publisher builds
+a change's root from the root share that comes with its edit, so it never waits for units while a
+context holds locks. Taking the first lock before the reservation deadlocks when the free units
+cannot hold every context's budget at once: a change holding its first lock waits for units that a
+granted change holds while that change waits for the lock (``nodes_lock_then_reserve`` in the
+protocol models).
 
 .. list-table:: Lock port between the dispatcher and the change engine
    :header-rows: 1
@@ -1391,15 +1400,18 @@ its write-back is in flight.
 Change contexts
 ~~~~~~~~~~~~~~~
 
-A context is issued its change with the change's first lock already held. It first reserves the
-worst case of lines its change can need, then walks the records from the top record down, reading
-one child record word per level, to the record of the target cluster. The walk holds no ancestor's
-lock, so what it reads of an ancestor is only a guess, used to find the records and to start reading
-early. What it reads at and below the first lock is final, because the words that name a node (its
-parent's child record word and child node word, and the full-length position word over it) are
-written only by holders of that node's lock, and a node with a child is never removed. Creating a
-/8 sub-record reads and writes the top record's child record word under one mutex shared by all
-contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the change.
+A context is issued its change with its places in the order of its nodes. It first reserves the
+budget of its change with its worst growth (see Reservation checks), waits holding nothing else
+while the answer is ``WAIT``, ends with ``CAPACITY`` when the allocator refuses the growth, and
+takes its first lock once the reservation is granted. It then walks the records from the top record
+down, reading one child record word per level, to the record of the target cluster. The walk holds
+no ancestor's lock, so what it reads of an ancestor is only a guess, used to find the records and to
+start reading early. What it reads at and below the first lock is final, because the words that name
+a node (its parent's child record word and child node word, and the full-length position word over
+it) are written only by holders of that node's lock, and a node with a child is never removed.
+Creating a /8 sub-record reads and writes the top record's child record word under one mutex shared
+by all contexts. The target record's position word decides between ``EXISTS``, ``NOT_FOUND`` and the
+change.
 
 A new /8 sub-record is pending until its change is published or staged. Every other change whose
 length is above 8 and whose {VRF, family, first key byte} names a pending sub-record waits after its
@@ -1460,18 +1472,19 @@ change with ``FATAL`` and no effect.
 The publisher publishes edits in the order it accepted them and answers them in that order, and the
 engine reports contexts done in the order of those answers. Every published version therefore holds
 whole changes, and changes of one node complete in command order even when one flip publishes
-several of them. A change that ends without an edit (``EXISTS``, ``NOT_FOUND``, ``CAPACITY`` from
-its reservation, or ``HOST_MEMORY`` in the walk) takes its place in the same order when it ends, and
-is reported only after every edit accepted before then has been answered. An earlier change of its
-node may have released its locks and still wait for its flip, and a completion posted before that
-flip would let a lookup admitted after it miss the earlier change.
+several of them. A change that ends without an edit (``EXISTS``, ``NOT_FOUND``, ``CAPACITY`` at
+issue, or ``HOST_MEMORY`` in the walk) takes its place in the same order when it ends, and is
+reported only after every edit accepted before then has been answered. An earlier change of its node
+may have released its locks and still wait for its flip, and a completion posted before that flip
+would let a lookup admitted after it miss the earlier change.
 
 The design gives no bound in cycles on the duration of one change, because a record read waits on
-host memory, whose latency the block does not bound, and a reservation can wait for a grace period.
-Every chain of lock waits falls in level and ends, but how long a change waits depends on the
-changes ahead of it on its path. A testbench therefore sets its command watchdog from its own host-memory model: the limit on cycles
-without a completion is at least twice the duration of the deepest IPv6 change measured with all
-eight contexts busy at the model's slowest latency.
+host memory, whose latency the block does not bound, and a reservation can wait for grace periods
+and for the budgets of granted changes. Every chain of lock waits falls in level and ends, but how
+long a change waits depends on the changes ahead of it on its path. A testbench therefore sets its
+command watchdog from its own host-memory model: the limit on cycles without a completion is at
+least twice the duration of the deepest IPv6 change measured with all eight contexts busy at the
+model's slowest latency.
 
 A context is built from a few parts. ``kl_change_control`` sequences the change and holds its
 reservation. ``kl_change_walk`` walks the records down to the target, and ``kl_change_level`` builds
@@ -1512,29 +1525,11 @@ run line stays allocated and the entry is counted in ``UNIT_LEAKS``. Run lines f
 from entry 0, so an entry after a clean unused entry is not counted. The count is therefore exact
 when a clean entry after the damaged word is in use, and an upper bound otherwise.
 
-.. list-table:: Reservation of one change
-   :header-rows: 1
-
-   * - Change
-     - Units reserved
-   * - Length above 16, for each walk level from 1 to the deepest node
-     - In the run-line pool of the level's stage: 1 quarter, 1 half, 16 lines and 16 leaf-backed
-       lines. In the stage's fence lines: 1 fence line.
-   * - Add of length above 16
-     - Target level plus 1 record numbers
-   * - Add of length 9 to 16
-     - 1 record number
-   * - Other changes
-     - None, and no reservation is made
-
-Levels k and k + 8 share stage k, so an IPv6 change can ask a stage pool for 2 quarters, 2 halves,
-32 lines and 32 leaf-backed lines, and its stage's fence list for 2 fence lines. Each count is at most
-63. The allocator sums a reservation's demand per memory and kind and checks it as Node memory
-allocation describes, so a change that is short only in one stage holds back only that stage.
-
-The deepest node is one level below the target when the changed prefix has the full length of its
-cluster and the walk may continue (IPv4 stops at level 2). The units that a change does not use are
-returned before its completion.
+The budget and growth of a change are given under Reservation checks. A context gives back the
+unused budget of a level once that level's plan is known after its lock, hands the root share to the
+publisher with its edit, gives back what is left at its end, and releases its growth when its edit
+is published or the change fails. The deepest node is one level below the target when the changed
+prefix has the full length of its cluster and the walk may continue (IPv4 stops at level 2).
 
 A context lists the units it creates and the units it unlinks in two lists, each in its own
 ``kl_ram`` with a memory number and an ``alloc_unit_t`` per entry (see the allocator's ports). The
@@ -1614,11 +1609,10 @@ the copy reads uncorrectable makes it write both, poisoned, so that its flip wai
      - Replaced root units freed deferred by the waiter after ``i_flip_valid`` for the VRF, or
        pushed on the chain when staged.
 
-When the allocator refuses the bound with ``CAPACITY``, because the free and deferred units of one
-of those classes cannot cover it, the job goes on without a reservation and reserves the exact units
-of the new node after the edit. Only in that case can a wait answer find the job holding the record,
-the builder and its job slot, and a ``CAPACITY`` answer to the exact units ends the job with
-``CAPACITY``. A job that fails while it holds the bound gives all of it back in its report step.
+The publisher's own reservation of the bound is checked without ``i_reserve_check``, so it waits and
+never fails. Once the root share is built (see Reservation checks), a job takes its units from the
+shares of the edits it folds and returns the rest in its report step, and the reserve step remains
+only for control requests.
 
 The copy is one ``kl_ram`` of 1,024 lines of two 74-bit words (the descriptor and a 10-bit run count),
 word f for family f. A valid bit per descriptor, held in flops and cleared by reset, marks the words
@@ -2084,9 +2078,9 @@ operation reads one word of each level once.
      - L
      - Whole line.
 
-Lending of category L is allowed while the whole free lines in L exceed the leaf-backed lines that
-granted reservations still hold plus ``LEAF_RESERVE`` (256, the leaf-backed lines of eight contexts'
-worst reservations in one stage, two walk levels each). A leaf-backed line handed out for another
+Plain requests take category F first and lend category L only when F has no fitting piece, and a
+leaf-backed line comes only from L. Lending is not limited by a count, because the capacity check
+keeps the leaf-backed lines apart (see Reservation checks). A leaf-backed line handed out for another
 node is an ordinary line until it is whole again, when it returns to L.
 
 Frees and deferred pieces
@@ -2105,43 +2099,156 @@ overflows and always empties within two grace periods.
 Reservation checks
 ^^^^^^^^^^^^^^^^^^
 
-A reservation names its demand per memory: quarters, halves, lines and leaf-backed lines for a
-pool, and units for a list. Fence run lines without a child with leaf are lines. The allocator keeps
-the total that granted reservations still hold, per memory and kind, and checks the new demand added
-to it. For a pool, with q, h, l and f the held plus new demand of quarters, halves, lines and
-leaf-backed lines, S the free singles, H the free aligned halves in partial lines, and W and W_L the
-whole free lines of categories F and L:
+A change reserves a budget of units at issue, before its first lock, and the allocator answers
+``GRANT`` or ``WAIT``. A reservation never fails. Capacity is decided once, when an add or a modify
+is issued, on the worst growth of the change, and a delete is never refused. The budget covers the
+worst plan of every level the change may touch before its publication, and its unused part of a
+level goes back as soon as that level's plan is known. The growth is charged at issue and released
+once, when the change is published or fails.
 
-- leaf-backed lines: f <= W_L
-- lines borrowed from L: B = max(0, W_L - f - ``LEAF_RESERVE``)
-- lines and pieces: l + ceil(max(0, q - S) / 4) + ceil(max(0, h - H) / 2) + P <= W + B
+Budgets and growths are given per class slot (``i_reserve_count[c]``, ``i_reserve_growth[c]``,
+numbered as ``FREE_SELECT`` below). In a pool every unit of any of its piece classes costs one
+leaf-capable line of budget, so the allocator adds the four piece slots of a stage (three for the
+root) into one line budget, and an allocation of any piece lowers that memory's held budget by one.
 
-P is 1 when q or h is not zero and 0 otherwise. It covers a quarter request that, under best fit,
-splits an aligned half that a half request later needs. Line and fence demand is thus checked
-against whole lines only, and quarter and half demand against both pieces and whole lines (review
-of the first build, one free count). The divisions are shifts. A list checks its units against its
-free units.
+.. list-table:: Budget of one change
+   :header-rows: 1
 
-The check is made twice, both times on the held plus new demand. With the counts of free units
-alone it decides a grant. With each deferred piece counted as if released, and deferred whole lines
-counted as whole, it separates a wait from ``CAPACITY``: when the demand does not fit even then, the
-reservation fails with ``CAPACITY``, and otherwise it is answered wait and holds nothing. A wait is
-therefore given only when deferred units would cover the reservation beside what granted
-reservations hold, and it ends with a grace period. Units that a change in flight holds come back
-only when that change ends, and a change that holds a lock must not wait for them (review of the
-per-node ordering, reservation deadlock). A deferred piece is counted as a single, and a
-deferred line as whole, which can only overstate the supply, so a reservation answered wait is
-checked again on every retry and fails with ``CAPACITY`` once nothing of its memory is deferred
-and it still does not fit.
+   * - Change
+     - Budget
+   * - Length above 16, each level on the path from 1 to the deepest node
+     - 16 in the leaf-backed slot and 1 in the fence slot of the level's stage
+   * - Add of length above 16
+     - Target level + 1 record numbers
+   * - Add of length 9 to 16
+     - 1 record number
+   * - Every change below or at /16 (root share)
+     - 32 root run lines and 1 root fence line, one compact-root or overlay rebuild
+   * - Delete of length 16 or less
+     - The root share only
 
-Each memory has an owner register. A reservation from another requester that has demand in an
-owned memory is answered wait, whatever the counts, and takes no ownership. A reservation that meets
-no owner and is answered wait becomes the owner of each memory in which the free units fall short.
-An owner therefore never waits on a later owner, and a wait holds back later reservations only in
-the memories where it is short. One without demand in an owned memory is checked as usual. An owner
-is cleared when its requester is granted or fails. Allocations, returns and frees of
-granted reservations go on in every memory. The publisher's root reservation is checked in the same
-way and owns only memories 16 and 17.
+A level reserves 16 leaf-backed lines and a fence line, not 16 plain lines beside them, because a
+leaf-backed line serves as a plain one. Levels k and k + 8 share stage k, so a deep IPv6 change asks
+a stage for 32 lines and 2 fence lines.
+
+A grant needs, in every memory with budget, for H the budget that granted reservations still hold,
+U the units in that memory's offered buffers, N the new budget, W_F and W_L the whole free lines of
+categories F and L, and a list's free units (never-used ones included):
+
+.. list-table:: Grant condition
+   :header-rows: 1
+
+   * - Memory
+     - Condition
+   * - Pool
+     - (H - U) + N <= W_L and (H - U) + N <= W_F + W_L
+   * - List
+     - H + N <= free units
+
+Buffered units are not counted in W_F or W_L, because their mask bits are already clear.
+
+The capacity check is made only when ``i_reserve_check`` is high, which a context sets on the first
+ask of an add or modify and clears on retries, on deletes, and on the publisher's own reservations.
+The answer is ``CAPACITY`` when in some memory m
+
+  supply_m - charged_m - growth_m < ``RESERVE_m``
+
+and, for the leaf-backed lines of a pool alone,
+
+  W_L + deferred whole leaf-backed lines - charged_L - growth_L < ``RESERVE_L_m``.
+
+A pool's supply is W_F + W_L plus the deferred whole lines (deferred quarters and halves are not
+counted, because they may never merge), and its growth is the sum of the four piece slots in lines.
+A list's supply is its free plus deferred units. charged_m is the growth of admitted changes not yet
+returned, and growth_L the leaf-backed slot alone. A ``CAPACITY`` answer charges and holds nothing.
+Otherwise the growth is charged and the budget is checked for the grant. Occupancy therefore never
+enters the reserve, so the budgets that the reserve covers always fit once deferred units and the
+budgets of granted reservations come back.
+
+.. list-table:: Worst growth of an add or modify with target level t
+   :header-rows: 1
+
+   * - Memory
+     - Growth
+   * - Stage of each level k from 1 to t, and t + 1 when the change rewrites a child's header
+     - 1 line (leaf-backed slot when k < t, or k = t and the length is not the level's full length,
+       else the line slot) and 1 fence line
+   * - Record numbers (add only)
+     - t + 1
+   * - Root pool and root fence lines, every add or modify (root-level changes included)
+     - 1 run line and 1 fence line
+   * - Delete
+     - None
+
+A level grows by at most two runs, which moves a node up by at most one format step, and a created
+level starts as a quarter. The root gains at most two runs, one run line and, past 16 runs, its
+fence line.
+
+``RESERVE_m`` is eight worst reservations of one change in memory m, given by ``kl_lpm`` from the
+context count and the level map. Stages 1 to 6 host two levels of an IPv6 path and stages 7 and 8
+one.
+
+.. list-table:: Reserve per memory
+   :header-rows: 1
+
+   * - Memory
+     - ``RESERVE_m``
+     - Full size: memory
+     - Testbench: memory
+   * - Run lines of stages 1 to 6 (also ``RESERVE_L_m``)
+     - 8 x 2 x 16 = 256
+     - 98,304 (stage 1), 32,768 (2 to 4), 8,192 (5, 6); leaf-backed 12,288, 4,096, 1,024
+     - 1,024, of which 128 leaf-backed
+   * - Run lines of stages 7 and 8 (also ``RESERVE_L_m``)
+     - 8 x 16 = 128
+     - 8,192, leaf-backed 1,024
+     - 1,024, of which 128 leaf-backed
+   * - Fence lines of stages 1 to 6
+     - 8 x 2 = 16
+     - 24,576, 8,192, 4,096, 4,096, 1,024, 1,024
+     - 256
+   * - Fence lines of stages 7 and 8
+     - 8
+     - 1,024
+     - 256
+   * - Root run lines
+     - 8 x 32 = 256
+     - 16,384
+     - 1,024
+   * - Root fence lines
+     - 8
+     - 2,048
+     - 256
+   * - Record numbers
+     - 8 x 15 = 120
+     - 524,288 less the fixed records
+     - the same
+
+At the testbench's sizes the leaf-backed reserve of stages 1 to 6 (256) is larger than their 128
+leaf-backed lines, so the leaf-backed check refuses every add with a level there. The testbench
+therefore needs more leaf-backed lines or a reserve computed for fewer contexts (design review, row
+58). Deadlock freedom needs a reserve of only one worst reservation per memory, because a waiting
+reservation holds no lock (see the protocol models). The reserve of eight lets eight changes at full
+load hold their budgets at once.
+
+Each memory has an owner register. A reservation answered ``WAIT`` becomes the owner of every memory
+in which it is short, if that memory has no owner. A reservation of another requester with budget in
+an owned memory is answered ``WAIT`` without a check and takes no ownership, so an owner is never
+held back by a later owner and owners form no cycle. The owner is cleared when its requester is
+granted, and every reservation that waits is then answered again before a new one is checked, so no
+waiting reservation is overtaken by more changes than there are other contexts. A wait holds back
+later reservations only in the memories where it is short. A ``WAIT`` also asks the epoch tracker
+to close the open epoch, so deferred units come back without a flip.
+
+The root share goes with the change's edit to the root publisher. The publisher builds the folded
+rebuild of its flip from the shares of the edits it folds and returns what the rebuild does not use,
+so it never waits for root lines while a context holds locks behind it. A root-level change reserves
+the same share at issue. Until the share is built, the publisher keeps its own root reservation,
+which waits and never fails.
+
+The supply term counts only free and deferred units, so a change in flight is counted twice while it
+holds units that it has allocated and not yet published: once in its charged growth and once as
+allocated units. An add can then fail with ``CAPACITY`` while its growth fits (design review, row 56).
 
 Ports
 ^^^^^
@@ -2161,46 +2268,42 @@ Ports
      - In
      - 4
      - Context 0 to 7, or 8 for the root publisher.
-   * - ``i_reserve_demand``
+   * - ``i_reserve_count``
      - In
-     - ``alloc_demand_t``
-     - Per pool quarters, halves, lines and leaf-backed lines, per list units, each 6 bits (at most
-       63).
-   * - ``o_reserve_answer_valid``, ``o_reserve_answer``
-     - Out
-     - 1, 2
-     - Grant, wait or ``CAPACITY``, two cycles after acceptance.
-   * - ``o_reserve_short``
-     - Out
-     - 19
-     - The memories in which a wait or ``CAPACITY`` answer fell short.
-   * - ``i_return_valid``, ``i_return_demand``
+     - ``NUM_CLASSES`` x ``RESERVE_W``
+     - Budget per class slot. The piece slots of a pool are summed into one line budget.
+   * - ``i_reserve_growth``
      - In
-     - 1, ``alloc_demand_t``
-     - Unused units of a granted reservation given back.
-   * - ``i_unit_valid``, ``o_unit_ready``
-     - In, out
+     - ``NUM_CLASSES`` x ``RESERVE_W``
+     - Worst growth per class slot, charged when the check passes.
+   * - ``i_reserve_check``
+     - In
      - 1
-     - Unit request handshake, one request at a time per memory.
-   * - ``i_unit_memory``, ``i_unit_kind``
+     - Check capacity: first ask of an add or modify.
+   * - ``o_reserve_granted``, ``o_reserve_wait``, ``o_reserve_capacity``
+     - Out
+     - 1 each
+     - The answer. ``CAPACITY`` only with ``i_reserve_check`` high.
+   * - ``i_return_valid``, ``i_return_count``, ``i_return_growth``
      - In
-     - 5, 3
-     - Memory and kind (quarter, half, line, leaf-backed line, fence line, record number).
-   * - ``o_grant_valid``, ``o_grant_memory``
+     - 1, ``NUM_CLASSES`` x ``RESERVE_W`` twice
+     - Unused budget given back, and the charged growth released once when the change is published
+       or fails.
+   * - ``o_unit_valid``, ``o_unit``
      - Out
-     - 1, 5
-     - A unit granted, five cycles after a pool request or two after a list request.
-   * - ``o_grant_unit``
-     - Out
-     - ``alloc_unit_t``
-     - The unit granted.
+     - ``NUM_CLASSES``, ``NUM_CLASSES`` x ``UNIT_W``
+     - The unit offered per class. A pool class offers the piece in its one-entry buffer.
+   * - ``i_alloc``
+     - In
+     - ``NUM_CLASSES``
+     - The offered unit is taken at this edge.
    * - ``i_free_valid``, ``o_free_ready``
      - In, out
      - 1
      - Free handshake.
-   * - ``i_free_memory``, ``i_free_unit``
+   * - ``i_free_class``, ``i_free_unit``
      - In
-     - 5, ``alloc_unit_t``
+     - ``CLASS_W``, ``UNIT_W``
      - The unit freed. A fence format frees one fence line, and every run line is freed on its own.
    * - ``i_free_deferred``
      - In
@@ -2217,61 +2320,78 @@ Ports
    * - ``i_select``, ``o_free_count``, ``o_deferred_count``
      - In, out
      - 8, 32, 32
-     - CSR counts, by the ``FREE_SELECT`` numbering below.
+     - CSR counts by class number (``FREE_SELECT`` below).
    * - ``o_corrected``, ``o_fatal``
      - Out
      - 1
      - A corrected word, or an uncorrectable word in a mask, summary or list RAM, which stops changes
        with the fatal status.
 
+A pool carves an entry into a class's buffer only while the budget that granted reservations hold
+in that memory exceeds the units already in its buffers, so a buffered unit never takes space that no
+reservation covers. When returns make the held budget smaller than the buffered units, a buffered
+unit goes back to the pool through the pipeline as a free. Plain classes take category F first and
+lend L, and the leaf-backed class takes only L.
+
 A unit (``alloc_unit_t``, 21 bits) is a ``node_ptr_t`` in memories 0 to 17 and a record number in
 memory 18, in bits 19:0 with bit 20 zero. Record numbers need ``RECORD_W`` (20) bits, because
 ``RECORD_COUNT`` is 655,360 at the full size, and the 17-bit line field of a node pointer would cut
 them. ``node_ptr_t`` is used only for node memories.
 
-.. list-table:: ``FREE_SELECT`` values
+.. list-table:: ``FREE_SELECT`` values (class numbers of ``kl_update_pkg``)
    :header-rows: 1
 
    * - Value
      - ``FREE_COUNT``
      - ``DEFERRED_COUNT``
-   * - 4(k - 1), stage k
-     - Free quarters of the run-line pool
+   * - 5s, walk stage s + 1 (s = 0 to 7), quarter class
+     - Free quarters of the pool, a whole line counting 4
      - Deferred quarters of the pool
-   * - 4(k - 1) + 1
-     - Whole free lines in category F
+   * - 5s + 1, half class
+     - Free aligned halves in partial lines
      - 0
-   * - 4(k - 1) + 2
-     - Whole free lines in category L
+   * - 5s + 2, line class
+     - Whole free lines of category F
      - 0
-   * - 4(k - 1) + 3
+   * - 5s + 3, leaf-backed line class
+     - Whole free lines of category L
+     - 0
+   * - 5s + 4, fence class
      - Free fence lines, never-used ones included
      - Deferred fence lines
-   * - 32, 33, 34
-     - Root pool: free quarters, whole free lines, free fence lines
-     - Deferred quarters, 0, deferred fence lines
-   * - 35
-     - Free record numbers
+   * - 40, 41, 42 (root quarter, half, line)
+     - As for a stage: free quarters, free aligned halves in partial lines, whole free lines
+     - Deferred quarters, 0, 0
+   * - 43 (root fence)
+     - Free root fence lines, never-used ones included
+     - Deferred root fence lines
+   * - 44 (record numbers)
+     - Free record numbers, never-used ones included
      - Deferred record numbers
+   * - 45 to 255
+     - 0
+     - 0
 
 Conservation
 ^^^^^^^^^^^^
 
-For every memory, allocated plus free plus deferred equals capacity, counted in quarters for a pool
-and in units for a list, at every edge. Free is the number of set mask bits, deferred the quarters in
-the deferred FIFO, and allocated the quarters handed out and not yet freed. Conservation, single
+For every memory, allocated plus free plus deferred plus buffered equals capacity, counted in
+quarters for a pool and in units for a list, at every edge. Free is the number of set mask bits,
+deferred the quarters in the deferred FIFO, buffered the quarters in the offered buffers, which count
+as held by reservations, and allocated the quarters taken and not yet freed. Conservation, single
 allocation and reuse only after the grace period are proved with carving and merging at a small size
 (``make formal``), once the pool is built.
 
 Fragmentation margin
 ^^^^^^^^^^^^^^^^^^^^
 
-A pool can refuse a line while it holds free quarters in partial lines. The capacity model therefore
-counts quarter and half nodes packed four and two to a line and adds a fragmentation margin of one
-eighth of those lines, and it keeps room for eight contexts' worst reservations and for the units
-that one grace period defers, which are the same units again (a change unlinks at most what it
-rebuilds). The full-size defaults are chosen so that the capacity shape fits with these margins
-(see the verification plan's Capacity section).
+A pool can refuse a line while it holds free quarters in partial lines. The capacity check counts
+only whole lines, and deferred whole lines, as supply, so quarters and halves freed from partial
+lines add to it only once their line is whole again. The capacity model counts quarter and half
+nodes packed four and two to a line, adds a fragmentation margin of one eighth of those lines, and
+sizes every memory as its demand plus ``RESERVE_m`` and the units that one grace period defers. The
+margin is not a bound (design review, row 41). The full-size defaults are chosen so that the
+capacity shape fits with these margins (see the verification plan's Capacity section).
 
 Publication and reclamation
 ---------------------------
@@ -2324,35 +2444,42 @@ and when that epoch and every older one have drained, the list's safe pointer mo
 tail. List entries ahead of the safe pointer can be allocated, and deferred FIFO entries ahead of it
 are released into their pool.
 
-A change reserves its worst-case units before it takes any lock beyond its first, and the reservation is checked as
-Node memory allocation describes. ``CAPACITY`` is returned there, by the root builder for a
-run list of more than 512 runs, and by the publisher for a staged edit whose chain lacks room. A change answered wait holds only its first lock and offers its
-reservation again. It can fail while a change in flight holds units that it will return. Every
-answer checks ``CAPACITY`` again, so whether two changes that meet on a nearly full memory both
-succeed, or the later one fails, depends on their timing. A deferred free is presented
-no earlier than the edge that writes the flip which unlinked the unit. A unit that was never
-reachable (from a failed change) is freed at once. ``FREE_COUNT`` includes reserved and never-used
-units.
+A change reserves its budget at issue, before its first lock, and the allocator answers ``GRANT``
+or ``WAIT`` as Node memory allocation describes. ``CAPACITY`` is returned when an add or modify is
+issued and its worst growth would enter a memory's reserve, by the root builder for a run list of
+more than 512 runs, and by the publisher for a staged edit whose chain lacks room. A reservation
+answered ``WAIT`` holds only the change's places and is offered again, and it is granted once
+deferred units or the budgets of granted changes come back. A delete is never refused for units.
+Whether two adds that meet near a memory's reserve both succeed can depend on their timing, because
+each is checked against the growth that admitted changes still hold charged. A deferred free is
+presented no earlier than the edge that writes the flip which unlinked the unit. A unit that was
+never reachable (from a failed change) is freed at once. ``FREE_COUNT`` includes reserved,
+buffered and never-used units.
 
 Decisions from the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. The first
-lock of a change is granted in command order for its node, at issue, including to changes still
-reserving lines and to changes that end in a capacity error, because otherwise a later delete can
-overtake an earlier add. The first lock is the change's place in that order, and a change that waits
-for deferred lines keeps it while it holds no units. After each lock a change reads the node's
-existence and newest pointer again, and releases its locks only after its records and node writes
-are done, because a change that planned from its walk creates a cluster twice, and one that copies a
-line still queued puts back an old version. The allocator never
-hands out a line whose previous write is still queued. The drained state used by the next-hop
-barrier and by a released direct root is a flag set when that epoch retires, never a later comparison
-of epoch numbers. Nodes built and then replaced inside one transaction also go on the transaction's
-chain. Both reservation checks count the units that granted reservations hold, because a change
-that waits holding its first lock otherwise waits for the units of a change that needs that lock.
-A change that ends without an edit is reported in the order of the publisher's answers, because it
-otherwise completes before an earlier change of its node is published. A /8 sub-record that a change
-links stays allocated when the change fails, because the top record still names it.
+The models of the publication protocol (``doc/protocol_model.rst``) needed these rules. A change
+takes its places in the order of its nodes at issue, in command order, including a change that still
+reserves and one that ends in a capacity error, because otherwise a later delete can overtake an
+earlier add. A change issues, and reserves, only when it is first in the order of every node whose
+record or header it changes, because a change that holds a budget while it waits for its place
+deadlocks against the change ahead of it that needs that budget. Its first lock is taken only after
+its reservation is granted. After each lock a change reads the node's existence and newest pointer
+again, and releases its locks only after its records and node writes are done, because a change that
+planned from its walk creates a cluster twice, and one that copies a line still queued puts back an
+old version. The allocator never hands out a line whose previous write is still queued. The drained
+state used by the next-hop barrier and by a released direct root is a flag set when that epoch
+retires, never a later comparison of epoch numbers. Nodes built and then replaced inside one
+transaction also go on the transaction's chain. A reservation that waits holds no lock, because a
+lock holder that waits for units which a granted change holds while that change waits for the lock
+is a deadlock. When an owner is cleared, every waiting reservation is answered again before a new
+one, because otherwise a later reservation can overtake a waiting one without bound. The root share
+travels with the edit, because a publisher that reserves its own root lines waits while contexts
+hold locks behind it. A change that ends without an edit is reported in the order of the publisher's
+answers, because it otherwise completes before an earlier change of its node is published. A /8
+sub-record that a change links stays allocated when the change fails, because the top record still
+names it.
 
 Transactions
 ~~~~~~~~~~~~

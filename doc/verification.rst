@@ -1114,6 +1114,39 @@ These cases have no test yet.
    * - ``alloc_owner`` (unit)
      - A reservation short in one pool waits, a later one with demand only in another pool is
        granted, and a later one with demand in the short pool waits until the first is granted.
+       Then, from the node-lock model's ``nodes_no_owner`` and ``nodes_retries_unordered``: three
+       requesters, the first owning a pool and the second waiting short in it without ownership;
+       when the first is granted, a new reservation with budget in that pool must wait until the
+       second has been answered again and owns it.
+   * - ``reserve_eight_fit``
+     - A stage filled at the testbench's sizes to exactly the worst growth of eight changes above
+       its reserve, then eight adds that each copy or create a cluster of that stage, pushed at
+       once so that every check meets changes in flight that have allocated their new lines: none
+       completes with ``CAPACITY``, and every lookup matches the reference model. Taken from the
+       counterexample of ``nodes_supply_unspent`` (an add issued while an earlier add holds S's
+       new line fails), it fails with the supply of the specification (design review, row 56).
+   * - ``reserve_header_pair_full``
+     - 10.1.2.0/24 over 10.1.2.1/32 with stage 2 down to one worst reservation and its lines
+       deferred, and stage 1 short: a modify of the /24, then an add of 10.1.4.0/23, in both
+       command orders, with the epoch held open by traffic. Both complete within the watchdog, the
+       /23 waits in the waiting set holding no budget, and an assertion finds no lock held while a
+       reservation waits. From ``nodes_reserve_behind_place`` (the /23 granted behind the modify's
+       place) and ``nodes_lock_then_reserve`` (a lock held by a waiting reservation).
+   * - ``capacity_fill_delete_refill``
+     - A stage filled until adds fail with ``CAPACITY``, then deletes of its routes (every one
+       ``OK``, none waiting beyond a grace period), then adds again, which succeed until the
+       reserve. From ``nodes_no_reserve``, where a full stage without its reserve leaves a delete
+       waiting for ever.
+   * - ``leaf_lines_filled``
+     - Stage 1's leaf-backed lines filled with 10.k.0.0/20 over 10.k.x.1/32 in one VRF until adds
+       of that shape fail with ``CAPACITY``; then an add of 172.16.3.0/24 in another VRF and
+       deletes of the /32s complete with ``OK``.
+   * - ``root_reserve_deferred``
+     - A compact VRF whose root memory is near its reserve with root lines deferred, and changes
+       under several of its /16s at once: every change completes, the publisher never waits for
+       root units while a context holds a lock (assertion), and every response matches the
+       reference model. From ``nodes_root_unreserved``, where a publisher with its own root
+       reservation waits for a deferred root line while the change behind it holds its locks.
    * - ``pool_fill_lines``
      - Fill a stage with single-route clusters (quarter nodes), delete every second one, then add
        routes that need line nodes: each add is granted while whole lines remain and fails with
