@@ -30,9 +30,11 @@ each on two threads. The target fails when a run reports an error, a deadlock or
 violation, or does not finish within 300 seconds. ``make model-variants`` builds each variant, which
 is a run with one rule of the design removed, and fails unless every variant reports the check given
 for it below. Both targets work in ``build/model`` and run outside CI. The times in the table are
-those of the last ``make model``, on a machine shared with other builds, and the runs took 416
-seconds together, compilation not counted. ``messages_transactions`` has taken up to 300 seconds,
-the limit, on a busier machine.
+those of the last runs, on a machine shared with other builds. The node-lock runs and variants were
+run last with the reservation rule, one after another from the verifiers that ``make`` builds, each
+with the target's time limit; the message and pipeline runs were not run again then and keep the
+figures of the ``make model`` before it, which took 416 seconds together, compilation not counted.
+``messages_transactions`` has taken up to 300 seconds, the limit, on a busier machine.
 
 .. list-table:: Runs of the design, two threads each
    :header-rows: 1
@@ -77,27 +79,38 @@ the limit, on a busier machine.
      - route changes of four prefixes in S, C0's header, C0 and C1, without limit
      - 3 nodes, 2 contexts, 2 waiting entries
      - none
-     - 475,199
-     - 17 s
+     - 460,327
+     - 20 s
    * - ``nodes_fence``
      - route changes in C0 and C1, begin and commit, without limit
      - 3 nodes, 2 contexts, 2 waiting entries
      - none
      - 93,001
-     - 2 s
+     - 4 s
    * - ``nodes_waiting_full``
      - as ``nodes_paths``
      - 3 nodes, 2 contexts, 1 waiting entry
      - none
-     - 436,611
-     - 14 s
-   * - ``nodes_failures``
-     - route changes in S, C0 and C1, repeated adds and deletes, edits refused by the publisher,
-       without limit
-     - 3 nodes, 2 contexts, 2 waiting entries, 2 pool units
+     - 422,491
+     - 17 s
+   * - ``nodes_reservations``
+     - route changes in S, C0's header and C0, without limit, reservations that wait
+     - 3 nodes, 2 contexts, 2 commands outstanding, pools of 3, 3 and 4 units with a reserve of 1
      - none
-     - 1,958,741
-     - 82 s
+     - 730,098
+     - 50 s
+   * - ``nodes_stage_full``
+     - as ``nodes_reservations`` with 3 commands outstanding
+     - stage pools of 2 units without a reserve (one unit over the largest table)
+     - none
+     - 264,274
+     - 17 s
+   * - ``nodes_failures``
+     - route changes in S and C0, repeated adds and deletes, edits refused by the publisher, without limit
+     - as ``nodes_reservations``
+     - none
+     - 741,476
+     - 46 s
 
 Message model
 -------------
@@ -328,15 +341,24 @@ Each step is one rule, so every interleaving of the contexts, the dispatcher and
 explored. A version of the /16 is the presence of the four prefixes, and a copy of S carries the
 parts of C0 and C1 that it embeds.
 
-``nodes_failures`` adds the allocator and the changes that fail. The host may push an add of a
-present prefix or a delete of a missing one, and such a change ends with ``EXISTS`` or ``NOT_FOUND``
-once it reads its target's position word under its first lock. With its first lock held, a context
-reserves one unit per level from S to its deepest node in a pool of two units, and the allocator
-grants it, fails it with ``CAPACITY`` or leaves it waiting, by the checks of the microarchitecture
-counted in units. A unit is taken for each node built, and as many units are freed at the flip,
-deferred until a grace period ends, which may happen at any time. The publisher may refuse any edit
-with ``CAPACITY``, and the refused change frees its new units at once. A change that fails takes its
-place in the done order when it ends. The header prefix is left out of this run to keep it small.
+The reservation runs (``nodes_reservations``, ``nodes_stage_full`` and ``nodes_failures``) add the
+allocator. A change takes a place in the order of every node whose record or header it changes
+(S for the short prefix, C0 and S for the header prefix, its cluster otherwise), and issues only
+when it is first in each. At issue an add is checked for capacity on its worst growth (one unit per
+level on its path and one root unit), and a change that passes reserves a budget of one unit per
+level and one root share. The allocator answers grant or wait by the checks of the microarchitecture
+counted in units, with owners, and every waiting reservation is answered again before a new one
+once an owner is cleared. A granted change takes its first lock, which another change may hold as
+an ancestor lock meanwhile. A unit is taken for each node that exists after the change, a level's
+unused budget goes back once its plan is known, the nodes that the change unlinks are deferred at
+the flip that publishes it, and the publisher builds the new root from the first share of a flip
+and returns the others. Grace periods end at any time, per memory. ``nodes_failures`` adds changes
+that end with ``EXISTS`` or ``NOT_FOUND`` and adds that the publisher refuses (the root run limit),
+whose units are freed at once.
+
+The capacity check of the design runs counts as supply the free and deferred units and the units
+that changes in flight have taken and not yet published, which is the supply proposed in row 56 of
+the design review. ``nodes_supply_unspent`` is the check as the allocator's contract gives it.
 
 .. list-table:: Sizes of the node-lock model
    :header-rows: 1
@@ -349,8 +371,9 @@ place in the done order when it ends. The header prefix is left out of this run 
      - 2
    * - Waiting entries
      - 2, or 1 in ``nodes_waiting_full``
-   * - Pool
-     - 2 units, in ``nodes_failures`` only
+      * - Memories
+     - Stage 1 (S), stage 2 (C0, C1) and root, of 3, 3 and 4 units with a reserve of 1 each
+       (``nodes_stage_full``: 2, 2 and 4, stage reserves 0), in the reservation runs only
    * - Commands
      - at most 3 outstanding, sequence numbers restarting after every 4 commands once none is
        outstanding
@@ -376,8 +399,15 @@ Checks
    * - Transactions
      - A flip other than a commit's never publishes a staged change.
    * - Units
-     - Reserved units are free, free plus deferred plus taken units (those on the chain included)
-       equal the pool, and a /8 sub-record linked into the top record is allocated.
+     - Per memory, reserved units are free, free plus deferred plus taken plus published units
+       equal the pool, the published table plus the charged growth leave the reserve whole, and a
+       /8 sub-record linked into the top record is allocated.
+   * - Reservations
+     - No lock is held while a reservation waits or while the publisher lacks root units for an
+       accepted edit. An add is refused with ``CAPACITY`` only when its growth does not fit beside
+       the published table and the growth charged to changes in flight, and a delete never is. A
+       waiting reservation is overtaken, in a memory where it was short, by fewer changes than
+       there are other contexts.
    * - Deadlock and progress
      - No reachable state without an enabled rule (the host can always push or restart), and from
        every reachable state a state with no command outstanding is reachable.
@@ -385,11 +415,15 @@ Checks
 Cover properties confirm that the runs reach sibling clusters locked at once, a header change
 meeting a change inside its child, two adds both asking for S while it is missing, a change waiting
 on C0 while another change removes C0, a begin pushed while an earlier change runs, and a full
-waiting set with the head waiting. In ``nodes_failures`` they also confirm a reservation waiting for
-a grace period while its change holds its first lock, a failed change waiting for an earlier change
-of its node to be published, and an add whose edit the publisher may refuse after it linked the /8
-sub-record. Its pool of two units cannot hold two creators' reservations at once, so the cover of
-two changes creating S is left to the other runs.
+waiting set with the head waiting. In the reservation runs they also confirm a reservation waiting
+for a grace period holding only its places, another change holding its first lock as an ancestor
+lock meanwhile, a header change waiting for its reservation with a change of S or C0 behind it, an
+owner holding back a later reservation, a root share waiting for a deferred root unit, an add
+refused with ``CAPACITY`` and a delete granted while adds of its memory are refused, and in
+``nodes_failures`` a failed change waiting for an earlier change of its node to be published, and an
+add whose edit the publisher may refuse after it linked the /8 sub-record. Its pool of two units
+cannot hold two creators' reservations at once, so the cover of two changes creating S is left to
+the other runs.
 
 Findings
 --------
@@ -499,14 +533,44 @@ stated.
      - On ``nodes_fence``, an add inside C1 runs, begin is carried out at once, and an add inside C0
        is issued staged and accepted first. The earlier add's flip then publishes the staged add.
      - Begin and commit are fences of their VRF.
-   * - ``nodes_reserve_unheld``
+   * - ``nodes_lock_then_reserve``
      - ``deadlock``
-     - On ``nodes_failures``, with ``CAPACITY`` decided on the new demand alone, an add inside C0 is
-       granted both units. A delete in S is issued with S, is short of unreserved units but not of
-       free ones, and waits holding S. The add builds C0 and asks for S, and its reserved unit comes
-       back only when it ends.
-     - Both reservation checks count the units that granted reservations hold, so a change that
-       holds its first lock waits only for deferred units.
+     - On ``nodes_stage_full``, with the first lock taken at issue and the reservation after it, an
+       add inside C0 holds C0 and the stage-1 budget, a delete in S holds S and waits for stage-1
+       units, and the add waits for S.
+     - A change reserves before its first lock, and a waiting reservation holds no lock.
+   * - ``nodes_reserve_behind_place``
+     - ``deadlock``
+     - On ``nodes_stage_full``, a change reserves as soon as a context takes it, before it is first
+       in its nodes' order. The header change waits for stage-2 units, a change of S is granted the
+       last stage-1 unit and waits for its place behind the header change, which then needs that
+       unit (review row 52).
+     - A change issues, and reserves, only when it is first in the order of every node it changes.
+   * - ``nodes_no_owner``
+     - ``a waiting reservation was overtaken by more changes than there are other contexts``
+     - Without owners, a change short in stage 1 waits while later changes are granted there each
+       time units come back.
+     - The owner rule.
+   * - ``nodes_retries_unordered``
+     - ``a waiting reservation was overtaken by more changes than there are other contexts``
+     - The owner is granted and cleared, and a new reservation is checked before the waiting one is
+       answered again, so it is overtaken again (review row 57).
+     - Every waiting reservation is answered again before a new one once an owner is cleared.
+   * - ``nodes_no_reserve``
+     - ``deadlock``
+     - With a stage-1 pool of one unit and no reserve, the first add fills it and every later change,
+       deletes included, waits for ever for a budget.
+     - Capacity on growth against a reserve of at least one worst reservation.
+   * - ``nodes_root_unreserved``
+     - ``no lock is held while the publisher waits for root units``
+     - Without root shares, the publisher must reserve a root unit when it accepts an edit, finds
+       the root units deferred, and waits while the change holds its locks (review row 55).
+     - The root share is reserved at issue and handed to the publisher with the edit.
+   * - ``nodes_supply_unspent``
+     - ``a change whose growth fits failed with CAPACITY``
+     - With the supply of free and deferred units only, an add of the short prefix has taken S's new
+       unit, and an add in C0 issued meanwhile is refused although its growth fits (review row 56).
+     - The supply counts the units that changes in flight have taken and not yet published.
    * - ``nodes_failed_early``
      - ``changes of one node completed out of command order``
      - On ``nodes_failures``, an add inside C0 writes its records, releases its locks and waits for
@@ -553,10 +617,12 @@ Writing the models required the following decisions, which the RTL must follow.
   writes its records and waits for its node writes before it releases its locks, so the next holder
   reads the newest version. The engine reports contexts done in the order of acceptance, because one
   flip can publish two changes of one node.
-* A change reserves its line before it takes the lock. It fails with ``CAPACITY`` when no line is
-  free or deferred, and otherwise waits while holding nothing. With locks per node a change reserves
-  while it holds its first lock, so both checks count the units that granted reservations hold, and
-  a wait is only for deferred units, which a grace period releases.
+* A change takes its places at issue and issues only when it is first in the order of every node
+  whose record or header it changes. It reserves at issue, holds no lock while its reservation
+  waits, and takes its first lock after the grant. An add or modify is refused with ``CAPACITY``
+  only at issue, on its growth, and a delete never is. When an owner is cleared, every waiting
+  reservation is answered again before a new one is checked. The supply of the capacity check
+  counts the units that changes in flight have taken and not yet published.
 * A change that ends without an edit (an add of a present prefix, a delete of a missing one, a
   refused reservation) is reported after every edit accepted before it ended has been answered. A /8
   sub-record that a change links is not on its created list, so a failed change never frees it
@@ -615,14 +681,22 @@ The node-lock model has one /16 of one VRF with two levels, three nodes, two con
 prefixes, each present or absent. It leaves out the record numbers of clusters, so a cluster created
 twice shows only as a lost prefix, not as a leaked record, and a removed cluster's record is not
 reused. The only record number it keeps is the /8 sub-record's, as linked and allocated. Rebuilding
-a node from its record and copying it give the same version in the model. The allocator is one pool
-counted in units, without kinds, memories, owners or the publisher's reservation, and it is modelled
-only in ``nodes_failures``, whose host leaves out the header prefix. A refused edit stands for every
-failure after the walk, and ``HOST_MEMORY`` in the walk and the dispatcher's ``FATAL`` refusal are
-left out. Host-memory latency, shared units, root-level changes, barriers, VRF configuration, other
-VRFs, lookups and epochs are left out, and node writes are done with the record writes in one step.
-The lock table and waiting set are modelled by their rules, not by their compare logic or sequence
-numbers, and the grant of an ancestor lock against a waiting entry is left free.
+a node from its record and copying it give the same version in the model. The allocator has three
+memories counted in units (stage 1, stage 2 and root), without piece kinds, leaf-backed lines,
+offered buffers, fragmentation or records, and with one node per unit, so every node is one unit
+whatever its format. It is modelled only in the reservation runs, which leave out C1's prefix,
+transactions and, in ``nodes_failures``, the header prefix, and allow two commands outstanding
+except ``nodes_stage_full``. With all four prefixes and three commands outstanding a reservation run
+did not finish within five minutes. The reserve is one worst reservation rather than the eight of
+the design, and a waiting reservation is answered again in any order, so the bound on overtaking is
+checked for two contexts only. A reservation answered wait by an owner takes no ownership in every
+run; a variant in which it does was not finished within five minutes and is not in the list. A
+refused edit stands for every failure after the walk, and ``HOST_MEMORY`` in the walk and the
+dispatcher's ``FATAL`` refusal are left out. Host-memory latency, shared units, root-level changes,
+barriers, VRF configuration, other VRFs, lookups and epochs are left out, and node writes are done
+with the record writes in one step. The lock table and waiting set are modelled by their rules, not
+by their compare logic or sequence numbers, and the grant of an ancestor lock against a waiting
+entry is left free.
 
 Cases for the testbench
 -----------------------
