@@ -565,7 +565,7 @@ fix has been replaced by rows 51 to 55. Rows 49 and 50 are open. The per-node de
 
 Rows 51 to 55 come from a review of the reservation rule after the node-lock merge was taken back,
 which worked cases through the changed plan without reading the RTL. Rows 56 to 58 come from the
-node-lock model and from working the contract's numbers, and are open. The fixes of rows 51 to 55
+node-lock model and from working the reserve's numbers, and are open. The fixes of rows 51 to 55
 are in the specification and in the node-lock model (``make model``, ``make model-variants``) and are
 not built in the RTL. In the cases, S is the stage-1 cluster of 10.1/16 and C_x the stage-2 cluster
 of 10.1.x/24.

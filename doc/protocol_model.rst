@@ -358,7 +358,7 @@ whose units are freed at once.
 
 The capacity check of the design runs counts as supply the free and deferred units and the units
 that changes in flight have taken and not yet published, which is the supply proposed in row 56 of
-the design review. ``nodes_supply_unspent`` is the check as the allocator's contract gives it.
+the design review. ``nodes_supply_unspent`` is the check with free and deferred units alone.
 
 .. list-table:: Sizes of the node-lock model
    :header-rows: 1
