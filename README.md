@@ -114,13 +114,13 @@ figures.
 | Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
 | Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
 | Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
-| Write-slot scheduler (`slot_scheduler`) | 204,988 | 152 | +731.7 ps | `i_req[5131]` to `o_req_ready[2]`, 9 (18) |
+| Write-slot scheduler (`slot_scheduler`) | 204,993 | 152 | +731.7 ps | `i_req[5131]` to `o_req_ready[2]`, 10 (18) |
 | Scrubber (`scrubber`) | 8,880 | 0 | +1,202.2 ps | `i_rsp[1682]` to `phase_r[12]`, 15 (26) |
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 130,436 | 156 | +985.9 ps | `i_record_rsp_status[0]` to a `u_builder` list RAM macro, 12 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
 | Change context, one of eight (`change_context`) | 36,019 | 2 | +592.0 ps | `u_control.level_r[1]` to `o_start_header_result[15]`, 5 (43) |
-| Change engine as one run, before the copy path (`change_engine`) | 346,907 | 76 | +344.6 ps | `i_unit_valid[16]` to `o_alloc[19]`, 15 (27) |
+| Change engine as one run (`change_engine`) | 375,158 | 76 | +424.7 ps | `i_unit_valid[6]` to `o_alloc[37]`, 14 (27) |
 | Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
 | Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
 | Host-route generations, build B (`host_generation`) | 3,402 | 0 | +536.1 ps | `i_flip_vrf[1]` to `o_publish_generation[17]`, 15 (21) |
@@ -143,10 +143,13 @@ scheduler in 14 minutes of flow synthesis to 204,988 cells and 152 `fakeram7_64x
 worst data path runs from a port request input (`i_req[5131]`) through the port admission to a
 ready output (`o_req_ready[2]`), with +731.7 ps, and its worst path to a register runs from
 `i_req[1709]` through fence lane 0's port selection to that lane's stage register, with +763.0 ps.
-The timing step was stopped after 82 minutes on the shared machine, while it was writing the
-report's worst output paths, so the run counts as failed. Every section before that one had been
-written, and because the worst data path ends at an output, the worst output slack is that path's
-+731.7 ps. The write-slot
+A run of `make synth-unit-slot_scheduler` on the current RTL
+passes with 204,993 cells, the same 152 macros and the same worst data path (+731.7 ps), after 25
+minutes of flow synthesis and a timing step of 94 minutes on a heavily loaded machine. Most of the
+timing step goes to three reports: the worst slack of the unbuffered netlist (33 minutes), the
+worst output paths (27 minutes) and the 20 worst paths after buffering (13 minutes). The timing step
+is close to its limit of `SYN_TIMEOUT` seconds, and an earlier run of it was stopped after 82
+minutes. The report commands have not been changed. The write-slot
 port multiplexer now takes its round robin from `kl_change_arbiter`. `make synth-unit-slot_port_mux`
 with that change gives 7,820 cells (4,019 before it), and its worst path runs from a port's valid
 input through the grant to the request output, with +1,105.6 ps.
@@ -176,23 +179,21 @@ RAM's 254 macros, an unbuffered fanout. Pre-placement buffering inserts 27,072 b
 worst data path then runs from the reservation count input through a class's fit check to its
 available count register, with +250.5 ps.
 
-`make synth-unit-change_engine` mapped the change engine of the RTL before ancestor copies took a
-path of their own, eight contexts and the cluster builder, in
-one run of 43 minutes on a shared machine (34 minutes of flow synthesis), to 346,907 cells with 16
-`fakeram7_256x32` macros (the contexts' unit lists) and the cluster builder's 60
-`fakeram7_64x28`. Its worst data path runs from the allocator's unit-valid input
-(`i_unit_valid[16]`) through 15 logic cells and 12 buffers to the allocation request output
-(`o_alloc[19]`), with +344.6 ps, and every one of its 40 worst data paths ends at an `o_alloc`
-bit. `make synth` now runs the engine whole. Before the contexts' error paths and their split into
-files by concern, gate mapping of the engine's 276,367 generic gates as one run had not finished
-after 97 minutes, and that run was stopped at 110 minutes. The engine was then synthesized by part,
-which still has targets of its own: `make synth-unit-change_context` (one context, index 0, 35,641
-cells and two macros, +679.1 ps) and `make synth-unit-change_engine_rest` (the engine with its
-contexts as black boxes timed against the port budgets, 80,228 cells, +143.6 ps). Eight contexts
-and the rest gave 365,356 cells and 76 macros, against 346,907 cells and the same 76 macros as one
-run. The one run has not been repeated since the copy path was added, and the parts have been run
-again on the current RTL as follows.
-
+`make synth-unit-change_engine` maps the change engine of the current RTL (eight contexts, the
+copy path for ancestor copies and the cluster builder) in one run of 40 minutes on a shared machine
+(33 minutes of flow synthesis, 1.7 GB at its peak), to 375,158 cells with 16 `fakeram7_256x32`
+macros (the contexts' unit lists) and the cluster builder's 60 `fakeram7_64x28`. Pre-placement
+buffering inserts 48,956 buffers. The worst data path runs from the allocator's unit-valid input
+(`i_unit_valid[6]`) through 14 logic cells and 13 buffers to the allocation request output
+(`o_alloc[37]`), with +424.7 ps, and every one of the 40 worst data paths ends at an `o_alloc` bit.
+Before ancestor copies took a path of their own the same run gave 346,907 cells and +344.6 ps, on a
+path of the same shape. `make synth` runs the engine whole. Before the contexts' error paths and
+their split into files by concern, gate mapping of the engine's 276,367 generic gates as one run had
+not finished after 97 minutes, and that run was stopped at 110 minutes. The engine was then
+synthesized by part, which still has targets of its own: `make synth-unit-change_context` (one
+context, index 0) and `make synth-unit-change_engine_rest` (the engine with its contexts as black
+boxes timed against the port budgets). On the current RTL eight contexts and the rest give 396,296
+cells and 76 macros, against 375,158 cells and the same 76 macros as one run.
 
 `make synth-unit-change_context` synthesizes one context (`kl_change_context` with the sizes that
 `kl_change_engine` gives its contexts and index 0). The eight contexts differ only in the index
@@ -299,9 +300,9 @@ RAM.
 The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in the
 1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
 units, and the command dispatcher with its waiting set (54,195 cells) is not. The change engine
-(346,907 cells as one run) is laid out by part: one change-context layout (36,019 cells at full size), placed eight times as a macro. The engine without its contexts
-(108,144 cells) is still over the limit, so its cluster builder (about 40,000 generic gates with its
-RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The root
+(375,158 cells as one run) is laid out by part: one change-context layout (36,019 cells at full
+size), placed eight times as a macro. The engine without its contexts (108,144 cells) is still
+over the limit, so its cluster builder (about 40,000 generic gates with its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The root
 publisher (130,436 cells, the parts below counted at 118,184) is laid out one level down: the root
 builder logic (21,841 generic gates), each of the builder's two list RAM wrappers (17,539, one
 layout) and the root copy unit with its RAM (16,847) apart from the rest (16,923). The record agent
@@ -390,11 +391,30 @@ CSR unit (41,244 cells) is already over it.
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +481.8 ps (walk stage 4), worst of the 14 units, no failing endpoint; root stage +557.1 ps | `make synth-unit-<unit>` |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +152.8 ps (walk stage 4 to walk stage 5), walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +344.6 ps (before the copy path), its parts on the current RTL +263.0 ps; write-slot scheduler +731.7 ps with its timing step stopped before the end | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +424.7 ps, its parts +263.0 ps; write-slot scheduler +731.7 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 62 rows: 54 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
 
 ## Known issues
+
+- The specification's reservation rule is not in the RTL. The node allocator section of
+  `doc/microarchitecture.rst` now states one run-line pool per stage with offered units carved
+  against held budgets, a reservation made before a change's first lock that is only granted or
+  answered wait, `CAPACITY` decided at issue on a change's worst net growth against a reserve of
+  eight worst-case reservations per memory (and per stage's leaf-backed lines apart), the owner
+  rule and the root share. The node-lock model runs these rules (`make model`: `nodes_reservations`
+  730,098 states in 50 s, `nodes_stage_full` 264,274 in 17 s, `nodes_failures` 741,476 in 46 s,
+  each run alone by its `make build/model/<run>` target, not as one `make model`) and
+  `make model-variants` fails as expected for each old rule (first lock then reserve, a place held
+  while waiting, no owner, no reserve, the root outside the reservation). The RTL still has fixed
+  classes, the old check (a reservation fails with `CAPACITY` unless deferred units cover it) and
+  reservations of a quarter, a half, 16 lines and 16 leaf-backed lines per level. The model found
+  three open faults in the rule as stated (design review rows 56 to 58): units that a change in
+  flight has taken and not yet published are missing from the supply while its growth is still
+  charged, so the check can refuse a change whose growth fits; a waiting reservation that is not
+  the owner can be overtaken without bound; and at the testbench's sizes (128 leaf-backed lines per
+  stage) the leaf-backed reserve of 256 lines refuses every add with a level in stages 1 to 6. The
+  message and pipeline models were not run again after this change.
 
 - Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask for
   ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences for
@@ -700,14 +720,13 @@ CSR unit (41,244 cells) is already over it.
   places free. The limit counts changes rather than rewrites, so it also refuses changes that would
   have queued none. That it rules out a stall of the dispatcher's head rests on reading the design
   and on one directed test (`host_staged_limit`), with no formal proof.
-- Synthesis misses: the write-slot scheduler's timing step was stopped after 82 minutes while it
-  was writing the worst output paths, so `make synth-unit-slot_scheduler` fails, although every
-  figure of its row had been written. The node allocator's row is from a run with a record class of
-  520,192 units (`kl_lpm` now gives it 518,144), and the change engine as one run is from the RTL before
-  ancestor copies took a path of their own (its parts were run on the current RTL). The rows of the walk, root and result stages are from the RTL
+- Synthesis misses: the write-slot scheduler's timing step takes 94 minutes on a loaded machine,
+  close to the limit of 7,200 s, so `make synth-unit-slot_scheduler` can fail on time alone. The
+  node allocator's row is from a run with a record class of 520,192 units (`kl_lpm` now gives it
+  518,144). The rows of the walk, root and result stages are from the RTL
   before their ECC events were limited to the words a lookup uses, and the root publisher's from
   before the overlay drain ran beside its other jobs. The change engine
-  (346,907 cells, its rest 108,144), write-slot scheduler (204,988), root stage (199,668), node allocator (158,589),
+  (375,158 cells, its rest 108,144), write-slot scheduler (204,993), root stage (199,668), node allocator (158,589),
   root publisher (130,436), walk stage 1 (97,996), record agent (63,783), host-route table
   (62,125), command dispatcher (54,195) and CSR unit (41,244) are over the 40,000-cell layout limit
   at full size, and `make pnr` does not exist yet (see the layout plan above).
