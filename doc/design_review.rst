@@ -667,3 +667,62 @@ of 10.1.x/24.
        attached-leaf demand, or give ``kl_lpm`` a reserve for fewer contexts at small sizes.
        Deadlock freedom needs only one worst reservation per memory (``nodes_stage_full``).
      - Planned: every test of the update path at the testbench's sizes.
+
+Rows 59 to 64 come from one review of the specification's new reservation text, which read only the
+allocator, free-list, ancestor-lock and change-context sections and no RTL, and worked its cases on
+paper. None is fixed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 59
+     - A first ask that meets an owned memory is answered wait without a check, and its retries carry
+       no check, so an add issued while any of its memories is owned is admitted without its growth
+       being checked or charged. Near the reserve, supply less charged growth falls through
+       ``RESERVE_m`` until every reservation through the stage waits for ever.
+     - High
+     - Check and charge growth on every ask with ``i_reserve_check`` high before the owner rule, which
+       then governs only the grant.
+     - Open. Planned: ``reserve_eight_fit`` with an owned stage.
+   * - 60
+     - The root pool has no leaf-backed lines, so W_L is zero and the pool grant condition
+       (held less buffered plus new at most W_L) never passes. The first route change after
+       initialization waits for ever, and so does the publisher's root reservation.
+     - High
+     - For a pool without category L the condition is held less buffered plus new at most W_F.
+     - Open. Any route change at the top level once built.
+   * - 61
+     - The publisher is a ninth requester of the root pool and root fence lines, whose reserves
+       cover eight. Eight granted contexts hold 256 root lines and wait holding locks for the
+       publisher, whose own 32-line reservation waits and owns the pool, with no flip to defer units.
+     - High
+     - Size the root reserves for nine requesters, or build the publisher's root units only from the
+       shares of the edits it folds.
+     - Open. Planned: ``root_reserve_deferred`` with eight changes in flight.
+   * - 62
+     - A full deferred FIFO holds the one free port, so immediate frees made under locks (a rebuild's
+       unused units, a failed change's new lines, the publisher's old root lines) wait a grace
+       period while their makers hold locks or acceptances.
+     - Medium
+     - Hold only deferred frees when the FIFO is full, and let immediate frees go to the pipeline.
+     - Open.
+   * - 63
+     - At the testbench's sizes stages 7 and 8 have 128 leaf-backed lines against a leaf-backed
+       reserve of 128, so every add with leaf-backed growth there is refused, and the record reserve
+       row gives the full-size record count as 524,288 against ``RECORD_COUNT`` of 655,360.
+     - Low
+     - Extend row 58 to stages 7 and 8, and give 655,360.
+     - Open.
+   * - 64
+     - The root-share budget row reads as covering only changes of length 16 or less, while the
+       growth table and the root reserve assume every change carries a share.
+     - Low
+     - Name the row for every change, and state that changes above /16 carry it for their stage-1
+       edit.
+     - Open.
