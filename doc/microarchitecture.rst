@@ -1101,7 +1101,7 @@ such compare ports: the head's first lock against held and asked levels, the wai
 first lock against held levels, and a context's ancestor request against held levels, 3,144 XNOR
 gates in all. The head's compare with the 16 waiting entries' names (2,160 XNOR gates) gives its
 ``behind`` bits. At about 60 ps a gate level at the slow corner each compare takes about 0.7 ns, so it
-fits one 2.78 ns cycle after its registered inputs. The choice of the oldest waiting candidate
+fits one cycle of 2,777.8 ps after its registered inputs. The choice of the oldest waiting candidate
 (a tree of 7-bit compares over 16 entries) is registered one cycle ahead of its compare, so that a
 grant in one cycle is seen by the next examination.
 

@@ -201,17 +201,20 @@ endef
 $(foreach unit,$(SYN_UNITS) change_context change_engine_rest,$(eval $(call syn_unit_target,$(unit))))
 
 # The engine without its contexts reads each context as a macro whose ports take the unit port
-# budgets (a quarter period, 0.695 ns), from views written from the context's own ports.
+# budgets (a quarter of the clock period in the constraints, in ns), from views written from the
+# context's own ports.
 SYN_BLACK_BOX := $(SYN_DIR)/black_box
+SYN_PORT_BUDGET := $(shell awk '$$1 == "set" && $$2 == "clk_period" { print $$3 / 4000 }' \
+  syn/constraint.sdc)
 synth-unit-change_engine_rest: $(SYN_BLACK_BOX)/kl_change_context.lib
 
 $(SYN_BLACK_BOX)/kl_change_context.lib: syn/black_box_change_context.ys scripts/syn_black_box.py \
-  $(shell sed -e 's://.*::' rtl/kl_lpm.f) | $(SYN_DIR)
+  syn/constraint.sdc $(shell sed -e 's://.*::' rtl/kl_lpm.f) | $(SYN_DIR)
 	mkdir -p $(SYN_BLACK_BOX)
 	$(YOSYS) -q -l $(SYN_BLACK_BOX)/kl_change_context.log \
 	  -p 'script syn/black_box_change_context.ys; write_json $(SYN_BLACK_BOX)/kl_change_context.json'
-	python3 scripts/syn_black_box.py $(SYN_BLACK_BOX)/kl_change_context.json kl_change_context 0.695 \
-	  $(SYN_BLACK_BOX)/kl_change_context.lef $@
+	python3 scripts/syn_black_box.py $(SYN_BLACK_BOX)/kl_change_context.json kl_change_context \
+	  $(SYN_PORT_BUDGET) $(SYN_BLACK_BOX)/kl_change_context.lef $@
 
 # Every instance of kl_lpm in both builds must be one of the unit runs, with the same parameters.
 .PHONY: synth-check-units

@@ -70,8 +70,23 @@ that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself o
 units. A synthesis step peaks below 1 GB (1.7 GB for the change engine). A unit is timed at the slow
 corner after pre-placement buffering, with ideal clocks and wires, on data paths only: the reset
 input reaches every register through a tree that is not buffered before placement, so its paths
-are left to the layout run. The unit's ports get the block's port budgets of a quarter period each
-way.
+are left to the layout run. Every unit gets the block's clock and port budgets.
+
+| Constraint | Value |
+| --- | --- |
+| Clock period | 2,777.8 ps (360 MHz) |
+| Clock uncertainty | 100 ps for setup, 50 ps for hold |
+| Input and output maximum delay | A quarter period (694.5 ps) |
+| Input minimum delay | 30 ps |
+| Output minimum delay | -30 ps, so outputs must hold until 30 ps after the edge |
+
+The synthesis figures in this README, apart from the epoch tracker's, were taken at a period of
+2,780 ps with the earlier budgets (695 ps maximum each way, 30 ps input minimum, -10 ps output
+minimum) and no clock uncertainty. They have not been run again at 2,777.8 ps with the budgets
+above, because a unit run takes up to two hours. On the same netlists the shorter period and the
+setup uncertainty take at most 102.2 ps from a setup slack, which would leave the worst unit (node
+allocator, +250.5 ps) with about +148 ps, but a new synthesis can map differently. The epoch
+tracker's run at the present constraints lost 101.7 ps on the same path.
 
 Before the runs, `make synth-check-units` elaborates `kl_lpm` in both builds and fails unless every
 instance in it is one of the unit runs, with the same value of every parameter. Build B adds the
@@ -81,19 +96,23 @@ step ends in an error or runs longer than `SYN_TIMEOUT` seconds (7,200 unless gi
 report lacks a section, a cell count or a slack figure, or when its worst data setup slack is
 negative. `make synth` runs every unit and fails when any of them fails.
 
-The units pass tokens and addresses to each other without a register, so a path between two units
-is timed in two halves. Its slack is at least the driving unit's worst output slack plus the
-receiving unit's worst input slack, less the two budgets (1,390 ps). Port loads and drivers are not
-modelled in these halves. The first lookup-side runs were made before the update side was wired
-into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot ports were tied off.
-Those runs gave each walk stage the module's default leaf memory of 512 lines instead of the size
-that `kl_lpm` gave it then (12,288 lines in stage 1, 4,096 in stages 2 to 4 and 1,024 in stages 5
-to 8), which `make synth-check-units` now catches, and the walk stages have been run again with
-their own sizes. The rows of the result stage, front end and completion buffer are from those
-first runs, and their RTL has not changed since. The epoch tracker's run was repeated with the same
-figures.
+The units pass tokens and addresses to each other without a register, so a path between two units is
+timed in two halves against the port budgets. Its setup slack is at least the driving unit's worst
+output slack plus the receiving unit's worst input slack, less the two maximum budgets (1,388.9 ps).
+A unit's outputs are checked to hold for as long as a receiving unit assumes its inputs hold, so the
+path's hold slack is at least the sum of the two halves' hold slacks, and both halves at 0 ps or
+more give a path that holds. Each half takes the clock uncertainty that the real path takes once, so
+both bounds are low by one uncertainty. Port loads and drivers are not modelled in these halves. The
+unit runs report setup only, before placement and with ideal clocks, so hold between units at the
+fast corner is not shown yet (see the known issues). The first lookup-side runs were made before the
+update side was wired into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot
+ports were tied off. Those runs gave each walk stage the module's default leaf memory of 512 lines
+instead of the size that `kl_lpm` gave it then (12,288 lines in stage 1, 4,096 in stages 2 to 4 and
+1,024 in stages 5 to 8), which `make synth-check-units` now catches, and the walk stages have been
+run again with their own sizes. The rows of the result stage, front end and completion buffer are
+from those first runs, and their RTL has not changed since.
 
-| Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack | Worst path, logic cells (with buffers) |
+| Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack (2,780 ps, no uncertainty) | Worst path, logic cells (with buffers) |
 | --- | --- | --- | --- | --- |
 | Root stage (`root_stage`) | 199,668 | 1,352 | +557.1 ps | `u_root_run_ram.line_r[1232]` to `o_token[55]`, 24 (33) |
 | Walk stage 1 (`walk1`) | 97,996 | 1,032 | +533.4 ps | `u_run_ram.line_r[466]` to `o_token[42]`, 24 (36) |
@@ -107,7 +126,7 @@ figures.
 | Result stage (`result_stage`) | 35,517 | 288 | +1,119.1 ps | `u_ecmp_boundary_ram.line_r[544]` to a `u_next_hop_ram` macro, 23 (37) |
 | Front end (`front_end`) | 855 | 0 | +1,201.7 ps | `i_cb_free` to `o_admit`, 3 (7) |
 | Completion buffer (`completion_buffer`) | 15,682 | 0 | +1,512.9 ps | `i_write_index[2]` to `entry_r[76][7]`, 8 (17) |
-| Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,550.8 ps | `count_r[2][3]` to `o_live[0]`, 9 (14) |
+| Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,449.1 ps (2,777.8 ps, present constraints) | `count_r[2][3]` to `o_live[0]`, 9 (13) |
 | CSR unit (`csr`) | 41,244 | 16 | +1,347.8 ps | `i_unit_leaks[0]` to `counter_r[1][125]`, 16 (20) |
 | Sum of the lookup side | 643,159 | 4,424 | | |
 | Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
@@ -225,12 +244,13 @@ arbitration.
 With the root fence line widened to 32 entries for compact roots of 512 runs,
 `make synth-unit-root_stage` maps the root stage in 20 minutes of flow synthesis (25 minutes in
 all) to 199,668 cells and 1,352 macros (189,195 cells and 1,332 macros before). Every lookup-side
-unit meets 2.78 ns, so no path needed a fix. The worst path of every memory
+unit met 2,780 ps, so no path needed a fix. The worst path of every memory
 stage runs from the raw codeword register after the bank multiplexer (`line_r`) through SECDED
 correction and the compare-and-select logic to the token output, which feeds the next stage's RAM
 address. The worst bound for a path between two units is +152.8 ps, from walk stage 4 (worst output
-slack +481.8 ps) to walk stage 5 (worst input slack +1,061.0 ps). The bound from the root stage to
-walk stage 1 is +323.3 ps, and the bound from walk stage 8 into the result stage was not taken again
+slack +481.8 ps) to walk stage 5 (worst input slack +1,061.0 ps), which the same delays would take
+to +50.6 ps at 2,777.8 ps with the setup uncertainty. The bound from the root stage to walk stage 1
+is +323.3 ps (+221.1 ps), and the bound from walk stage 8 into the result stage was not taken again
 after the walk stages' new runs. The memory read itself (macro, bank multiplexer and `line_r`) is
 not among the 40 worst data paths of any memory stage, even with the 48 banks of walk stage 1's run
 memory.
@@ -388,10 +408,11 @@ CSR unit (41,244 cells) is already over it.
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,607 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
-| Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2.78 ns | +481.8 ps (walk stage 4), worst of the 14 units, no failing endpoint; root stage +557.1 ps | `make synth-unit-<unit>` |
-| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2.78 ns | at least +152.8 ps (walk stage 4 to walk stage 5), walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: +481.8 ps (walk stage 4), worst of the 14 units, no failing endpoint; root stage +557.1 ps (epoch tracker +1,449.1 ps at 2,777.8 ps) | `make synth-unit-<unit>` |
+| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: at least +152.8 ps (walk stage 4 to walk stage 5), +50.6 ps for the same delays at 2,777.8 ps with the setup uncertainty; walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
+| Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2.78 ns | +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +424.7 ps, its parts +263.0 ps; write-slot scheduler +731.7 ps | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +424.7 ps, its parts +263.0 ps; write-slot scheduler +731.7 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 62 rows: 54 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
 
@@ -730,6 +751,14 @@ CSR unit (41,244 cells) is already over it.
   root publisher (130,436), walk stage 1 (97,996), record agent (63,783), host-route table
   (62,125), command dispatcher (54,195) and CSR unit (41,244) are over the 40,000-cell layout limit
   at full size, and `make pnr` does not exist yet (see the layout plan above).
+- Hold between units is not shown at the fast corner. The unit runs report setup only, at the slow
+  corner before placement and with ideal clocks, and no run times hold on the assembled design:
+  `make pnr` is not built and `make synth-flat` does not finish. The minimum budgets and the hold
+  uncertainty bound a path between two units by its two halves (see Synthesis and layout), but no
+  half has been timed for hold.
+- The synthesis figures, apart from the epoch tracker's, were taken at 2,780 ps with the earlier
+  port budgets and no clock uncertainty. They have not been run again at the required 2,777.8 ps
+  with the present constraints, because a unit run takes up to two hours.
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
