@@ -112,12 +112,14 @@ lowers it. In particular route changes never stall admission.
 Recirculation
 ~~~~~~~~~~~~~
 
-The walk covers the first 80 address bits in one pass. An IPv6 lookup recirculates when the table
-version it reads holds a prefix longer than 80 bits whose first 80 bits equal those of the address,
-unless an uncorrectable error ends its walk earlier or, in build B, its address matches a visible /128
-route of the host-route table. Every other lookup, and every IPv4 lookup, is single-pass. A lookup admitted at edge n that recirculates re-enters at edge n + 48. It takes that
-edge's admission, so ``o_req_ready`` is low in the cycle before it whatever else happens, and it
-never waits for a free completion-buffer entry or for the response port.
+The walk covers the first 80 address bits in one pass. An IPv6 lookup recirculates when the trie of
+the table version it reads holds a prefix longer than 80 bits whose first 80 bits equal those of the
+address, unless an uncorrectable error ends its walk earlier or, in build B, its address matches a
+visible /128 route of the host-route table. A /128 in the host-route table therefore never makes a
+lookup recirculate. Every other lookup, and every IPv4 lookup, is single-pass. A lookup admitted at
+edge n that recirculates re-enters at edge n + 48. It takes that edge's admission, so
+``o_req_ready`` is low in the cycle before it whatever else happens, and it never waits for a free
+completion-buffer entry or for the response port.
 
 With ``i_req_valid`` held high and ``i_rsp_ready`` always high, the completion buffer never fills
 (every response then transfers within 92 cycles of its admission, and at most 87 requests are
@@ -545,14 +547,16 @@ map for software.
 
 A write to a read-only register is ignored and answered with OKAY, and a read of ``CMD_PUSH`` or
 ``CPL_POP`` returns zero. Reserved bits read as zero and ignore writes. ``FREE_SELECT`` has eight
-bits. ``FREE_COUNT`` and ``DEFERRED_COUNT`` read zero until the node allocator is present (README,
-known issues). A misaligned address is treated as unmapped. When a counter is cleared in
-the cycle of an event, the event is counted after the clear, and when a ``IRQ_STATUS`` bit is written
-in the cycle that sets it, the set wins. Counters, ``ECC_LAST`` and ``ECC_LOOKUP_LAST`` follow their
-events within three cycles. ``STATUS`` bits 1 to 3 hold until reset, and ``IRQ_STATUS`` bit 2 is set when a fatal status
-first rises, so an acknowledged fatal interrupt stays clear while the status persists. A push is
-checked against the FIFO level before the push, so a command taken by the dispatcher in the same cycle
-does not make room for it. A push written while the initialization pass is still clearing the command
+bits. The record number that the routes longer than 8 under one /8 of a VRF's family take together
+(the /8 sub-record) is kept until reset, also after the last of those routes is deleted, so it stays
+out of ``FREE_COUNT`` for class 44, and a later route under the same /8 uses it again. A misaligned
+address is treated as unmapped. When a counter is cleared in the cycle of an event, the event is
+counted after the clear, and when a ``IRQ_STATUS`` bit is written in the cycle that sets it, the set
+wins. Counters, ``ECC_LAST`` and ``ECC_LOOKUP_LAST`` follow their events within three cycles.
+``STATUS`` bits 1 to 3 hold until reset, and ``IRQ_STATUS`` bit 2 is set when a fatal status first
+rises, so an acknowledged fatal interrupt stays clear while the status persists. A push is checked
+against the FIFO level before the push, so a command taken by the dispatcher in the same cycle does
+not make room for it. A push written while the initialization pass is still clearing the command
 FIFO's RAM is answered once that RAM is clear (64 cycles after reset).
 
 ECC counters
@@ -721,7 +725,7 @@ below is reserved. Words that the opcode does not use are ignored. Opcode 0 is u
      - VRF, family, length, address, result
      - Adds the prefix. Length is at most 32 for IPv4 and 128 for IPv6. Address bits beyond the
        length must be zero. An ECMP group number must be below 4,096. Fails with ``EXISTS`` if the
-       prefix is present, and with ``BAD_COMMAND`` if the VRF is not configured.
+       prefix is present.
    * - 0x2
      - ``ROUTE_MODIFY``
      - as add
@@ -750,15 +754,16 @@ below is reserved. Words that the opcode does not use are ignored. Opcode 0 is u
        it, and an apply leaves it unchanged.
    * - 0x7
      - ``VRF_CONFIGURE``
-     - VRF, operand bit 0 enable, bit 1 direct, bits 3:2 direct root, bits 5:4 miss action
+     - VRF, operand bit 0 enable, bit 1 direct, bits 3:2 direct root (must be zero when bit 1
+       is clear), bits 5:4 miss action
      - Enables or disables the VRF's table of the family in word 1 and sets its root kind and miss
        action (drop or punt only). Each family of a VRF is configured by its own command.
        The root kind can change only while both families' tables of the VRF are empty, and a
-       direct root can be given only while no other VRF holds it and its last drain and grace
-       period have ended, and no VRF is configured while it has an open transaction. Otherwise the
-       command fails with ``BUSY``. A direct-root table emptied by deletes fails so until its
-       overlay has drained into the direct root, which the refused command starts, and a later
-       command gives the root up.
+       direct root can be given only while no other VRF or family holds it and its last drain and
+       grace period have ended, and no VRF is configured while it has an open transaction.
+       Otherwise the command fails with ``BUSY``. A direct-root table emptied by deletes fails so
+       until its overlay has drained into the direct root, which the refused command starts, and a
+       later command gives the root up.
    * - 0x8
      - ``TXN_BEGIN``
      - VRF
@@ -770,7 +775,9 @@ below is reserved. Words that the opcode does not use are ignored. Opcode 0 is u
      - Publishes every change staged in the VRF's transaction at one instant. Fails with
        ``TXN_ORDER`` if none is open.
 
-A prefix of length 0 is the VRF's default route. It is added, modified and deleted like any other.
+A route add, modify or delete of a VRF whose table of that family is not enabled fails with
+``BAD_COMMAND``, although a disabled table keeps its routes. A prefix of length 0 is the VRF's
+default route. It is added, modified and deleted like any other.
 
 Completions
 -----------
@@ -954,7 +961,9 @@ whatever its status and wherever the route ends up, except one that fails with `
 ``BAD_COMMAND`` or ``FATAL``. Changes outside transactions are never refused for this limit.
 
 A route therefore lives in exactly one of the two places, and a delete finds it by trying the table
-and then the trie. Where a host route lives is not visible at the ports. Host-route commands are
+and then the trie. Where a host route lives is not visible at the ports, except through
+recirculation: an IPv6 /128 held by the trie makes the lookups under its first 80 bits recirculate
+as described under Recirculation, and one held by the table never does. Host-route commands are
 carried out one at a time, in command order with every other change of the same node, and the
 dispatcher takes no later command while one is in the table.
 
@@ -996,6 +1005,9 @@ survives a reset, so the host-memory slave must be reset with the block. The sla
 read data and no write response for a request it accepted before the reset, and the block's
 behaviour is not defined if one arrives. A write that was in flight at the reset may or may not have
 reached host memory, which makes no difference because the record area is ignored after a reset.
+The AXI4-Lite slave likewise drops every address and write data that it accepted before ``i_rst_n``
+fell and answers none of them, so the AXI4-Lite master must have no access outstanding when
+``i_rst_n`` falls, or be reset with the block.
 
 After reset the initialization pass writes every line of every internal RAM with an empty value and
 good check bits, one line per cycle in every RAM at once. It takes as many cycles as the deepest RAM

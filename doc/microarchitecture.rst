@@ -1308,8 +1308,10 @@ of beat w / 4. Every record has the same layout.
 
 Record numbers 0 to 2,047 are the top records, one per ``{vrf, family}``, which hold the default route
 and the prefixes of lengths 1 to 8 and point at the /8 sub-records.
-A /8 sub-record holds lengths 9 to 16 and points at the stage-1 cluster records of its /16s. A
-stage-k cluster record holds the lengths of walk stage k and points at the stage-(k + 1) records.
+A /8 sub-record holds lengths 9 to 16 and points at the stage-1 cluster records of its /16s. It is
+never removed, so once linked it keeps its record number until reset, also after the last route
+under its /8 is deleted. A stage-k cluster record holds the lengths of walk stage k and points at
+the stage-(k + 1) records.
 Record numbers 2,048 to 6,143 are the run-list records of the root publisher, two per ``{vrf,
 family}``, holding the current compact root or overlay as run r (``root_entry_t``) in bits 79:0 of
 beat r of record 2,048 + {vrf, family} for runs 0 to 255, and of beat r - 256 of record 4,096 +
@@ -1643,7 +1645,7 @@ family is empty when its run count is 0 and it has no default route.
      - Outcome
    * - Configure
      - ``BUSY`` when the VRF has an open transaction, when the direct root asked for is held by
-       another VRF and family, or when the root kind changes while either family of the VRF is not
+       another VRF or family, or when the root kind changes while either family of the VRF is not
        empty (see Giving up a direct root below). Otherwise the copy takes the enable bit, root
        kind and miss action, the family's pending descriptor is written and the VRF flips.
        Disabling keeps the table.
@@ -2482,8 +2484,8 @@ one, because otherwise a later reservation can overtake a waiting one without bo
 travels with the edit, because a publisher that reserves its own root lines waits while contexts
 hold locks behind it. A change that ends without an edit is reported in the order of the publisher's
 answers, because it otherwise completes before an earlier change of its node is published. A /8
-sub-record that a change links stays allocated when the change fails, because the top record still
-names it.
+sub-record that a failed change linked keeps its record number until it is unlinked, because until
+then the top record names it.
 
 Transactions
 ~~~~~~~~~~~~
@@ -2511,10 +2513,10 @@ the larger of the two, the leaf is N's where O has no leaf or O's leaf length is
 scope and O's otherwise, and the child is N's unless N's mode is pass. A pass run composes as an
 override with scope 0, no leaf and child mode pass. Equal neighbouring runs are merged, and an edit
 that would leave more than 512 runs is refused with ``CAPACITY`` and changes nothing. A compact root
-is the same list with every run at scope 16. A direct root stays owned by
-its VRF, with its last overlay, until the VRF's tables are empty, every overriding run has drained
-and no entry holds a leaf or a child. A VRF configuration that would give the root to another VRF,
-or change the VRF's root kind, before then fails with ``BUSY``, and a refusal for the runs of an
+is the same list with every run at scope 16. A direct root stays owned by its VRF and family, with
+its last overlay, until the VRF's tables are empty, every overriding run has drained and no entry
+holds a leaf or a child. A VRF configuration that would give the root to another VRF or family, or
+change the VRF's root kind, before then fails with ``BUSY``, and a refusal for the runs of an
 overlay queues its drain, so the host can configure again once the drain has published (see Giving
 up a direct root in the root publisher).
 

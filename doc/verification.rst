@@ -181,12 +181,15 @@ queue order, from the interface specification.
        missing one. Otherwise ``CAPACITY`` when the change would raise the compact IPv4 root of the
        VRF above its run limit of 512 runs, and ``OK``.
    * - ``VRF_CONFIGURE``
-     - ``BAD_COMMAND`` for a reserved operand bit or a miss action other than drop or punt.
-       ``BUSY`` for a change of root kind while the VRF holds routes, or a direct root held by
-       another VRF. ``OK`` otherwise, or ``BUSY`` as well for a configuration that gives up a direct
-       root, because the root is released only once its drain has emptied the entries, which the
-       testbench cannot see. The model then undoes the configuration, so a test waits for it to
-       complete before it pushes commands that depend on it.
+     - ``BAD_COMMAND`` for a reserved operand bit, a miss action other than drop or punt, or a
+       direct-root number other than 0 with the direct bit clear. ``BUSY`` for a change of root kind
+       while the VRF holds routes, or a direct root held by another VRF. The model keeps one root
+       kind per VRF and does not predict ``BUSY`` for a direct root held by the other family of the
+       same VRF. No test gives a direct root to both families of a VRF. ``OK`` otherwise, or
+       ``BUSY`` as well for a configuration that gives up a direct root, because the root is
+       released only once its drain has emptied the entries, which the testbench cannot see. The
+       model then undoes the configuration, so a test waits for it to complete before it pushes
+       commands that depend on it.
    * - ``TXN_BEGIN``, ``TXN_COMMIT``
      - ``TXN_ORDER`` for a begin while a transaction of the VRF is open or a commit while none is,
        ``OK`` otherwise. The model does not predict ``BUSY`` for a begin while four transactions
@@ -216,12 +219,16 @@ becomes one change only when its commit is queued and is certain at the commit's
 staged changes stay invisible until the commit. A change that completes with another status than
 ``OK`` had no effect. If a lookup needed it to explain its response, the test fails.
 
-Whether an IPv6 lookup of a VRF changed through commands recirculates also comes from the model.
-It recirculates when the certain table holds a prefix longer than 80 bits under the first 80 bits of
+Whether an IPv6 lookup of a VRF changed through commands recirculates also comes from the model. It
+recirculates when the certain table holds a prefix longer than 80 bits under the first 80 bits of
 its address, unless an uncertain change of such a prefix, or of the family's configuration, could
-decide it either way. Such a lookup is decided by ``o_req_ready`` at the edge 48 cycles after its
-admission, which nothing else lowers there unless the completion buffer is full. With the buffer
-full it is decided by the edge of its response, which must be one of the two due edges.
+decide it either way. In build B the model does not follow whether the trie or the host-route table
+holds a /128, so a /128 under those 80 bits leaves the lookup open in the same way. So does a /128
+equal to the address when the certain table holds another prefix longer than 80 bits there, because
+a hit in the host-route table ends the walk. Such a lookup is decided by ``o_req_ready`` at the edge
+48 cycles after its admission, which nothing else lowers there unless the completion buffer is full.
+With the buffer full it is decided by the edge of its response, which must be one of the two due
+edges.
 
 Error injection into tables that the block built copies the stage memories, root node memory and
 descriptors into the testbench's images through the backdoor, with no change in flight. The walker
@@ -791,7 +798,8 @@ the most change contexts busy at once (read through the backdoor).
      - 2,000 IPv6 changes in the provider length mix with 4% past /80 over eight VRFs, 40% of
        them in one VRF under one /16.
    * - ``cmd_burst_mixed``
-     - 2,000 changes, half IPv4 and half IPv6, over eight VRFs of both families.
+     - 2,000 changes over eight compact VRFs of both families, half IPv4 in the reference paper's
+       length mix and half IPv6 in the provider length mix with 4% past /80.
    * - ``cmd_burst_one16``
      - 2,000 IPv4 changes of lengths 17 to 32 under 10.1/16 in one VRF. The figure has no target.
 
@@ -1082,10 +1090,13 @@ Every cluster is expanded and merged into runs by the rules of the cluster forma
 microarchitecture specification, and pass-2 levels count in stages 1 to 6. The four largest IPv4
 tables take the direct roots with their overlays drained, and every other table, the IPv6 tables
 included, has a compact root in the root node memory. Record numbers are one per cluster and one per
-/8 sub-record, beside the 6,144 fixed top and run-list records. Each memory must hold the demand
-below, where the reserve is the specification's eight worst-case reservations of one change in that
-memory, which only reservations draw on, and the deferred units of one grace period are taken as
-the same units again, because a change unlinks at most what it rebuilds.
+/8 sub-record, beside the 6,144 fixed top and run-list records. A /8 sub-record keeps its record
+number until reset after the last route under its /8 is deleted, so churn that empties a /8 of a
+table leaves a record number taken beyond this count, which the margin of ``RECORD_COUNT`` above the
+demand must cover. Each memory must hold the demand below, where the reserve is the specification's
+eight worst-case reservations of one change in that memory, which only reservations draw on, and the
+deferred units of one grace period are taken as the same units again, because a change unlinks at
+most what it rebuilds.
 
 .. list-table:: What each memory must hold
    :header-rows: 1

@@ -385,7 +385,8 @@ class kl_tb_command_model;
     index = command.operand_lo[3:2];
     miss_action = action_e'(command.operand_lo[5:4]);
     command.key = ROOT_KEY;
-    if (command.operand_lo[31:6] != 0 || !(miss_action inside {ACTION_DROP, ACTION_PUNT})) begin
+    if (command.operand_lo[31:6] != 0 || !(miss_action inside {ACTION_DROP, ACTION_PUNT})
+        || (!direct && index != 0)) begin
       set_allowed(command, STATUS_BAD_COMMAND);
       return;
     end
@@ -661,7 +662,7 @@ class kl_tb_command_model;
 
   // Whether an IPv6 lookup recirculates: it does when the version it reads holds a prefix past
   // /80 under the address's first 80 bits. 0 and 1 hold for every version the lookup can read,
-  // 2 means that a change not yet folded decides it.
+  // 2 means that a change not yet folded, or where a build B /128 lives, decides it.
   function int unsigned recirculation(kl_tb_lookup_request request, longint at);
     kl_tb_command_vrf vrf_state;
     kl_tb_change_unit unit;
@@ -680,7 +681,8 @@ class kl_tb_command_model;
       end
     end
     if (!vrf_state.enabled[FAMILY_IPV6]) return 0;
-    if (vrf_state.second_pass[0].exists(path)) return 1;
+    if (vrf_state.second_pass[0].exists(path))
+      return build_b && vrf_state.base.present(FAMILY_IPV6, 128, request.address) ? 2 : 1;
     return vrf_state.second_pass[1].exists(path) ? 2 : 0;
   endfunction
 
