@@ -371,7 +371,7 @@ the design review. ``nodes_supply_unspent`` is the check with free and deferred 
      - 2
    * - Waiting entries
      - 2, or 1 in ``nodes_waiting_full``
-      * - Memories
+   * - Memories
      - Stage 1 (S), stage 2 (C0, C1) and root, of 3, 3 and 4 units with a reserve of 1 each
        (``nodes_stage_full``: 2, 2 and 4, stage reserves 0), in the reservation runs only
    * - Commands

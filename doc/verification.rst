@@ -1197,10 +1197,6 @@ These cases have no test yet.
    * - ``host_route_generations``
      - Build B: a host route added and never removed stays visible over more than 2^18 flips of its
        VRF, run with a shortened generation width in the testbench.
-
-     - Build B at the top level: host routes installed through the request port once the dispatcher
-       routes them, longest match over the trie and the table, an IPv6 /128 hit without
-       recirculation, and a route that stays visible over more than 2^18 flips of its VRF.
    * - ``alloc_pool_churn`` (unit)
      - Random reservations, allocations and immediate and deferred frees of quarters, halves, lines,
        leaf-backed lines and fence lines in a small pool, with epochs draining at random: allocated
