@@ -204,9 +204,10 @@ predicts ``CAPACITY`` only from this count, so a test near the limit waits for e
 of the VRF before the next one. The run count of an overlay depends on how far its drain has gone,
 so a route change of a direct-root VRF that the model expects to succeed may also complete with
 ``CAPACITY``. Where a test injects host-memory errors, every route change may also complete with
-``HOST_MEMORY``. Where a test fills a node-memory class, a route change above /16 may also
-complete with ``CAPACITY``, and the test checks the status itself. The model follows such an
-unforeseen failure only when no later change of the same prefix was queued before it completed.
+``HOST_MEMORY``. Where a test fills a node-memory class, an add or modify above /16 may also
+complete with ``CAPACITY`` (a delete never does), and the test checks the status itself. The model
+follows such an unforeseen failure only when no later change of the same prefix was queued before
+it completed.
 
 A command that the model expects to succeed becomes an uncertain change when it is queued, which is
 before its push is written, so the change opens no later than the push. It becomes certain at the
@@ -775,6 +776,11 @@ the most change contexts busy at once (read through the backdoor).
        four per run line (4,096). Then three quarters are deleted, four half nodes grown by one
        route to a line node must be refused with ``CAPACITY``, and a quarter node rebuilt must
        succeed.
+   * - ``delete_after_fill``
+     - One compact VRF. /17 adds under adjacent /16s, each a single-route stage 1 cluster, until
+       the first refusal with ``CAPACITY``. Every added /17 is then deleted with ``OK``, deleted
+       again and 64 /17s never added are deleted with ``NOT_FOUND``, and 40 /17 adds must succeed,
+       with unit audits after the fill, after the deletes and at the end.
    * - ``root_512_runs``
      - 510 adjacent /16s with distinct leaves in a compact VRF, 512 runs. One more adjacent /16
        must fail with ``CAPACITY``, a /24 under one of the /16s (no new run) must succeed, a /24

@@ -541,8 +541,8 @@ class kl_tb_command_model;
       command.allowed[STATUS_HOST_MEMORY] = 1;
     if (fatal_possible && command.is_route() && command.expected != STATUS_BAD_COMMAND)
       command.allowed[STATUS_FATAL] = 1;
-    if (class_capacity_possible && command.is_route() && command.length > ROOT_BITS
-        && command.expected == STATUS_OK)
+    if (class_capacity_possible && command.is_route() && command.opcode != OP_ROUTE_DELETE
+        && command.length > ROOT_BITS && command.expected == STATUS_OK)
       command.allowed[STATUS_CAPACITY] = 1;
     command.barrier = command.is_result() && command.expected == STATUS_OK;
   endfunction

@@ -689,6 +689,10 @@ class kl_tb_tests;
         kl_tb_test_node_siblings test = new(env);
         return test;
       end
+      "delete_after_fill": begin
+        kl_tb_test_delete_after_fill test = new(env);
+        return test;
+      end
       "node_header_pair": begin
         kl_tb_test_node_header_pair test = new(env);
         return test;

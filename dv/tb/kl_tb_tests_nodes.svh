@@ -50,6 +50,34 @@ virtual class kl_tb_node_test extends kl_tb_ipv6_command_test;
                          ));
   endfunction
 
+  // Adds pushed in order until one completes with CAPACITY, which the model allows from the add
+  // numbered sure on. Gives the adds pushed and the number of the first refused one (0 for none).
+  task fill_until_capacity(kl_tb_command adds[$], int unsigned sure, int unsigned every,
+                           output kl_tb_command pushed[$], output int unsigned first_capacity);
+    int unsigned refused;
+    refused = env.commands.status_count[STATUS_CAPACITY];
+    pushed = {};
+    foreach (adds[k]) begin
+      if (k == sure) begin
+        env.commands.wait_idle();
+        env.model.commands.class_capacity_possible = 1;
+      end
+      issue(adds[k]);
+      pushed.push_back(adds[k]);
+      if (env.commands.status_count[STATUS_CAPACITY] > refused) break;
+      if (k % every == every - 1)
+        kl_tb_report::note($sformatf("%0d adds pushed at edge %0d", k + 1, env.cycle));
+    end
+    env.commands.wait_idle();
+    first_capacity = 0;
+    foreach (pushed[i]) begin
+      if (pushed[i].status == STATUS_CAPACITY) begin
+        first_capacity = i + 1;
+        break;
+      end
+    end
+  endtask
+
   // the most change contexts busy at once while watching is set
   task watch_contexts();
     int unsigned busy;
@@ -860,6 +888,7 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
   endfunction
 
   virtual task body();
+    kl_tb_command adds[$];
     kl_tb_command fill[$];
     kl_tb_command command;
     int unsigned vrfs[$];
@@ -878,26 +907,8 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
     start_traffic(vrfs, 100, 100);
 
     // quarters until the first refusal
-    first_capacity = 0;
-    for (int unsigned k = 0; k < MOST_QUARTERS + 8; k++) begin
-      if (k == SURE_QUARTERS) begin
-        env.commands.wait_idle();
-        env.model.commands.class_capacity_possible = 1;
-      end
-      command = quarter(k);
-      issue(command);
-      fill.push_back(command);
-      if (env.commands.status_count[STATUS_CAPACITY] > 0) break;
-      if (k % 500 == 499)
-        kl_tb_report::note($sformatf("%0d quarter nodes requested at edge %0d", k + 1, env.cycle));
-    end
-    env.commands.wait_idle();
-    foreach (fill[i]) begin
-      if (fill[i].status == STATUS_CAPACITY) begin
-        first_capacity = i + 1;
-        break;
-      end
-    end
+    for (int unsigned k = 0; k < MOST_QUARTERS + 8; k++) adds.push_back(quarter(k));
+    fill_until_capacity(adds, SURE_QUARTERS, 500, fill, first_capacity);
     kl_tb_report::note($sformatf(
                        "quarter nodes: first CAPACITY on request %0d (every one up to %0d must fit, none past %0d)",
                        first_capacity,
@@ -928,6 +939,130 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
     probe_all(fill, 1);
     wait_directed();
     stop_traffic();
+  endtask
+
+endclass
+
+// Single-route clusters fill stage 1's quarters until an add is refused. Every route is then
+// deleted, deleted once more with prefixes never added, and some are added back.
+class kl_tb_test_delete_after_fill extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 910;
+  localparam bit [15:0] FIRST = 16'h0a00;
+  localparam int unsigned QUARTER_CLASS = kl_tb_unit_audit::KIND_QUARTER;
+
+  // one root run for each /16 with a child and one on either side
+  localparam int unsigned MOST_ADDS = ROOT_MAX_RUNS - 2;
+  localparam int unsigned ABSENT = 32;
+  localparam int unsigned READDS = 40;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{
+        "cmd.ROUTE_ADD.OK",
+        "cmd.ROUTE_ADD.CAPACITY",
+        "cmd.ROUTE_DELETE.OK",
+        "cmd.ROUTE_DELETE.NOT_FOUND"
+    };
+  endfunction
+
+  // the lower or upper /17 of the /16 numbered node
+  function bit [ADDR_W-1:0] slash17(int unsigned node, bit upper = 0);
+    return {16'(FIRST + node), upper, 111'd0};
+  endfunction
+
+  task read_quarters(output int unsigned free, output int unsigned deferred);
+    bit [31:0] value;
+    env.write_ok(REG_FREE_SELECT, QUARTER_CLASS);
+    env.read_ok(REG_FREE_COUNT, value);
+    free = value;
+    env.read_ok(REG_DEFERRED_COUNT, value);
+    deferred = value;
+  endtask
+
+  task run_all(string label, kl_tb_command list[$], status_e status);
+    issue_all(list);
+    wait_all(list);
+    foreach (list[i]) expect_status(list[i], status);
+    kl_tb_report::note($sformatf(
+                       "%s: %0d commands completed with %s at edge %0d",
+                       label,
+                       list.size(),
+                       kl_tb_command::status_name(
+                           status
+                       ),
+                       env.cycle
+                       ));
+    probe_all(list, 2);
+    wait_directed();
+  endtask
+
+  virtual task body();
+    kl_tb_command adds[$];
+    kl_tb_command filled[$];
+    kl_tb_command added[$];
+    kl_tb_command list[$];
+    int unsigned first_capacity;
+    int unsigned free_before;
+    int unsigned deferred_before;
+    int unsigned free;
+    int unsigned deferred;
+    env.watchdog = 12000000;
+    configure_vrf(VRF, ACTION_PUNT);
+    start_traffic('{VRF}, 100, 100);
+
+    // single-route stage 1 clusters under adjacent /16s until the first refusal
+    read_quarters(free_before, deferred_before);
+    for (int unsigned i = 0; i < MOST_ADDS; i++)
+      adds.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i), 17, routes.result()));
+    fill_until_capacity(adds, 0, 100, filled, first_capacity);
+    env.model.commands.class_capacity_possible = 0;
+    read_quarters(free, deferred);
+    foreach (filled[i]) if (filled[i].status == STATUS_OK) added.push_back(filled[i]);
+    kl_tb_report::note($sformatf(
+                       "first CAPACITY on add %0d, %0d of %0d adds pushed completed OK; stage 1 quarters free %0d, deferred %0d before the fill and %0d, %0d after it",
+                       first_capacity,
+                       added.size(),
+                       filled.size(),
+                       free_before,
+                       deferred_before,
+                       free,
+                       deferred
+                       ));
+    if (first_capacity == 0)
+      kl_tb_report::fail($sformatf(
+                         "%0d single-route clusters fitted, so stage 1 was not filled within the root's %0d runs",
+                         filled.size(),
+                         ROOT_MAX_RUNS
+                         ));
+    probe_all(filled, 2);
+    wait_directed();
+    audit_units("after the fill");
+
+    // every route added, deleted
+    list = {};
+    foreach (added[i]) list.push_back(route_command(OP_ROUTE_DELETE, VRF, added[i].address, 17));
+    run_all("deletes", list, STATUS_OK);
+
+    // the same again, the refused adds, and /17s never added
+    list = {};
+    foreach (filled[i]) list.push_back(route_command(OP_ROUTE_DELETE, VRF, filled[i].address, 17));
+    for (int unsigned i = 0; i < ABSENT; i++) begin
+      list.push_back(route_command(OP_ROUTE_DELETE, VRF, slash17(i, 1), 17));
+      list.push_back(route_command(OP_ROUTE_DELETE, VRF, slash17(filled.size() + i), 17));
+    end
+    run_all("deletes of absent prefixes", list, STATUS_NOT_FOUND);
+    audit_units("after the deletes");
+
+    // both halves of some freed /16s
+    list = {};
+    for (int unsigned i = 0; i < READDS / 2; i++) begin
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i), 17, routes.result()));
+      list.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i, 1), 17, routes.result()));
+    end
+    run_all("adds after the deletes", list, STATUS_OK);
+    stop_traffic();
+    audit_units("at the end");
   endtask
 
 endclass
