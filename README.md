@@ -644,11 +644,26 @@ CSR unit (41,244 cells) is already over it.
   matches the rule. The verification plan's case, a refusal at the chain's limit and then 512 runs
   with a deeper chain, needs the chain in the command model and a build with a deeper chain.
 - `pool_quarters_then_lines` fails: stage 2 refuses the 449th single-route cluster with
-  `CAPACITY` (seed 1, edge 786,438) while its other classes hold free run lines, because quarter
+  `CAPACITY` (seed 1, edge 524,284) while its other classes hold free run lines, because quarter
   nodes still have a fixed class of 448 at the testbench's sizes. The test's later steps (three
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
+- `delete_after_fill` fails: a delete still reserves the same worst case as an add before its walk
+  (a quarter, a half, 16 lines, 16 leaf-backed lines and a fence line per level), and a reservation
+  that free and deferred units do not cover completes the change with `CAPACITY`, deletes included.
+  On seed 1 the 449th /17 add under its own /16 is refused once stage 1's 448 quarters are in use,
+  and the first delete (10.0.0.0/17) then completes with `CAPACITY` at edge 263,813, although it
+  needs no quarter because it empties its cluster. Deletes of absent prefixes are refused the same
+  way before the walk that would answer `NOT_FOUND`. Two mends were tried and are not in the RTL. A
+  per-class reserve that adds may not enter made `reserve_wait_alone` (seeds 1 and 2) and
+  `cmd_failed_add_subrecord` fail. A delete that walks first and then reserves only what its old
+  nodes' formats need fired the change engine's `a_alloc_reserved` assertion in the unit test
+  `change_engine_tight_7`, because a delete can add a run: when the deleted prefix and a neighbour
+  with the same result shared a run and the prefix's cover differs from the next neighbour, its
+  range splits from the neighbour, so a node can cross from quarter to half, half to line or line
+  to fence. The root publisher also ends a job with `CAPACITY` when its new root's units are not
+  covered, deletes included.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
