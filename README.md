@@ -659,11 +659,11 @@ CSR unit (41,244 cells) is already over it.
   per-class reserve that adds may not enter made `reserve_wait_alone` (seeds 1 and 2) and
   `cmd_failed_add_subrecord` fail. A delete that walks first and then reserves only what its old
   nodes' formats need fired the change engine's `a_alloc_reserved` assertion in the unit test
-  `change_engine_tight_7`, because a delete can add a run: when the deleted prefix and a neighbour
-  with the same result shared a run and the prefix's cover differs from the next neighbour, its
-  range splits from the neighbour, so a node can cross from quarter to half, half to line or line
-  to fence. The root publisher also ends a job with `CAPACITY` when its new root's units are not
-  covered, deletes included.
+  `change_engine_tight_7`. That failure was not probed. A delete can add a run, which would
+  explain it: when the deleted prefix shared a run with a neighbour of the same result and its
+  cover differs from its other neighbour, its range splits off, so a node can cross from quarter to
+  half, half to line or line to fence. The root publisher also ends a job with `CAPACITY` when its
+  new root's units are not covered, deletes included.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
