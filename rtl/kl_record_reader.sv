@@ -130,7 +130,7 @@ module kl_record_reader
   assign send_id = lowest_id(send_r);
   assign send_load = (send_r != '0) && (!arvalid_r || i_m_axi_arready);
 
-  assign o_m_axi_arvalid = arvalid_r;
+  assign o_m_axi_arvalid = arvalid_r && i_rst_n;
   assign o_m_axi_arid = arid_r;
   assign o_m_axi_araddr = araddr_r;
   assign o_m_axi_arlen = arlen_r;
@@ -160,7 +160,7 @@ module kl_record_reader
   end
 
   // read data fifo
-  assign o_m_axi_rready = running_r && (fifo_count_r != FIFO_FILL_W'(FIFO_DEPTH));
+  assign o_m_axi_rready = running_r && i_rst_n && (fifo_count_r != FIFO_FILL_W'(FIFO_DEPTH));
   assign fifo_push = i_m_axi_rvalid && o_m_axi_rready;
   assign fifo_pop = i_fill_take;
 
@@ -289,6 +289,9 @@ module kl_record_reader
         && $stable(
       {o_m_axi_arid, o_m_axi_araddr, o_m_axi_arlen}
   ));
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !(o_m_axi_arvalid || o_m_axi_rready));
 
   a_ar_within_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

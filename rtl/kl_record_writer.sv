@@ -210,7 +210,7 @@ module kl_record_writer
   assign send_load = (pending_r != '0) && (!awvalid_r || i_m_axi_awready);
   assign aw_done = awvalid_r && i_m_axi_awready;
 
-  assign o_m_axi_awvalid = awvalid_r;
+  assign o_m_axi_awvalid = awvalid_r && i_rst_n;
   assign o_m_axi_awid = awid_r;
   assign o_m_axi_awaddr = awaddr_r;
   assign o_m_axi_awlen = awlen_r;
@@ -299,13 +299,13 @@ module kl_record_writer
     end
   end
 
-  assign o_m_axi_wvalid = fifo_count_r != '0;
+  assign o_m_axi_wvalid = (fifo_count_r != '0) && i_rst_n;
   assign o_m_axi_wdata = fifo_data_r[fifo_head_r];
   assign o_m_axi_wstrb = fifo_strobe_r[fifo_head_r];
   assign o_m_axi_wlast = fifo_last_r[fifo_head_r];
 
   // write responses, retries and the fatal stop
-  assign o_m_axi_bready = running_r;
+  assign o_m_axi_bready = running_r && i_rst_n;
   assign b_done = i_m_axi_bvalid && o_m_axi_bready;
   assign b_okay = i_m_axi_bresp == AXI_RESP_OKAY;
   assign o_host_error = b_done && !b_okay;
@@ -391,6 +391,10 @@ module kl_record_writer
         && $stable(
       {o_m_axi_wdata, o_m_axi_wstrb, o_m_axi_wlast}
   ));
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !(o_m_axi_awvalid || o_m_axi_wvalid || o_m_axi_bready));
 
   a_aw_within_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
