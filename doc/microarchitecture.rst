@@ -565,16 +565,28 @@ driver can keep to the limit.
 Dispatching host routes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-In build B (``BUILD_B`` = 1) the dispatcher sends an IPv4 /32 or IPv6 /128 route command whose VRF
-family is enabled, whose first lock is free and which has no waiting entry ahead of it to
-``kl_host_generation`` instead of a change context,
-and waits at the head for its status. ``OK``, ``EXISTS``, ``BUSY`` and a modify's ``CAPACITY`` are
-completed at once through the head's completion. An add that ends with ``CAPACITY`` and a modify or
-delete that ends with ``NOT_FOUND`` go back to the head's decision as ordinary route changes, and
-their context is marked as holding a host route. A 17-bit count of host routes held by the trie is
-raised by such an add that completes with ``OK`` and lowered by such a delete that completes with
-``OK``. While it is not zero every host-route add is sent as a probe, so a route that the trie holds
-is never placed in the table as well. With ``BUILD_B`` = 0 no command takes this path.
+In build B (``BUILD_B`` = 1) an IPv4 /32 or IPv6 /128 route command whose VRF family is enabled is
+a host route. It is ordered like any other route change: when its first lock is held or a waiting
+entry is ahead of it, it is placed in the waiting set, marked as a host route, and later commands
+keep issuing. Once it is first in the order of its node, from the head or as the waiting candidate,
+it moves into the dispatcher's host register, which sends it to ``kl_host_generation`` instead of a
+change context and waits for its status. The register holds one route, so host routes are carried
+out one at a time, and a waiting host route that finds it taken is marked blocked. A host route
+takes no lock. Instead, while the register holds a route, the head is not decided, no command is
+taken from the FIFO and every waiting entry with a later sequence number is marked blocked, so no
+later change of its node or fence of its VRF can start. Earlier waiting entries keep issuing. When
+the register empties, every blocked bit is cleared.
+
+``OK``, ``EXISTS``, ``BUSY`` and a modify's ``CAPACITY`` are completed at once, in the head's place
+of the completion queue, which the head cannot use while it waits. An add that ends with
+``CAPACITY`` and a modify or delete that ends with ``NOT_FOUND`` stay in the register as ordinary
+route changes and are issued from it to the next idle context (after any waiting entry issued in
+the same cycle), and their context is marked as holding a host route. Their first lock is free,
+because nothing of their node was ahead of them and nothing later has been examined since. A
+17-bit count of host routes held by the trie is raised by such an add that completes with ``OK``
+and lowered by such a delete that completes with ``OK``. While it is not zero every host-route add
+is sent as a probe, so a route that the trie holds is never placed in the table as well. With
+``BUILD_B`` = 0 no command takes this path.
 
 Memories and the RAM wrapper
 ----------------------------
@@ -940,9 +952,10 @@ Dispatch and ordering
 The dispatcher takes commands in FIFO order. One command at a time sits in its head register. The
 field checks of the command table are made as the command enters the head, and the decision is made
 in the next cycle from the head and the dispatcher's own state. A command leaves the head when it is
-issued to a change context, when it is placed in the waiting set, when its completion is posted, or,
-for a command that runs alone, when its unit reports done. The next command can enter at the same
-edge, so a route change leaves the head in two cycles.
+issued to a change context, when it is placed in the waiting set, when its completion is posted, when
+a host route of build B moves into the host register, or, for a command that runs alone, when its
+unit reports done. The next command can enter at the same edge, so a route change leaves the head in
+two cycles.
 
 Route changes are ordered per node. Changes that lock the same node are carried out and completed in
 command order, and changes of different nodes run in parallel in up to eight contexts and complete in
@@ -1047,11 +1060,14 @@ sequence number first among those not blocked. A change is issued when its first
 context is idle, and otherwise it is marked blocked. A fence is sent to the publisher when no context
 runs a command of its VRF. Every release of a lock clears every ``blocked`` bit, so the next
 examinations find the freed node in command order. Sequence numbers are compared modulo 128, which is
-safe because at most 25 commands (eight contexts, 16 entries and the head) hold one.
+safe because at most 25 commands (eight contexts, 16 entries and the head) hold one. The host
+register of build B adds none, because its route leaves the head or the waiting set, and neither
+takes a command while the register is full.
 
 A head command with a ``behind`` bit set, or a route change whose first lock is held or asked for,
 goes to the waiting set. Issue stops only when the waiting set is full and the head must go aside,
-and while a command that runs alone waits.
+while a command that runs alone waits, and, for commands later than it, while a host route of build
+B is in the host register (see Dispatching host routes).
 
 Fences
 ^^^^^^
@@ -1118,8 +1134,7 @@ clusters under one /16, and changes of a cluster and of its ancestors, run one a
 command order, and the ``i_lock_*`` ports and ``o_change_level`` are not built.
 
 Fences of different VRFs are at the publisher together, as the Fences section describes, because
-the publisher's done pulse names the VRF. A host route of build B does not enter the waiting set.
-It waits at the head until its key is free and no waiting entry is ahead of it.
+the publisher's done pulse names the VRF.
 
 Ancestor locks
 ^^^^^^^^^^^^^^

@@ -81,10 +81,15 @@ module kl_cmd_dispatch
     HEAD_CONTROL      = 3'd2,
     HEAD_CONTROL_WAIT = 3'd3,
     HEAD_RESULT       = 3'd4,
-    HEAD_RESULT_WAIT  = 3'd5,
-    HEAD_HOST         = 3'd6,
-    HEAD_HOST_WAIT    = 3'd7
+    HEAD_RESULT_WAIT  = 3'd5
   } head_state_e;
+
+  typedef enum logic [1:0] {
+    HOST_IDLE  = 2'd0,
+    HOST_SEND  = 2'd1,
+    HOST_WAIT  = 2'd2,
+    HOST_ISSUE = 2'd3
+  } host_state_e;
 
   // command fields kept at the head, the reserved ones checked on entry
   typedef struct packed {
@@ -120,7 +125,6 @@ module kl_cmd_dispatch
   logic [NUM_VRF-1:0] open_r;
   logic [NUM_VRF-1:0] open_nxt;
   logic head_enabled;
-  logic head_open;
 
   // waiting set
   logic head_behind;
@@ -129,6 +133,8 @@ module kl_cmd_dispatch
   logic waiting_empty;
   logic candidate_valid;
   waiting_command_t candidate;
+  logic [SEQUENCE_W-1:0] candidate_sequence;
+  logic candidate_later;
   logic candidate_remove;
   logic candidate_run;
   logic candidate_block;
@@ -171,15 +177,28 @@ module kl_cmd_dispatch
   logic issue_take;
   waiting_command_t issue_source;
   logic unused_fence;
+  logic unused_host;
   logic issue_staged;
   logic issue_valid_r;
   logic [CONTEXT_W-1:0] issue_context_r;
   change_t issue_change_r;
   logic done_take;
 
-  // host routes: the head's route still aimed at the table, and routes the trie took instead
+  // host routes: the route at the table, and routes the trie took instead
   logic head_host_r;
-  logic head_spilled_r;
+  host_state_e host_state_r;
+  host_state_e host_state_nxt;
+  waiting_command_t host_command_r;
+  logic [SEQUENCE_W-1:0] host_sequence_r;
+  logic host_busy;
+  logic host_hold;
+  logic head_host_load;
+  logic wait_host_load;
+  logic host_load;
+  logic host_release;
+  logic host_issue;
+  logic host_push;
+  status_e host_status;
   logic host_done;
   logic host_spill;
   logic [CONTEXTS-1:0] context_spilled_r;
@@ -225,7 +244,6 @@ module kl_cmd_dispatch
 
   // head state lookups
   assign head_enabled = enable_r[{head_command_r.vrf, head_command_r.family}];
-  assign head_open = open_r[head_command_r.vrf];
 
   always_comb begin
     head_waiting = '0;
@@ -237,32 +255,33 @@ module kl_cmd_dispatch
     head_waiting.address = head_command_r.address;
     head_waiting.result = head_command_r.result;
     head_waiting.fence = (head_kind_r == KIND_FENCE);
-    head_waiting.spilled = head_spilled_r;
+    head_waiting.host = head_host_r;
     head_waiting.key = head_key_r;
   end
 
   // waiting set
   kl_cmd_waiting u_waiting (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_head            (head_waiting),
-      .i_head_sequence   (head_sequence_r),
-      .o_head_behind     (head_behind),
-      .i_insert          (head_insert),
-      .o_full            (waiting_full),
-      .o_empty           (waiting_empty),
-      .o_candidate_valid (candidate_valid),
-      .o_candidate       (candidate),
-      .i_candidate_remove(candidate_remove),
-      .i_candidate_run   (candidate_run),
-      .i_candidate_block (candidate_block),
-      .i_unblock         (unblock),
-      .o_running_valid   (running_valid),
-      .o_running_count   (running_count),
-      .o_running_tag     (running_tag),
-      .o_running_opcode  (running_opcode),
-      .i_running_done    (fence_done),
-      .i_running_done_vrf(i_control_vrf)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_head              (head_waiting),
+      .i_head_sequence     (head_sequence_r),
+      .o_head_behind       (head_behind),
+      .i_insert            (head_insert),
+      .o_full              (waiting_full),
+      .o_empty             (waiting_empty),
+      .o_candidate_valid   (candidate_valid),
+      .o_candidate         (candidate),
+      .o_candidate_sequence(candidate_sequence),
+      .i_candidate_remove  (candidate_remove),
+      .i_candidate_run     (candidate_run),
+      .i_candidate_block   (candidate_block),
+      .i_unblock           (unblock),
+      .o_running_valid     (running_valid),
+      .o_running_count     (running_count),
+      .o_running_tag       (running_tag),
+      .o_running_opcode    (running_opcode),
+      .i_running_done      (fence_done),
+      .i_running_done_vrf  (i_control_vrf)
   );
 
   // lock table
@@ -323,17 +342,30 @@ module kl_cmd_dispatch
   assign candidate_order_fault = ((candidate.opcode == OP_TXN_BEGIN) && candidate_open) ||
       ((candidate.opcode == OP_TXN_COMMIT) && !candidate_open);
 
+  // a is older than b when b - a, modulo the sequence range, is below half of it
+  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
+    logic [SEQUENCE_W-1:0] difference;
+    difference = b - a;
+    return !difference[SEQUENCE_W-1];
+  endfunction
+
+  // no later command is examined while a host route is at the table or waits for its context
+  assign candidate_later = host_busy && older(host_sequence_r, candidate_sequence);
+
   always_comb begin
     candidate_remove = 1'b0;
     candidate_run = 1'b0;
     candidate_block = 1'b0;
     wait_issue = 1'b0;
+    wait_host_load = 1'b0;
     wait_push = 1'b0;
     wait_cpl = '0;
     wait_cpl.tag = candidate.tag;
     wait_cpl.opcode = candidate.opcode;
     wait_cpl.status = STATUS_OK;
-    if (candidate_change) begin
+    if (candidate_valid && candidate_later) begin
+      candidate_block = 1'b1;
+    end else if (candidate_change) begin
       if (wait_lock_held) begin
         candidate_block = 1'b1;
       end else if (i_fatal) begin
@@ -341,6 +373,13 @@ module kl_cmd_dispatch
           candidate_remove = 1'b1;
           wait_push = 1'b1;
           wait_cpl.status = STATUS_FATAL;
+        end
+      end else if (candidate.host) begin
+        if (host_busy) begin
+          candidate_block = 1'b1;
+        end else begin
+          candidate_remove = 1'b1;
+          wait_host_load   = 1'b1;
         end
       end else if (!any_free) begin
         candidate_block = 1'b1;
@@ -350,7 +389,7 @@ module kl_cmd_dispatch
       end
     end
     // a fence that finds the request register taken is examined again, not blocked
-    if (candidate_valid && candidate.fence) begin
+    if (candidate_valid && !candidate_later && candidate.fence) begin
       if (candidate_vrf_busy) begin
         candidate_block = 1'b1;
       end else if (fence_free && cpl_room_push) begin
@@ -365,9 +404,10 @@ module kl_cmd_dispatch
     end
   end
 
-  // Any release, fence completion or context that falls idle clears every blocked bit, so the
-  // waiting entries are examined again oldest first.
-  assign unblock = done_take || fence_done || ((context_busy_r & ~i_context_busy) != '0);
+  // Any release, fence completion, context that falls idle or host route that leaves the table
+  // clears every blocked bit, so the waiting entries are examined again oldest first.
+  assign unblock = done_take || fence_done || host_release ||
+      ((context_busy_r & ~i_context_busy) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,6 +428,7 @@ module kl_cmd_dispatch
     head_push = 1'b0;
     head_insert = 1'b0;
     head_issue = 1'b0;
+    head_host_load = 1'b0;
     head_cpl = '0;
     head_cpl.tag = head_command_r.tag;
     head_cpl.opcode = head_command_r.opcode;
@@ -396,71 +437,69 @@ module kl_cmd_dispatch
 
     case (head_state_r)
       HEAD_DECIDE: begin
-        case (head_kind_r)
-          // A failed command waits for every earlier command to complete, so its completion
-          // keeps command order whatever its fields name.
-          KIND_FAULT: begin
-            if (changes_quiet && waiting_empty && cpl_room_push) begin
-              head_push = 1'b1;
-              head_cpl.status = head_fault_status_r;
-              retire = 1'b1;
-            end
-          end
-          KIND_ROUTE: begin
-            if (!head_enabled) begin
-              if (cpl_room_push) begin
+        if (!host_hold) begin
+          case (head_kind_r)
+            // A failed command waits for every earlier command to complete, so its completion
+            // keeps command order whatever its fields name.
+            KIND_FAULT: begin
+              if (changes_quiet && waiting_empty && cpl_room_push) begin
                 head_push = 1'b1;
-                head_cpl.status = STATUS_BAD_COMMAND;
+                head_cpl.status = head_fault_status_r;
                 retire = 1'b1;
               end
-            end else if (head_behind || head_lock_held) begin
-              // a host route keeps the head until its key is free
-              if (!head_host_r && !waiting_full) begin
+            end
+            KIND_ROUTE: begin
+              if (!head_enabled) begin
+                if (cpl_room_push) begin
+                  head_push = 1'b1;
+                  head_cpl.status = STATUS_BAD_COMMAND;
+                  retire = 1'b1;
+                end
+              end else if (head_behind || head_lock_held) begin
+                if (!waiting_full) begin
+                  head_insert = 1'b1;
+                  retire = 1'b1;
+                end
+              end else if (i_fatal) begin
+                if (cpl_room_push) begin
+                  head_push = 1'b1;
+                  head_cpl.status = STATUS_FATAL;
+                  retire = 1'b1;
+                end
+              end else if (head_host_r) begin
+                head_host_load = 1'b1;
+                retire = 1'b1;
+              end else if (any_free && issue_free && !candidate_change) begin
+                head_issue = 1'b1;
+                retire = 1'b1;
+              end
+            end
+            KIND_FENCE: begin
+              if (!waiting_full) begin
                 head_insert = 1'b1;
                 retire = 1'b1;
               end
-            end else if (i_fatal) begin
-              if (cpl_room_push) begin
-                head_push = 1'b1;
-                head_cpl.status = STATUS_FATAL;
-                retire = 1'b1;
-              end
-            end else if (head_host_r) begin
-              head_state_nxt = HEAD_HOST;
-            end else if (any_free && issue_free && !candidate_change) begin
-              head_issue = 1'b1;
-              retire = 1'b1;
             end
-          end
-          KIND_FENCE: begin
-            if (!waiting_full) begin
-              head_insert = 1'b1;
-              retire = 1'b1;
+            KIND_CONTROL: begin
+              if (alone_quiet && cpl_room_push) head_state_nxt = HEAD_CONTROL;
             end
-          end
-          KIND_CONTROL: begin
-            if (alone_quiet && cpl_room_push) head_state_nxt = HEAD_CONTROL;
-          end
-          default: begin
-            if (alone_quiet && drained_r && cpl_room_push) head_state_nxt = HEAD_RESULT;
-          end
-        endcase
+            default: begin
+              if (alone_quiet && drained_r && cpl_room_push) head_state_nxt = HEAD_RESULT;
+            end
+          endcase
+        end
       end
       HEAD_CONTROL: if (i_control_ready) head_state_nxt = HEAD_CONTROL_WAIT;
       HEAD_RESULT: if (i_result_ready) head_state_nxt = HEAD_RESULT_WAIT;
-      HEAD_HOST: if (i_host_ready) head_state_nxt = HEAD_HOST_WAIT;
       default: ;
     endcase
 
-    // a host route the table does not take goes the ordinary way
-    if (host_done) begin
-      if (host_spill) begin
-        head_state_nxt = HEAD_DECIDE;
-      end else begin
-        head_push = 1'b1;
-        head_cpl.status = i_host_done_status;
-        retire = 1'b1;
-      end
+    // the head is never deciding while a host route posts, so they share its completion slot
+    if (host_push) begin
+      head_push = 1'b1;
+      head_cpl.tag = host_command_r.tag;
+      head_cpl.opcode = host_command_r.opcode;
+      head_cpl.status = host_status;
     end
 
     if (control_done) begin
@@ -478,7 +517,8 @@ module kl_cmd_dispatch
     if (load) head_state_nxt = HEAD_DECIDE;
   end
 
-  assign o_cmd_ready = i_rst_n && ((head_state_r == HEAD_EMPTY) || retire);
+  assign o_cmd_ready = i_rst_n && !host_hold && !head_host_load &&
+      ((head_state_r == HEAD_EMPTY) || retire);
   assign load = i_cmd_valid && o_cmd_ready;
 
   always_ff @(posedge i_clk) begin
@@ -506,22 +546,22 @@ module kl_cmd_dispatch
       };
       head_kind_r <= entry_kind;
       head_host_r <= entry_host;
-      head_spilled_r <= 1'b0;
       head_sequence_r <= sequence_r;
       head_fault_status_r <= i_cmd_ecc_error ? STATUS_ECC : STATUS_BAD_COMMAND;
       head_key_r <= lock_key(
           i_cmd.vrf, i_cmd.family, i_cmd.length, i_cmd.address[ADDR_W-1-:ROOT_BITS]
       );
     end
-    if (host_spill) begin
-      head_host_r <= 1'b0;
-      head_spilled_r <= 1'b1;
-    end
   end
 
   // issue register, held until the engine takes the change
-  assign issue_take = head_issue || wait_issue;
-  assign issue_source = wait_issue ? candidate : head_waiting;
+  assign issue_take = head_issue || wait_issue || host_issue;
+
+  always_comb begin
+    if (wait_issue) issue_source = candidate;
+    else if (host_issue) issue_source = host_command_r;
+    else issue_source = head_waiting;
+  end
 
   // A change at the head is not behind a fence that completes in the same cycle, so it takes the
   // open bit that the fence leaves.
@@ -529,6 +569,7 @@ module kl_cmd_dispatch
                          (i_control_vrf == issue_source.vrf)) ? (running_opcode == OP_TXN_BEGIN) :
       open_r[issue_source.vrf];
   assign unused_fence = issue_source.fence;
+  assign unused_host = issue_source.host;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -709,27 +750,85 @@ module kl_cmd_dispatch
     end
   end
 
-  assign o_host_valid = i_rst_n && (head_state_r == HEAD_HOST);
-  assign o_host_done_ready = i_rst_n && (head_state_r == HEAD_HOST_WAIT) && cpl_room_push;
+  // Host routes, one at a time, from the head or from the waiting set once first of their key.
+  // A route the table does not take is issued to a context as an ordinary change, and until then
+  // no later command is decided or examined.
+  assign host_busy = (host_state_r != HOST_IDLE);
+  assign host_hold = host_busy || wait_host_load;
+  assign host_load = head_host_load || wait_host_load;
+  assign host_release = host_busy && (host_state_nxt == HOST_IDLE);
+
+  always_comb begin
+    host_state_nxt = host_state_r;
+    host_issue = 1'b0;
+    host_push = 1'b0;
+    host_status = i_host_done_status;
+    case (host_state_r)
+      HOST_IDLE: if (host_load) host_state_nxt = HOST_SEND;
+      HOST_SEND: if (i_host_ready) host_state_nxt = HOST_WAIT;
+      HOST_WAIT: begin
+        if (host_spill) begin
+          host_state_nxt = HOST_ISSUE;
+        end else if (host_done) begin
+          host_push = 1'b1;
+          host_state_nxt = HOST_IDLE;
+        end
+      end
+      default: begin
+        if (i_fatal) begin
+          if (cpl_room_push) begin
+            host_push = 1'b1;
+            host_status = STATUS_FATAL;
+            host_state_nxt = HOST_IDLE;
+          end
+        end else if (any_free && issue_free && !wait_issue) begin
+          host_issue = 1'b1;
+          host_state_nxt = HOST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      host_state_r <= HOST_IDLE;
+    end else begin
+      host_state_r <= host_state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (host_load) begin
+      host_command_r  <= wait_host_load ? candidate : head_waiting;
+      host_sequence_r <= wait_host_load ? candidate_sequence : head_sequence_r;
+    end
+    if (host_spill) begin
+      host_command_r.host <= 1'b0;
+      host_command_r.spilled <= 1'b1;
+    end
+  end
+
+  assign o_host_valid = i_rst_n && (host_state_r == HOST_SEND);
+  assign o_host_done_ready = i_rst_n && (host_state_r == HOST_WAIT) && cpl_room_push;
   assign host_done = i_host_done_valid && o_host_done_ready;
-  assign host_spill = host_done && (((head_command_r.opcode == OP_ROUTE_ADD) &&
+  assign host_spill = host_done && (((host_command_r.opcode == OP_ROUTE_ADD) &&
                                      (i_host_done_status == STATUS_CAPACITY)) ||
-                                    ((head_command_r.opcode != OP_ROUTE_ADD) &&
+                                    ((host_command_r.opcode != OP_ROUTE_ADD) &&
                                      (i_host_done_status == STATUS_NOT_FOUND)));
 
   always_comb begin
     o_host = '0;
-    case (head_command_r.opcode)
+    case (host_command_r.opcode)
       OP_ROUTE_ADD: o_host.op = HOST_INSERT;
       OP_ROUTE_MODIFY: o_host.op = HOST_MODIFY;
       default: o_host.op = HOST_DELETE;
     endcase
-    o_host.vrf = head_command_r.vrf;
-    o_host.family = head_command_r.family;
-    o_host.staged = head_open;
-    o_host.probe = (head_command_r.opcode == OP_ROUTE_ADD) && (spill_count_r != '0);
-    o_host.address = head_command_r.address;
-    o_host.result = head_command_r.result;
+    o_host.vrf = host_command_r.vrf;
+    o_host.family = host_command_r.family;
+    o_host.staged = open_r[host_command_r.vrf];
+    o_host.probe = (host_command_r.opcode == OP_ROUTE_ADD) && (spill_count_r != '0);
+    o_host.address = host_command_r.address;
+    o_host.result = host_command_r.result;
   end
 
   assign o_result_valid = i_rst_n && (head_state_r == HEAD_RESULT);
@@ -757,7 +856,17 @@ module kl_cmd_dispatch
 
   a_host_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_host_done_valid |-> (head_state_r == HEAD_HOST_WAIT));
+    i_host_done_valid |-> (host_state_r == HOST_WAIT));
+
+  a_host_first_of_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (head_host_load |-> (!head_lock_held && !head_behind)) and
+      (wait_host_load |-> !wait_lock_held));
+
+  a_host_push_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    host_push |-> ((head_state_r != HEAD_CONTROL_WAIT) && (head_state_r != HEAD_RESULT_WAIT) &&
+                   !control_done && !result_done));
 
   a_change_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -799,7 +908,9 @@ module kl_cmd_dispatch
     (head_issue |-> (!head_lock_held && !head_behind)) and (wait_issue |-> !wait_lock_held));
 
   a_one_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_issue && wait_issue));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {head_issue, wait_issue, host_issue}
+  ));
 
   a_done_from_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> held[i_done_context]);
@@ -823,7 +934,7 @@ module kl_cmd_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((head_state_r == HEAD_CONTROL) || (head_state_r == HEAD_CONTROL_WAIT) ||
      (head_state_r == HEAD_RESULT) || (head_state_r == HEAD_RESULT_WAIT)) |->
-      (changes_quiet && waiting_empty));
+      (changes_quiet && waiting_empty && !host_busy));
 
   a_fence_send_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate_run |-> !candidate_vrf_busy);

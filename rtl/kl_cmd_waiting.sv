@@ -16,12 +16,13 @@ module kl_cmd_waiting
     output logic                              o_empty,
 
     // candidate chosen a cycle ahead, and the outcome of its examination
-    output logic             o_candidate_valid,
-    output waiting_command_t o_candidate,
-    input  logic             i_candidate_remove,
-    input  logic             i_candidate_run,
-    input  logic             i_candidate_block,
-    input  logic             i_unblock,
+    output logic                              o_candidate_valid,
+    output waiting_command_t                  o_candidate,
+    output logic             [SEQUENCE_W-1:0] o_candidate_sequence,
+    input  logic                              i_candidate_remove,
+    input  logic                              i_candidate_run,
+    input  logic                              i_candidate_block,
+    input  logic                              i_unblock,
 
     // fences at the publisher, and the one whose done pulse names its vrf
     output logic                  o_running_valid,
@@ -176,6 +177,7 @@ module kl_cmd_waiting
   // behind bits cannot be set again, so a chosen entry stays eligible unless examined
   assign o_candidate_valid = candidate_valid_r && eligible[candidate_index_r];
   assign o_candidate = entry_r[candidate_index_r];
+  assign o_candidate_sequence = sequence_r[candidate_index_r];
 
   // entry state
   always_comb begin

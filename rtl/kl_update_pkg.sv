@@ -181,6 +181,7 @@ package kl_update_pkg;
     logic [ADDR_W-1:0] address;
     result_t result;
     logic fence;
+    logic host;
     logic spilled;
     lock_key_t key;
   } waiting_command_t;
