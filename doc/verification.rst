@@ -915,6 +915,12 @@ permanent and not removed.
        cycles from the first push to the last completion, the cycles per change (target at most
        1,440) and the lookup slots lost beyond the write slot (target none), and fails when a
        target is missed.
+   * - ``publisher_commit_then_begin``
+     - Four compact VRFs under full-rate lookups: a begin of one VRF, adds of a /6 and a /7 in two
+       others, the first VRF's commit and a begin of the fourth, pushed back to back. Every command
+       must complete with ``OK`` within the command watchdog, in four rounds with the roles rotated
+       and then 120 random steps over five VRFs in which root-level changes of two other VRFs come
+       before a commit and a begin of another VRF follows it at once.
    * - ``txn_flip_every_slot``
      - Eight compact VRFs of both families, with IPv6 routes past /80 so that lookups recirculate,
        host-memory latency of 1 to 8 cycles and lookups of both families at full rate. In each of

@@ -522,3 +522,143 @@ class kl_tb_test_cmd_route_basic extends kl_tb_command_test;
   endtask
 
 endclass
+
+// A commit pushed behind root-level adds of two other VRFs, and a begin of a fourth VRF right
+// behind the commit, all without waiting. Every command must complete OK within the command
+// watchdog. A random phase follows with begins right after other VRFs' commits.
+class kl_tb_test_publisher_commit_then_begin extends kl_tb_command_test;
+
+  localparam int unsigned FIRST = 720;
+  localparam int unsigned VRFS = 5;
+
+  bit open[int unsigned];
+
+  function new(kl_tb_env env);
+    super.new(env);
+    interrupt_mode = 1;
+    required = '{"cmd.TXN_BEGIN.OK", "cmd.TXN_COMMIT.OK", "cmd.ROUTE_ADD.OK"};
+  endfunction
+
+  local task expect_ok(kl_tb_command batch[$], string what);
+    foreach (batch[i]) env.commands.wait_done(batch[i]);
+    foreach (batch[i]) begin
+      if (batch[i].status != STATUS_OK)
+        kl_tb_report::fail($sformatf(
+                           "%s: %s completed %s", what, batch[i].show(),
+                           kl_tb_command::status_name(batch[i].status)));
+    end
+  endtask
+
+  // begin A, adds of a /6 in B and a /7 in C, commit A, begin D
+  local task directed_round(int unsigned round, int unsigned a, int unsigned b, int unsigned c,
+                            int unsigned d);
+    kl_tb_command batch[$];
+    bit [ADDR_W-1:0] wide;
+    bit [ADDR_W-1:0] narrow;
+    wide = ipv4(4 * (round + 1), 0, 0, 0);
+    narrow = ipv4(128 + 2 * round, 0, 0, 0);
+    batch.push_back(transaction_command(OP_TXN_BEGIN, a));
+    batch.push_back(route_command(OP_ROUTE_ADD, b, wide, 6, routes.result()));
+    batch.push_back(route_command(OP_ROUTE_ADD, c, narrow, 7, routes.result()));
+    batch.push_back(transaction_command(OP_TXN_COMMIT, a));
+    batch.push_back(transaction_command(OP_TXN_BEGIN, d));
+    foreach (batch[i]) send(batch[i]);
+    expect_ok(batch, $sformatf("round %0d", round));
+    kl_tb_report::note($sformatf(
+                       "round %0d: begin %0d, adds %0d and %0d, commit %0d, begin %0d completed at edges %0d %0d %0d %0d %0d",
+                       round, a, b, c, a, d, batch[0].completed, batch[1].completed,
+                       batch[2].completed, batch[3].completed, batch[4].completed));
+
+    // close D's transaction
+    batch.delete();
+    batch.push_back(transaction_command(OP_TXN_COMMIT, d));
+    send(batch[0]);
+    expect_ok(batch, $sformatf("round %0d", round));
+    probe(b, wide, 6, 20);
+    probe(c, narrow, 7, 20);
+  endtask
+
+  // a root-level change of one VRF, inside its transaction or not
+  local task root_change(int unsigned vrf);
+    bit [ADDR_W-1:0] address;
+    int unsigned length;
+    length = kl_tb_random::range(1, 16);
+    address = kl_tb_random::bits128() & tb_mask(length);
+    if (!present(vrf, address, length)) add(vrf, address, length, routes.result());
+    else if (kl_tb_random::chance(50)) modify(vrf, address, length, routes.result());
+    else remove(vrf, address, length);
+  endtask
+
+  local function int unsigned open_count();
+    int unsigned count;
+    count = 0;
+    foreach (open[v]) count += open[v];
+    return count;
+  endfunction
+
+  local function int unsigned pick(bit want_open);
+    int unsigned choices[$];
+    for (int unsigned v = FIRST; v < FIRST + VRFS; v++) if (open[v] == want_open) choices.push_back(v);
+    if (choices.size() == 0) return 0;
+    return choices[kl_tb_random::below(choices.size())];
+  endfunction
+
+  local task random_phase(int unsigned steps);
+    int unsigned vrf;
+    int unsigned next;
+    for (int unsigned v = FIRST; v < FIRST + VRFS; v++) open[v] = 0;
+    for (int unsigned i = 0; i < steps; i++) begin
+      vrf = pick(1);
+      if (vrf != 0 && kl_tb_random::chance(35)) begin
+        // root-level changes of two other VRFs, then a commit and at once a begin of another VRF
+        for (int unsigned k = 0; k < 2; k++) begin
+          next = FIRST + kl_tb_random::below(VRFS);
+          while (next == vrf) next = FIRST + kl_tb_random::below(VRFS);
+          root_change(next);
+        end
+        send(transaction_command(OP_TXN_COMMIT, vrf));
+        open[vrf] = 0;
+        next = pick(0);
+        while (next == vrf) next = pick(0);
+        send(transaction_command(OP_TXN_BEGIN, next));
+        open[next] = 1;
+      end else if (open_count() < 3 && kl_tb_random::chance(25)) begin
+        vrf = pick(0);
+        send(transaction_command(OP_TXN_BEGIN, vrf));
+        open[vrf] = 1;
+      end else begin
+        vrf = FIRST + kl_tb_random::below(VRFS);
+        if (kl_tb_random::chance(70)) root_change(vrf);
+        else random_change(vrf, 3, 0, 60);
+      end
+      if (kl_tb_random::chance(10)) env.wait_cycles(kl_tb_random::range(0, 600));
+    end
+    foreach (open[v]) if (open[v]) send(transaction_command(OP_TXN_COMMIT, v));
+    env.commands.wait_idle();
+  endtask
+
+  virtual task body();
+    int unsigned vrfs[$];
+    int unsigned roles[4];
+    env.commands.gap_max = 0;
+    env.csr.max_delay = 1;
+    for (int unsigned v = FIRST; v < FIRST + VRFS; v++) begin
+      configure_vrf(v, kl_tb_random::chance(50) ? ACTION_DROP : ACTION_PUNT);
+      pools[v] = '{16'(16'h0a00 + v - FIRST), 16'(16'h1400 + v - FIRST)};
+      vrfs.push_back(v);
+    end
+    start_traffic(vrfs, 100, 100);
+    env.wait_cycles(200);
+
+    for (int unsigned round = 0; round < 4; round++) begin
+      foreach (roles[r]) roles[r] = FIRST + (round + r) % VRFS;
+      directed_round(round, roles[0], roles[1], roles[2], roles[3]);
+      env.wait_cycles(kl_tb_random::range(100, 500));
+    end
+
+    random_phase(120);
+    env.wait_cycles(300);
+    stop_traffic();
+  endtask
+
+endclass

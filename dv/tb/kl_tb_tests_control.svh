@@ -569,6 +569,10 @@ class kl_tb_tests;
         kl_tb_test_cmd_burst test = new(env);
         return test;
       end
+      "publisher_commit_then_begin": begin
+        kl_tb_test_publisher_commit_then_begin test = new(env);
+        return test;
+      end
       "scrub_correct": begin
         kl_tb_test_scrub_correct test = new(env);
         return test;
