@@ -699,6 +699,13 @@ written since the last reset (or since the start) fails the test.
        free count after the first initialization with nothing deferred, a commit of the old
        transaction fails with ``TXN_ORDER``, the old VRFs miss, and new VRFs take 120 changes. The
        host-memory check of reads before writes is on for the whole run.
+   * - ``reset_master_valids``
+     - Two resets (one of a single cycle) while a record write burst and a record read wait with
+       their readies held low, responses wait on the lookup and AXI4-Lite ports, and completions
+       wait with the interrupt enabled. Between the edges of every cycle with ``i_rst_n`` low, the
+       first included, every valid and ready output that Reset and initialization holds low must be
+       low. Each reset is followed by an access on every port in its first cycle, a new
+       initialization pass and new tables.
 
 The README's known issues give the state of each of these tests.
 

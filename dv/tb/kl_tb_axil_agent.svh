@@ -15,6 +15,7 @@ class kl_tb_axil_agent;
 
   virtual kl_tb_axil_if vif;
   int unsigned max_delay = 3;
+  int unsigned ready_percent = 70;
 
   kl_tb_axil_item writes[$];
   kl_tb_axil_item reads[$];
@@ -135,7 +136,7 @@ class kl_tb_axil_agent;
       vif.wdata  = 32'(kl_tb_random::next());
       vif.wstrb  = 4'(kl_tb_random::next());
     end
-    vif.bready = kl_tb_random::chance(70);
+    vif.bready = kl_tb_random::chance(ready_percent);
 
     // read
     if (read_item == null && reads.size() > 0) begin
@@ -154,7 +155,7 @@ class kl_tb_axil_agent;
     end else begin
       vif.araddr = 12'(kl_tb_random::next());
     end
-    vif.rready = kl_tb_random::chance(70);
+    vif.rready = kl_tb_random::chance(ready_percent);
   endfunction
 
   function kl_tb_axil_item queue_write(bit [11:0] address, bit [31:0] data,

@@ -19,6 +19,10 @@ class kl_tb_host_memory;
   int unsigned write_latency_max = 400;
   int unsigned ready_percent = 80;
 
+  // arready, and awready with wready, held low while set
+  bit hold_read_address;
+  bit hold_writes;
+
   // response per burst number, SLVERR 2 or DECERR 3
   bit [1:0] read_error[int unsigned];
   bit [1:0] write_error[int unsigned];
@@ -144,10 +148,11 @@ class kl_tb_host_memory;
   function void drive(bit in_reset, longint now);
     bit [63:0] address;
     int chosen;
-    vif.arready = !in_reset && kl_tb_random::chance(ready_percent);
-    vif.awready = !in_reset && kl_tb_random::chance(ready_percent);
+    vif.arready = !in_reset && kl_tb_random::chance(ready_percent) && !hold_read_address;
+    vif.awready = !in_reset && kl_tb_random::chance(ready_percent) && !hold_writes;
     // write data waits for its address, which AXI4 allows a slave to require
-    vif.wready  = !in_reset && (write_addresses.size() != 0) && kl_tb_random::chance(ready_percent);
+    vif.wready  = !in_reset && (write_addresses.size() != 0) && kl_tb_random::chance(ready_percent)
+                  && !hold_writes;
     vif.rvalid  = 0;
     vif.bvalid  = 0;
     if (in_reset) return;

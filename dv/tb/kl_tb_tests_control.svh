@@ -573,6 +573,10 @@ class kl_tb_tests;
         kl_tb_test_publisher_commit_then_begin test = new(env);
         return test;
       end
+      "reset_master_valids": begin
+        kl_tb_test_reset_master_valids test = new(env);
+        return test;
+      end
       "scrub_correct": begin
         kl_tb_test_scrub_correct test = new(env);
         return test;
