@@ -1058,6 +1058,10 @@ as cover points (``host.relocation``, ``host.to_trie``, ``host.own_step``, ``hos
    * - ``host_generation_wrap``
      - 160 changes of one VRF back to back with 4-bit generations: the generation reaches its limit,
        waits for its routes to settle, and starts again from zero.
+   * - ``host_route_waits_aside``
+     - With host-memory latency of 400 cycles, adds of lengths 25 to 32 in one /24 and then a /20 add
+       of another VRF, pushed back to back, in three rounds. The /20 must complete before the /32,
+       which waits aside behind the earlier changes of its node.
 
 Capacity
 --------

@@ -577,6 +577,10 @@ class kl_tb_tests;
         kl_tb_test_reset_master_valids test = new(env);
         return test;
       end
+      "host_route_waits_aside": begin
+        kl_tb_test_host_route_waits_aside test = new(env);
+        return test;
+      end
       "scrub_correct": begin
         kl_tb_test_scrub_correct test = new(env);
         return test;

@@ -446,3 +446,72 @@ class kl_tb_test_host_staged_limit extends kl_tb_host_test;
   endtask
 
 endclass
+
+// With host memory at a fixed latency of 400 cycles, eight adds of lengths 25 to 32 in one /24
+// (the /32 a host route) and then a /20 add of another VRF, pushed back to back. The /32 waits
+// aside behind the earlier changes of its node, so the other VRF's add must complete before it.
+class kl_tb_test_host_route_waits_aside extends kl_tb_host_test;
+
+  localparam int unsigned VRF = 370;
+  localparam int unsigned OTHER = 371;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    interrupt_mode = 1;
+    required = '{"cmd.ROUTE_ADD.OK", "host.placed"};
+  endfunction
+
+  virtual task body();
+    kl_tb_command node[$];
+    kl_tb_command other;
+    bit [ADDR_W-1:0] slash24;
+    bit [ADDR_W-1:0] address;
+    env.host.read_latency_min = 400;
+    env.host.read_latency_max = 400;
+    env.host.write_latency_min = 400;
+    env.host.write_latency_max = 400;
+    env.commands.gap_max = 0;
+    env.csr.max_delay = 1;
+    configure_vrf(VRF, ACTION_DROP);
+    configure_vrf(OTHER, ACTION_PUNT);
+    start_traffic('{VRF, OTHER}, 100, 100);
+    env.wait_cycles(200);
+
+    for (int unsigned round = 0; round < 3; round++) begin
+      slash24 = ipv4(10, 40 + round, kl_tb_random::below(256), 0);
+      node.delete();
+      for (int unsigned length = 25; length <= 32; length++) begin
+        address = (slash24 | {8'd0, 8'd0, 8'd0, 8'(kl_tb_random::next()), 96'd0}) & tb_mask(length);
+        node.push_back(route_command(OP_ROUTE_ADD, VRF, address, length, routes.result()));
+      end
+      other = route_command(OP_ROUTE_ADD, OTHER, ipv4(20, 1 + round, 16 * kl_tb_random::below(16), 0),
+                            20, routes.result());
+      foreach (node[i]) send(node[i]);
+      send(other);
+      foreach (node[i]) env.commands.wait_done(node[i]);
+      env.commands.wait_done(other);
+      foreach (node[i])
+        if (node[i].status != STATUS_OK)
+          kl_tb_report::fail($sformatf("%s completed %s", node[i].show(),
+                                       kl_tb_command::status_name(node[i].status)));
+      if (other.status != STATUS_OK)
+        kl_tb_report::fail($sformatf("%s completed %s", other.show(),
+                                     kl_tb_command::status_name(other.status)));
+      kl_tb_report::note($sformatf(
+                         "round %0d: the /20 of VRF %0d completed %0d cycles after its push, the /32 of VRF %0d %0d cycles after the /20's push",
+                         round, OTHER, other.completed - other.pushed, VRF,
+                         node[7].completed - other.pushed));
+      if (other.completed > node[7].completed)
+        kl_tb_report::fail($sformatf(
+                           "round %0d: %s completed at edge %0d, after %s of the busy node at edge %0d",
+                           round, other.show(), other.completed, node[7].show(),
+                           node[7].completed));
+      for (int unsigned i = 0; i < 8; i++) probe_host(VRF, FAMILY_IPV4, node[i].address);
+      probe(OTHER, other.address, 20, 8);
+      env.wait_cycles(500);
+    end
+    wait_directed();
+    stop_traffic();
+  endtask
+
+endclass
