@@ -699,6 +699,13 @@ written since the last reset (or since the start) fails the test.
        free count after the first initialization with nothing deferred, a commit of the old
        transaction fails with ``TXN_ORDER``, the old VRFs miss, and new VRFs take 120 changes. The
        host-memory check of reads before writes is on for the whole run.
+   * - ``reset_master_valids``
+     - Two resets (one of a single cycle) while a record write burst and a record read wait with
+       their readies held low, responses wait on the lookup and AXI4-Lite ports, and completions
+       wait with the interrupt enabled. Between the edges of every cycle with ``i_rst_n`` low, the
+       first included, every valid and ready output that Reset and initialization holds low must be
+       low. Each reset is followed by an access on every port in its first cycle, a new
+       initialization pass and new tables.
 
 The README's known issues give the state of each of these tests.
 
@@ -915,6 +922,12 @@ permanent and not removed.
        cycles from the first push to the last completion, the cycles per change (target at most
        1,440) and the lookup slots lost beyond the write slot (target none), and fails when a
        target is missed.
+   * - ``publisher_commit_then_begin``
+     - Four compact VRFs under full-rate lookups: a begin of one VRF, adds of a /6 and a /7 in two
+       others, the first VRF's commit and a begin of the fourth, pushed back to back. Every command
+       must complete with ``OK`` within the command watchdog, in four rounds with the roles rotated
+       and then 120 random steps over five VRFs in which root-level changes of two other VRFs come
+       before a commit and a begin of another VRF follows it at once.
    * - ``txn_flip_every_slot``
      - Eight compact VRFs of both families, with IPv6 routes past /80 so that lookups recirculate,
        host-memory latency of 1 to 8 cycles and lookups of both families at full rate. In each of
@@ -1045,6 +1058,10 @@ as cover points (``host.relocation``, ``host.to_trie``, ``host.own_step``, ``hos
    * - ``host_generation_wrap``
      - 160 changes of one VRF back to back with 4-bit generations: the generation reaches its limit,
        waits for its routes to settle, and starts again from zero.
+   * - ``host_route_waits_aside``
+     - With host-memory latency of 400 cycles, adds of lengths 25 to 32 in one /24 and then a /20 add
+       of another VRF, pushed back to back, in three rounds. The /20 must complete before the /32,
+       which waits aside behind the earlier changes of its node.
 
 Capacity
 --------
