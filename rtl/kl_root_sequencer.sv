@@ -173,6 +173,7 @@ module kl_root_sequencer
   logic [FOLD-1:0] group_refused_r;
   logic main_post;
   logic report_go;
+  logic report_held;
   logic handed_r;
   logic issued_r;
   logic retried_r;
@@ -206,7 +207,7 @@ module kl_root_sequencer
   // descriptors and flips
   logic descriptor_family_r;
   logic descriptor_both_r;
-  logic rewrite_back_r;
+  publisher_state_e rewrite_return_r;
   logic reserve_valid_r;
   logic bound_r;
   logic held_r;
@@ -386,7 +387,7 @@ module kl_root_sequencer
       handed_r <= 1'b0;
       group_last_r <= '0;
       group_refused_r <= '0;
-      rewrite_back_r <= 1'b0;
+      rewrite_return_r <= STATE_IDLE;
     end else begin
       case (state_r)
         STATE_IDLE: begin
@@ -414,7 +415,7 @@ module kl_root_sequencer
             endcase
             state_r <= STATE_COPY_READ;
           end else if (i_rewrite_due) begin
-            rewrite_back_r <= 1'b0;
+            rewrite_return_r <= STATE_IDLE;
             descriptor_family_r <= 1'b0;
             state_r <= STATE_REWRITE;
           end
@@ -688,7 +689,7 @@ module kl_root_sequencer
           end else if (i_waiter_free) begin
             flip_valid_r <= 1'b1;
           end else if (i_rewrite_due) begin
-            rewrite_back_r <= 1'b1;
+            rewrite_return_r <= STATE_FLIP;
             descriptor_family_r <= 1'b0;
             state_r <= STATE_REWRITE;
           end
@@ -698,17 +699,20 @@ module kl_root_sequencer
         STATE_REWRITE: begin
           if (i_node_take) begin
             descriptor_family_r <= 1'b1;
-            if (descriptor_family_r) begin
-              if (rewrite_back_r) state_r <= STATE_FLIP;
-              else state_r <= STATE_IDLE;
-            end
+            if (descriptor_family_r) state_r <= rewrite_return_r;
           end
         end
 
-        // a job without a waiter reports once every earlier publication has
+        // A job without a waiter reports once every earlier publication has. It makes a due
+        // rewrite meanwhile, because the oldest waiter leaves only after its rewrite and the
+        // waiter behind it reports only after that.
         STATE_REPORT: begin
           held_r <= 1'b0;
-          if (report_go) begin
+          if (report_held && i_rewrite_due) begin
+            rewrite_return_r <= STATE_REPORT;
+            descriptor_family_r <= 1'b0;
+            state_r <= STATE_REWRITE;
+          end else if (report_go) begin
             if (drain_request && !drain_pending_r) begin
               drain_pending_r <= 1'b1;
               drain_vrf_r <= vrf_r;
@@ -803,6 +807,7 @@ module kl_root_sequencer
     end
   end
 
+  assign report_held = (state_r == STATE_REPORT) && !handed_r && i_report_waiting;
   assign main_post = (state_r == STATE_REPORT) && !handed_r && !i_report_waiting;
   assign report_go = (state_r == STATE_REPORT) && (handed_r || (main_post && i_member_last));
   assign o_main_retire_count = handed_r ? '0 : retire_count;
@@ -874,6 +879,13 @@ module kl_root_sequencer
 
   a_waiter_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_handoff |-> i_waiter_free);
+
+  // a job that waits on the waiters never holds back the rewrite that the oldest one needs to leave
+  a_rewrite_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rewrite_due && (report_held ||
+                        ((state_r == STATE_FLIP) && !flip_valid_r && !i_waiter_free)) |=>
+      (state_r == STATE_REWRITE));
 
   a_rewrite_after_flip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

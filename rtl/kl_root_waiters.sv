@@ -370,6 +370,20 @@ module kl_root_waiters
   a_report_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(waiter_report && i_main_post));
 
+  a_rewrite_of_flipped_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rewritten |-> o_rewrite_due);
+
+  // a posted completion follows its flip, and a commit's follows the close of its chain
+  for (genvar w = 0; w < WAITERS; w++) begin : g_waiter_check
+    a_report_after_flip :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        waiter_valid_r[w] && waiter_reported_r[w] |->
+        waiter_seen_r[w] && (!waiter_commit_r[w] || waiter_walked_r[w]));
+  end
+
+  a_main_post_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_main_post |-> !o_report_waiting);
+
   a_member_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_main_post |-> member_r <= i_group_last) and
