@@ -1891,6 +1891,101 @@ package kl_root_publisher_tb_pkg;
       $display("root publisher: entry %04x kept poisoned across two drains, then rebuilt", key);
     endtask
 
+    // Root-level edits of two vrfs take both flip waiters, and a commit and a begin of two more
+    // vrfs are queued behind them. The commit takes the first waiter's place and the begin
+    // reports behind it, while the edit of the second vrf at the head still has its rewrite due.
+    task automatic commit_then_begin(int unsigned vrf, int unsigned first, int unsigned second,
+                                     int unsigned other);
+      int unsigned vrf_list[4];
+      int unsigned edit_vrfs[2];
+      int unsigned flips_before[2];
+      root_edit_t items[$];
+      control_t item;
+      int unsigned waited;
+      vrf_list  = '{vrf, first, second, other};
+      edit_vrfs = '{first, second};
+      foreach (vrf_list[i]) configure(vrf_list[i], 0, 1, 0, ACTION_DROP, STATUS_OK);
+      transaction(CONTROL_BEGIN, vrf, STATUS_OK);
+      random_edit(vrf, 0);
+      settle();
+
+      foreach (edit_vrfs[i]) begin
+        kl_rp_table t;
+        kl_rp_table changed;
+        root_edit_t edit_item;
+        t = table_of(1, edit_vrfs[i] * 2);
+        changed = t.copy();
+        edit_item = prefix_edit(t, changed, 6 + i, 1 + i, 0, random_result());
+        edit_item.vrf = VRF_W'(edit_vrfs[i]);
+        edit_item.family = 1'b0;
+        edit_item.staged = 1'b0;
+        edit_item.context_index = CONTEXT_W'(8 + i);
+        items.push_back(edit_item);
+        pending[edit_vrfs[i]*2] = changed;
+      end
+
+      // flips held long enough for every job to be taken before the first flip comes back
+      env.flip_delay_min = 400;
+      env.flip_delay_max = 400;
+      env.queued_control_result.delete();
+      env.queued_control_flips.delete();
+      foreach (items[i]) begin
+        env.flip_allowed[items[i].vrf] = 1;
+        env.queued_result.delete(items[i].context_index);
+        env.edit_queue.push_back(items[i]);
+      end
+      flips_before = '{env.flips_of(vrf), env.flips_of(other)};
+      env.flip_allowed[vrf] = 1;
+      env.flip_allowed[other] = 1;
+      item = '0;
+      item.op = CONTROL_COMMIT;
+      item.vrf = VRF_W'(vrf);
+      env.control_queue.push_back(item);
+      item.op  = CONTROL_BEGIN;
+      item.vrf = VRF_W'(other);
+      env.control_queue.push_back(item);
+      waited = 0;
+      while (((env.edit_queue.size() != 0) || (env.queued_vrf.num() != 0) ||
+              (env.queued_control_result.size() < 2)) && (waited < WAIT_LIMIT)) begin
+        env.cycle();
+        waited++;
+      end
+      env.flip_delay_min = 2;
+      env.flip_delay_max = 24;
+      foreach (items[i]) begin
+        if (!env.queued_result.exists(items[i].context_index)) begin
+          env.fail($sformatf("edit of vrf %0d behind the commit never done", items[i].vrf));
+        end else begin
+          expect_status(env.queued_result[items[i].context_index], STATUS_OK, "edit before commit");
+        end
+      end
+      if (env.queued_control_result.size() != 2) begin
+        env.fail($sformatf(
+                 "%0d of a commit and a begin done within %0d cycles",
+                 env.queued_control_result.size(),
+                 WAIT_LIMIT
+                 ));
+        return;
+      end
+      expect_status(env.queued_control_result[0], STATUS_OK, "commit behind two edits");
+      expect_status(env.queued_control_result[1], STATUS_OK, "begin behind a commit");
+      if (env.queued_control_flips[0] != flips_before[0] + 1)
+        env.fail($sformatf(
+                 "commit done after %0d flips", env.queued_control_flips[0] - flips_before[0]));
+      if (env.queued_control_flips[1] != flips_before[1]) env.fail("begin flipped");
+      txn_open[vrf]   = 0;
+      txn_open[other] = 1;
+      for (int unsigned i = 0; i < 3; i++) begin
+        int unsigned v;
+        v = (i == 0) ? vrf : edit_vrfs[i-1];
+        for (int unsigned f = 0; f < 2; f++) published[v*2+f] = table_of(1, v * 2 + f).copy();
+        check_active(v, "commit then begin");
+      end
+      transaction(CONTROL_COMMIT, other, STATUS_OK);
+      settle();
+      env.check_conservation();
+    endtask
+
     task automatic settle();
       int unsigned waited;
       waited = 0;
@@ -2012,6 +2107,7 @@ package kl_root_publisher_tb_pkg;
       // folded and overlapped publications
       grouped_edits(40, 41);
       queued_commits(42, 43);
+      commit_then_begin(44, 45, 46, 47);
 
       // emptied tables drop their roots, and direct root 0 is still held by vrf 5
       clear_table(20, 0);
