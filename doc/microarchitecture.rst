@@ -1733,7 +1733,8 @@ has reached its flip request in time. The ordering rules are kept as follows.
 - The replaced root units are freed after the flip, so the free list tags them with the epoch
   current at the flip or a later one.
 - Reports leave in order of acceptance. A job that reports without a flip of its own (a staged
-  edit, a failure or a begin) waits until every waiter has reported.
+  edit, a failure or a begin) waits until every waiter has reported, and makes the oldest waiter's
+  rewrite meanwhile when it is due, because the waiter behind it reports only after it has left.
 - A waiter's walk takes the free port only while the running job offers no free. Only the oldest
   waiter walks, so at most one chain is freed at a time, and pushes onto the chains wait while it
   is.
