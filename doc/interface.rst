@@ -768,7 +768,9 @@ below is reserved. Words that the opcode does not use are ignored. Opcode 0 is u
      - ``TXN_BEGIN``
      - VRF
      - Opens a transaction on the VRF. Fails with ``TXN_ORDER`` if one is open, and with ``BUSY``
-       when four transactions are open.
+       when four transactions are open. A transaction counts as open from its begin until its
+       commit completes, so a begin taken while a commit of another VRF waits for its flip may fail
+       with ``BUSY`` or succeed.
    * - 0x9
      - ``TXN_COMMIT``
      - VRF

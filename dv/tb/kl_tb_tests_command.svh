@@ -532,6 +532,7 @@ class kl_tb_test_publisher_commit_then_begin extends kl_tb_command_test;
   localparam int unsigned VRFS = 5;
 
   bit open[int unsigned];
+  kl_tb_command commits[$];
 
   function new(kl_tb_env env);
     super.new(env);
@@ -603,26 +604,38 @@ class kl_tb_test_publisher_commit_then_begin extends kl_tb_command_test;
     return choices[kl_tb_random::below(choices.size())];
   endfunction
 
+  // a transaction counts as open until its commit completes, so a begin sent before an earlier
+  // commit completes would meet up to four open transactions and may be refused with BUSY
+  local task commits_done();
+    foreach (commits[i]) env.commands.wait_done(commits[i]);
+    commits.delete();
+  endtask
+
   local task random_phase(int unsigned steps);
     int unsigned vrf;
     int unsigned next;
+    kl_tb_command commit;
     for (int unsigned v = FIRST; v < FIRST + VRFS; v++) open[v] = 0;
     for (int unsigned i = 0; i < steps; i++) begin
       vrf = pick(1);
       if (vrf != 0 && kl_tb_random::chance(35)) begin
+        commits_done();
         // root-level changes of two other VRFs, then a commit and at once a begin of another VRF
         for (int unsigned k = 0; k < 2; k++) begin
           next = FIRST + kl_tb_random::below(VRFS);
           while (next == vrf) next = FIRST + kl_tb_random::below(VRFS);
           root_change(next);
         end
-        send(transaction_command(OP_TXN_COMMIT, vrf));
+        commit = transaction_command(OP_TXN_COMMIT, vrf);
+        send(commit);
+        commits.push_back(commit);
         open[vrf] = 0;
         next = pick(0);
         while (next == vrf) next = pick(0);
         send(transaction_command(OP_TXN_BEGIN, next));
         open[next] = 1;
       end else if (open_count() < 3 && kl_tb_random::chance(25)) begin
+        commits_done();
         vrf = pick(0);
         send(transaction_command(OP_TXN_BEGIN, vrf));
         open[vrf] = 1;

@@ -444,8 +444,7 @@ CSR unit (41,244 cells) is already over it.
   alone at the root level) instead of the node name of its first lock, and the `i_lock_*` ports,
   ancestor locks taken deepest-first and an edit answered when accepted and when published are not
   built (see the dispatch section of the microarchitecture). Changes of sibling clusters under one
-  /16 therefore still run one at a time. A host route of build B waits at the head instead of in
-  the waiting set. The review of the per-node design (rows 46 to 50 of the design review) found
+  /16 therefore still run one at a time. The review of the per-node design (rows 46 to 50 of the design review) found
   three High faults: a reservation
   that waits while its change holds its first lock can deadlock against the holder of a lower lock,
   a change that fails without an edit can complete before an earlier change of its node, and a
