@@ -658,11 +658,12 @@ CSR unit (41,244 cells) is already over it.
   per-class reserve that adds may not enter made `reserve_wait_alone` (seeds 1 and 2) and
   `cmd_failed_add_subrecord` fail. A delete that walks first and then reserves only what its old
   nodes' formats need fired the change engine's `a_alloc_reserved` assertion in the unit test
-  `change_engine_tight_7`. That failure was not probed. A delete can add a run, which would
-  explain it: when the deleted prefix shared a run with a neighbour of the same result and its
-  cover differs from its other neighbour, its range splits off, so a node can cross from quarter to
-  half, half to line or line to fence. The root publisher also ends a job with `CAPACITY` when its
-  new root's units are not covered, deletes included.
+  `change_engine_tight_7`: a delete of a /24 allocated a stage-1 fence line for its level-1 node,
+  which its reservation did not hold because the old node was not a fence. A delete can add a run
+  when the deleted prefix shared a run with a neighbour of the same result and its cover differs
+  from its other neighbour, so a node can cross from quarter to half, half to line or line to fence,
+  and a delete's reservation must allow for one run more than its old node. The root publisher also
+  ends a job with `CAPACITY` when its new root's units are not covered, deletes included.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
