@@ -566,14 +566,16 @@ CSR unit (41,244 cells) is already over it.
   sent three times among the lookups alone, so its punt cover point is reached by construction.
   On the merged design `csr_map`, `ecc_punt`, `ecc_random` (seeds 1 to 3) and `ecc_random_deep`
   seed 1 pass on build A, and `ecc_punt` and `ecc_random_deep` (seeds 1 and 2) on build B.
-- `ecc_host_churn` (build B) fails on seeds 1 and 2. On the design before lookups counted only the
-  words they use, a host route whose slot word was made uncorrectable was added again with `OK`,
-  and a later modify of it completed with `NOT_FOUND` (cycles 128,317 and 86,030), where the
-  interface specification has the add place a new copy that later changes find. On the merged
-  design seed 1 stops at edge 128,116 on an add of a /32 host route that completes with `EXISTS`
-  where the model expects `OK`, and seed 2 at edge 105,786 on a lookup answered by a host route
-  (next hop 266, /32) where the model expects a miss. Neither has been traced, so whether seed 2 is
-  a misforward or a departure of the model from the specification is not known.
+- `ecc_host_churn` (build B) fails on seed 2. On the design before lookups counted only the words
+  they use, a host route whose slot word was made uncorrectable was added again with `OK`, and a
+  later modify of it completed with `NOT_FOUND` (cycles 128,317 and 86,030), where the interface
+  specification has the add place a new copy that later changes find. Seed 2 stops at edge 105,786
+  on a lookup answered by a host route (next hop 266, /32) where the model expects a miss. It has
+  not been traced, so whether it is a misforward or a departure of the model from the
+  specification is not known. Seed 1 stopped on an add of a /32 host route that completed with
+  `EXISTS` where the model expected `OK` (edge 128,116) until host routes whose node is busy waited
+  aside in the dispatcher, and passes since (`make test`, 26 s). That failure was not traced
+  either, so whether the dispatcher change mended it or only moved the timing is not known.
 - `ecc_random_deep` seed 2 fails on build A on the merged design: every counter check passes
   (lookup reads and counters equal in both phases), but the cover point
   `ecc.punt.TB_WALK_RUN.pass2` is not reached, because no random double-bit word of this run lay on
