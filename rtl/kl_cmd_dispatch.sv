@@ -342,13 +342,6 @@ module kl_cmd_dispatch
   assign candidate_order_fault = ((candidate.opcode == OP_TXN_BEGIN) && candidate_open) ||
       ((candidate.opcode == OP_TXN_COMMIT) && !candidate_open);
 
-  // a is older than b when b - a, modulo the sequence range, is below half of it
-  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
-    logic [SEQUENCE_W-1:0] difference;
-    difference = b - a;
-    return !difference[SEQUENCE_W-1];
-  endfunction
-
   // no later command is examined while a host route is at the table or waits for its context
   assign candidate_later = host_busy && older(host_sequence_r, candidate_sequence);
 

@@ -66,13 +66,6 @@ module kl_cmd_waiting
   logic [WAIT_INDEX_W-1:0] tree_index[LEVELS+1][WAIT_ENTRIES];
   logic [SEQUENCE_W-1:0] tree_sequence[LEVELS+1][WAIT_ENTRIES];
 
-  // a is older than b when b - a, modulo the sequence range, is below half of it
-  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
-    logic [SEQUENCE_W-1:0] difference;
-    difference = b - a;
-    return !difference[SEQUENCE_W-1];
-  endfunction
-
   // entries leaving at this edge
   always_comb begin
     leaving = '0;

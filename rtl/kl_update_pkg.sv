@@ -171,6 +171,13 @@ package kl_update_pkg;
   localparam int unsigned WAIT_INDEX_W = 4;
   localparam int unsigned SEQUENCE_W = 7;
 
+  // a is older than b when b - a, modulo the sequence range, is below half of it
+  function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
+    logic [SEQUENCE_W-1:0] difference;
+    difference = b - a;
+    return !difference[SEQUENCE_W-1];
+  endfunction
+
   // route change or fence waiting aside
   typedef struct packed {
     logic [15:0] tag;
