@@ -1564,6 +1564,49 @@ granted round robin. A rebuild holds the builder and a copy the copy path until 
 has left, and either holds the allocator only while it takes the node's units. The node port is
 granted for one line at a time among the holders of the builder and the copy path.
 
+Deletes in the fixed-class allocator
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The RTL keeps one free list per class and answers a reservation ``GRANT`` when the free units not
+held by other reservations cover it, ``WAIT`` when free and deferred units cover it, and otherwise
+``CAPACITY`` (see the README's known issues for the gap to the rule under Reservation checks). An
+add or modify reserves its worst case at issue and fails on ``CAPACITY``. A delete never does,
+because it reserves in the steps below and asks again after every refusal.
+
+A delete reserves nothing before its walk, so a delete of a missing prefix ends with ``NOT_FOUND``
+whatever the allocator holds. After the walk it asks once, for every present level on its path,
+for one unit of the old node's class, and for a fence node also 16 plain and 16 leaf-backed run
+lines. A ``WAIT`` answer is retried as for an add. A grant becomes the change's budget. After a
+``CAPACITY`` answer the delete goes on with no budget, which is enough for every level that it
+empties.
+
+Every level compares what it is about to take with the budget left in its stage's classes. A copy
+does so before it asks for the copy path, from the old node's format and the run lines of its old
+fence line. A rebuild does so once the builder has given the new node's format and run lines, less
+the units that an undone copy handed over. A level that needs more parks: a parked rebuild drops
+its result and releases the builder, and a parked copy has not yet asked for the copy path, so a
+parked level holds no shared resource. The context then asks for exactly the difference. ``WAIT``
+and ``CAPACITY`` both make it ask again after a pause, and only a ``WAIT`` makes it the engine's
+waiter. A grant adds the units to the budget and the level goes on. A rebuild starts again from its
+warm read and builds the same node, because the change still holds its lock and its records have
+not changed. An add's worst case always covers its levels, so only a delete parks.
+
+A delete can need more than its old node. When the deleted prefix shared a run with a neighbour of
+the same result and length, its range takes its cover's result and splits the run, so a level can
+gain two runs and move up one format step (a line node can become a fence). Levels above the
+target only change a child pointer or drop a child and never grow.
+
+At the root, the publisher reserves the exact units of a job's new root once its edits are applied,
+when the bound of the Reserve step was refused. When that exact reservation is refused for
+capacity, the job ends without effect, its delete members are answered with the internal status
+``RETRY`` and the other members fail with ``CAPACITY``. A context answered ``RETRY`` keeps the nodes
+it built and its lock and sends the same edit again after a pause, so other jobs go on meanwhile
+and can free root units. ``RETRY`` is never posted as a completion.
+
+A delete waits in this way for as long as a class it needs stays full. No reserve keeps units for
+deletes, so a delete that needs a unit of a class that adds have filled completes only once another
+change frees one.
+
 Root publisher
 ~~~~~~~~~~~~~~
 
