@@ -1593,8 +1593,8 @@ not changed. An add's worst case always covers its levels, so only a delete park
 
 A delete can need more than its old node. When the deleted prefix shared a run with a neighbour of
 the same result and length, its range takes its cover's result and splits the run, so a level can
-gain two runs and move up one format step (a line node can become a fence). Levels above the
-target only change a child pointer or drop a child and never grow.
+gain two runs and move up one format step (a line node can become a fence). The first ask is
+therefore only the likely need, and the check at every level makes it exact.
 
 At the root, the publisher reserves the exact units of a job's new root once its edits are applied,
 when the bound of the Reserve step was refused. When that exact reservation is refused for
