@@ -1570,8 +1570,13 @@ Deletes in the fixed-class allocator
 The RTL keeps one free list per class and answers a reservation ``GRANT`` when the free units not
 held by other reservations cover it, ``WAIT`` when free and deferred units cover it, and otherwise
 ``CAPACITY`` (see the README's known issues for the gap to the rule under Reservation checks). An
-add or modify reserves its worst case at issue and fails on ``CAPACITY``. A delete never does,
-because it reserves in the steps below and asks again after every refusal.
+add or modify reserves its worst case at issue with the check input high, and then every walk
+class it asks for must keep its delete reserve as well: two units of the quarter, half and fence
+classes and 32 of the line and leaf-backed line classes of each stage (``delete_reserve`` in
+``kl_update_pkg``), two levels' worth because IPv6 levels k and k + 8 share stage k. The check
+counts free and deferred units against the request plus the reserve, and does not charge the
+budgets already granted, so adds in flight can still reach into the reserve by what they really
+take. A delete asks without the check and is never failed for lack of units.
 
 A delete reserves nothing before its walk, so a delete of a missing prefix ends with ``NOT_FOUND``
 whatever the allocator holds. After the walk it asks once, for every present level on its path,
@@ -1584,28 +1589,34 @@ Every level compares what it is about to take with the budget left in its stage'
 does so before it asks for the copy path, from the old node's format and the run lines of its old
 fence line. A rebuild does so once the builder has given the new node's format and run lines, less
 the units that an undone copy handed over. A level that needs more parks: a parked rebuild drops
-its result and releases the builder, and a parked copy has not yet asked for the copy path, so a
-parked level holds no shared resource. The context then asks for exactly the difference. ``WAIT``
-and ``CAPACITY`` both make it ask again after a pause, and only a ``WAIT`` makes it the engine's
-waiter. A grant adds the units to the budget and the level goes on. A rebuild starts again from its
-warm read and builds the same node, because the change still holds its lock and its records have
-not changed. An add's worst case always covers its levels, so only a delete parks.
+its result and releases the builder, and a parked copy has not yet asked for the copy path. The
+context then gives back the budget it has left, so that a parked change holds no budget that
+another one waits for, and asks for exactly what the level needs. ``WAIT`` and ``CAPACITY`` both
+make it ask again after a pause, and only a ``WAIT`` makes it the engine's waiter. A grant becomes
+the budget and the level goes on. A rebuild starts again from its warm read and builds the same
+node, because the change still holds its /16 lock and no other change writes its records. An
+add's worst case always covers its levels, so only a delete parks.
 
 A delete can need more than its old node. When the deleted prefix shared a run with a neighbour of
 the same result and length, its range takes its cover's result and splits the run, so a level can
-gain two runs and move up one format step (a line node can become a fence). The first ask is
-therefore only the likely need, and the check at every level makes it exact.
+gain two runs and move up one format step (a line node can become a fence). A delete can also
+need a smaller class than its old node, because the builder always picks the smallest format. The
+first ask is therefore only the likely need, and the check at every level makes it exact.
 
 At the root, the publisher reserves the exact units of a job's new root once its edits are applied,
 when the bound of the Reserve step was refused. When that exact reservation is refused for
 capacity, the job ends without effect, its delete members are answered with the internal status
-``RETRY`` and the other members fail with ``CAPACITY``. A context answered ``RETRY`` keeps the nodes
-it built and its lock and sends the same edit again after a pause, so other jobs go on meanwhile
-and can free root units. ``RETRY`` is never posted as a completion.
+``RETRY`` and the other members fail with ``CAPACITY``. The answer comes before the context writes
+any record, and the context keeps the nodes it built and its lock and sends the same edit again
+after a pause, so other jobs go on meanwhile. ``RETRY`` is never posted as a completion. The root
+classes keep no delete reserve.
 
-A delete waits in this way for as long as a class it needs stays full. No reserve keeps units for
-deletes, so a delete that needs a unit of a class that adds have filled completes only once another
-change frees one.
+A parked delete holds its /16 lock while it waits, which is safe only because locks are per /16: no
+granted change waits for that lock. A delete waits for as long as the units it needs stay taken.
+The reserve keeps units for deletes against adds, but not against other deletes: several deletes
+that park at once can use up a class's reserve with the levels they have already built and then
+wait for each other. A staged delete that parks waits for units that only its transaction's commit
+would free, and a delete refused at the root waits while the root classes stay full.
 
 Root publisher
 ~~~~~~~~~~~~~~

@@ -8,6 +8,7 @@ module kl_alloc_mux
     input  logic [1:0]                                 i_reserve_valid,
     output logic [1:0]                                 o_reserve_ready,
     input  logic [1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] i_reserve_count,
+    input  logic [1:0]                                 i_reserve_check,
     output logic [1:0]                                 o_reserve_granted,
     output logic [1:0]                                 o_reserve_wait,
     output logic [1:0]                                 o_reserve_capacity,
@@ -24,6 +25,7 @@ module kl_alloc_mux
     output logic                                  o_reserve_valid,
     input  logic                                  i_reserve_ready,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    output logic                                  o_reserve_check,
     input  logic                                  i_reserve_granted,
     input  logic                                  i_reserve_wait,
     input  logic                                  i_reserve_capacity,
@@ -47,6 +49,7 @@ module kl_alloc_mux
   assign reserve_pick = (&i_reserve_valid) ? reserve_turn_r : i_reserve_valid[1];
   assign o_reserve_valid = |i_reserve_valid;
   assign o_reserve_count = i_reserve_count[reserve_pick];
+  assign o_reserve_check = i_reserve_check[reserve_pick];
 
   always_comb begin
     o_reserve_ready = '0;

@@ -138,6 +138,7 @@ module kl_change_context
     output logic                                  o_reserve_valid,
     input  logic                                  i_reserve_ready,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    output logic                                  o_reserve_check,
     input  logic                                  i_reserve_granted,
     input  logic                                  i_reserve_wait,
     input  logic                                  i_reserve_capacity,
@@ -230,6 +231,9 @@ module kl_change_context
   node_word_t level_old;
   logic level_new;
   logic level_force;
+  stage_counts_t level_budget;
+  logic level_short;
+  stage_counts_t level_shortfall;
   logic level_child_replace;
   logic level_child_present;
   node_ptr_t level_child;
@@ -331,6 +335,9 @@ module kl_change_context
       .o_level_old             (level_old),
       .o_level_new             (level_new),
       .o_level_force           (level_force),
+      .o_level_budget          (level_budget),
+      .i_level_short           (level_short),
+      .i_level_shortfall       (level_shortfall),
       .o_level_child_replace   (level_child_replace),
       .o_level_child_present   (level_child_present),
       .o_level_child           (level_child),
@@ -359,6 +366,7 @@ module kl_change_context
       .o_reserve_valid         (o_reserve_valid),
       .i_reserve_ready         (i_reserve_ready),
       .o_reserve_count         (o_reserve_count),
+      .o_reserve_check         (o_reserve_check),
       .i_reserve_granted       (i_reserve_granted),
       .i_reserve_wait          (i_reserve_wait),
       .i_reserve_capacity      (i_reserve_capacity),
@@ -436,6 +444,9 @@ module kl_change_context
       .i_old                (level_old),
       .i_record_new         (level_new),
       .i_force_rebuild      (level_force),
+      .i_budget             (level_budget),
+      .o_short              (level_short),
+      .o_shortfall          (level_shortfall),
       .i_child_replace      (level_child_replace),
       .i_child_present      (level_child_present),
       .i_child              (level_child),

@@ -67,6 +67,9 @@ module kl_change_control
     output node_word_t                       o_level_old,
     output logic                             o_level_new,
     output logic                             o_level_force,
+    output stage_counts_t                    o_level_budget,
+    input  logic                             i_level_short,
+    input  stage_counts_t                    i_level_shortfall,
     output logic                             o_level_child_replace,
     output logic                             o_level_child_present,
     output node_ptr_t                        o_level_child,
@@ -97,6 +100,7 @@ module kl_change_control
     output logic                                  o_reserve_valid,
     input  logic                                  i_reserve_ready,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    output logic                                  o_reserve_check,
     input  logic                                  i_reserve_granted,
     input  logic                                  i_reserve_wait,
     input  logic                                  i_reserve_capacity,
@@ -138,8 +142,10 @@ module kl_change_control
     ST_WALK_WAIT,
     ST_LV_START,
     ST_LV_WAIT,
+    ST_LV_RETURN,
     ST_EDIT,
     ST_EDIT_WAIT,
+    ST_EDIT_PAUSE,
     ST_WRITE,
     ST_WRITE_WAIT,
     ST_FREE_UNLINKED,
@@ -151,6 +157,14 @@ module kl_change_control
     ST_RETURN,
     ST_DONE
   } state_e;
+
+  // what a reservation asks for: an add's or modify's worst case at issue, a delete's likely
+  // need after its walk, or the rest of what a parked level needs
+  typedef enum logic [1:0] {
+    ASK_ISSUE,
+    ASK_DELETE,
+    ASK_LEVEL
+  } ask_e;
 
   // change geometry
   state_e state_r;
@@ -193,6 +207,10 @@ module kl_change_control
   status_e status_nxt;
   logic [NUM_CLASSES-1:0][RESERVE_W-1:0] remaining_r;
   logic [NUM_CLASSES-1:0][RESERVE_W-1:0] remaining_nxt;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] ask_r;
+  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] ask_nxt;
+  ask_e ask_kind_r;
+  ask_e ask_kind_nxt;
   logic reserved_r;
   logic reserved_nxt;
   logic [RETRY_W-1:0] retry_r;
@@ -341,6 +359,12 @@ module kl_change_control
   // own address, so only a modify leaves the target node to a copy then.
   assign o_level_force = (level_r == walk_deepest) || (walk_old[level_up].present == empty_r[level_up]) ||
       ((level_r == target_level) && (change_r.opcode != OP_ROUTE_MODIFY));
+  always_comb begin
+    for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
+      o_level_budget[k] = remaining_r[stage_class(stage, k)];
+    end
+  end
+
   assign o_level_child_replace = (level_r < walk_deepest);
   assign o_level_child_present = !empty_r[level_up];
   assign o_level_child = new_node_r[level_up];
@@ -376,6 +400,8 @@ module kl_change_control
     level_nxt = level_r;
     status_nxt = status_r;
     remaining_nxt = remaining_r;
+    ask_nxt = ask_r;
+    ask_kind_nxt = ask_kind_r;
     reserved_nxt = reserved_r;
     retry_nxt = retry_r;
     write_step_nxt = write_step_r;
@@ -409,10 +435,13 @@ module kl_change_control
         end
       end
 
-      // the worst case is worked out from the registered change, off the dispatcher's path
+      // The worst case is worked out from the registered change, off the dispatcher's path. A
+      // delete reserves only after its walk, so a missing prefix ends without asking.
       ST_PREPARE: begin
-        remaining_nxt = reservation(change_r);
-        state_nxt = (reservation(change_r) == '0) ? ST_WALK : ST_RESERVE;
+        remaining_nxt = '0;
+        ask_nxt = reservation(change_r);
+        ask_kind_nxt = ASK_ISSUE;
+        state_nxt = (is_delete || (reservation(change_r) == '0)) ? ST_WALK : ST_RESERVE;
       end
 
       // reservation, retried while only deferred units can cover it
@@ -422,10 +451,21 @@ module kl_change_control
       ST_RESERVE_ANSWER: begin
         if (i_reserve_granted) begin
           reserved_nxt = 1'b1;
-          state_nxt = ST_WALK;
-        end else if (i_reserve_wait) begin
+          for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+            remaining_nxt[c] = add_saturate(remaining_r[c], 32'(ask_r[c]));
+          end
+          case (ask_kind_r)
+            ASK_ISSUE: state_nxt = ST_WALK;
+            ASK_DELETE: state_nxt = ST_LV_START;
+            default: state_nxt = ST_LV_WAIT;
+          endcase
+        end else if (i_reserve_wait || (i_reserve_capacity && (ask_kind_r == ASK_LEVEL))) begin
+          // A parked level asks again after a refusal too, without becoming the engine's waiter,
+          // so the changes in flight go on and free what it lacks.
           retry_nxt = '1;
           state_nxt = ST_RESERVE_PAUSE;
+        end else if (i_reserve_capacity && (ask_kind_r == ASK_DELETE)) begin
+          state_nxt = ST_LV_START;
         end else if (i_reserve_capacity) begin
           status_nxt = STATUS_CAPACITY;
           state_nxt  = ST_DONE;
@@ -447,7 +487,10 @@ module kl_change_control
             state_nxt = ST_EDIT;
           end else begin
             level_nxt = walk_deepest;
-            state_nxt = ST_LV_START;
+            ask_nxt = delete_reservation(walk_old, walk_deepest);
+            ask_kind_nxt = ASK_DELETE;
+            state_nxt = (is_delete && (delete_reservation(walk_old, walk_deepest) != '0)) ?
+                ST_RESERVE : ST_LV_START;
           end
         end
       end
@@ -456,8 +499,19 @@ module kl_change_control
       ST_LV_START: begin
         state_nxt = ST_LV_WAIT;
       end
+      // A parked level first gives back the budget left, so that no parked change holds units
+      // that another one waits for, and then asks for all that it needs.
       ST_LV_WAIT: begin
-        if (i_level_done) begin
+        if (i_level_short && (remaining_r != '0)) begin
+          state_nxt = ST_LV_RETURN;
+        end else if (i_level_short) begin
+          ask_nxt = '0;
+          for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
+            ask_nxt[stage_class(stage, k)] = i_level_shortfall[k];
+          end
+          ask_kind_nxt = ASK_LEVEL;
+          state_nxt = ST_RESERVE;
+        end else if (i_level_done) begin
           new_node_nxt[level_r] = i_level_node;
           empty_nxt[level_r] = i_level_empty;
           level_nxt = level_r - 1'b1;
@@ -472,6 +526,13 @@ module kl_change_control
         end
       end
 
+      ST_LV_RETURN: begin
+        if (i_return_ready) begin
+          remaining_nxt = '0;
+          state_nxt = ST_LV_WAIT;
+        end
+      end
+
       // publication
       ST_EDIT: begin
         if (i_edit_ready) state_nxt = ST_EDIT_WAIT;
@@ -482,11 +543,18 @@ module kl_change_control
             level_nxt = root_level ? '0 : walk_deepest;
             write_step_nxt = '0;
             state_nxt = ST_WRITE;
+          end else if (i_edit_status == STATUS_RETRY) begin
+            retry_nxt = '1;
+            state_nxt = ST_EDIT_PAUSE;
           end else begin
             status_nxt = i_edit_status;
             state_nxt  = ST_FAIL_FREE;
           end
         end
+      end
+      ST_EDIT_PAUSE: begin
+        retry_nxt = retry_r - 1'b1;
+        if (retry_r == '0) state_nxt = ST_EDIT;
       end
 
       // records follow the published version
@@ -625,8 +693,10 @@ module kl_change_control
   assign o_reserve_valid = (state_r == ST_RESERVE);
   assign o_edit_valid = (state_r == ST_EDIT);
   assign o_done_valid = (state_r == ST_DONE);
-  assign o_return_valid = (state_r == ST_RETURN) && reserved_r && (remaining_r != '0);
-  assign o_reserve_count = remaining_r;
+  assign o_return_valid = ((state_r == ST_RETURN) && reserved_r && (remaining_r != '0)) ||
+      (state_r == ST_LV_RETURN);
+  assign o_reserve_count = ask_r;
+  assign o_reserve_check = (ask_kind_r == ASK_ISSUE);
   assign o_return_count = remaining_r;
   assign o_busy = (state_r != ST_IDLE);
   assign o_done_status = status_r;
@@ -662,6 +732,8 @@ module kl_change_control
     empty_r <= empty_nxt;
     status_r <= status_nxt;
     remaining_r <= remaining_nxt;
+    ask_r <= ask_nxt;
+    ask_kind_r <= ask_kind_nxt;
   end
 
   // assertions
@@ -689,6 +761,26 @@ module kl_change_control
     o_edit_valid && !i_edit_ready |=> o_edit_valid && $stable(
       o_edit
   ));
+
+  // a delete waits for units and never fails for them
+  a_delete_not_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_RESERVE_ANSWER) && is_delete |-> (status_nxt != STATUS_CAPACITY));
+
+  a_delete_asks_after_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reserve_valid && is_delete |-> (ask_kind_r != ASK_ISSUE));
+
+  a_short_delete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_LV_WAIT) && i_level_short |-> is_delete && !i_level_done);
+
+  a_retry_delete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_EDIT_WAIT) && i_edit_done && (i_edit_status == STATUS_RETRY) |-> is_delete);
+
+  a_retry_not_posted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> (status_r != STATUS_RETRY));
 
   a_job_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> i_job_idle);

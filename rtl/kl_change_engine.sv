@@ -92,6 +92,7 @@ module kl_change_engine
     output logic                                  o_reserve_valid,
     input  logic                                  i_reserve_ready,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
+    output logic                                  o_reserve_check,
     input  logic                                  i_reserve_granted,
     input  logic                                  i_reserve_wait,
     input  logic                                  i_reserve_capacity,
@@ -148,6 +149,7 @@ module kl_change_engine
   logic [CONTEXTS-1:0][SLOT_ADDR_W-1:0] ancestor_addr;
   logic [CONTEXTS-1:0] reserve_valid;
   logic [CONTEXTS-1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
+  logic [CONTEXTS-1:0] reserve_check;
   logic [CONTEXTS-1:0] return_valid;
   logic [CONTEXTS-1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] return_count;
   logic [CONTEXTS-1:0][NUM_CLASSES-1:0] alloc;
@@ -591,6 +593,7 @@ module kl_change_engine
         .o_reserve_valid(reserve_valid[c]),
         .i_reserve_ready(reserve_grant[c] && reserve_open && i_reserve_ready),
         .o_reserve_count(reserve_count[c]),
+        .o_reserve_check(reserve_check[c]),
         .i_reserve_granted    (reserve_answer && (reserve_context_r == CONTEXT_W'(c)) &&
                                i_reserve_granted),
         .i_reserve_wait(reserve_answer && (reserve_context_r == CONTEXT_W'(c)) && i_reserve_wait),
@@ -636,6 +639,7 @@ module kl_change_engine
   // allocator
   assign o_reserve_valid = i_rst_n && reserve_any;
   assign o_reserve_count = reserve_count[reserve_index];
+  assign o_reserve_check = reserve_check[reserve_index];
   assign o_return_valid = i_rst_n && return_any;
   assign o_return_count = return_count[return_index];
   assign o_free_valid = i_rst_n && free_any;

@@ -19,6 +19,9 @@ module kl_change_level
     input  logic           [STRIDE_BITS-1:0] i_address,
     input  node_word_t                       i_old,
     input  logic                             i_force_rebuild,
+    input  stage_counts_t                    i_budget,
+    output logic                             o_short,
+    output stage_counts_t                    o_shortfall,
     input  logic                             i_child_replace,
     input  logic                             i_child_present,
     input  node_ptr_t                        i_child,
@@ -171,6 +174,10 @@ module kl_change_level
   logic [CLASS_W-1:0] rebuild_alloc_class;
   logic sequence_alloc_request;
   logic rebuild_alloc_request;
+  logic sequence_short;
+  stage_counts_t sequence_shortfall;
+  logic rebuild_short;
+  stage_counts_t rebuild_shortfall;
 
   // old node, unlink, copy and commit
   kl_change_level_sequence u_sequence (
@@ -182,6 +189,9 @@ module kl_change_level
       .i_address            (i_address),
       .i_old                (i_old),
       .i_force_rebuild      (i_force_rebuild),
+      .i_budget             (i_budget),
+      .o_short              (sequence_short),
+      .o_shortfall          (sequence_shortfall),
       .i_child              (i_child),
       .o_done               (o_done),
       .o_status             (o_status),
@@ -283,6 +293,9 @@ module kl_change_level
       .i_header_valid       (i_header_valid),
       .i_header_result      (i_header_result),
       .i_format             (format),
+      .i_budget             (i_budget),
+      .o_short              (rebuild_short),
+      .o_shortfall          (rebuild_shortfall),
       .o_done               (rebuild_done),
       .o_lines              (rebuild_lines),
       .o_fail               (rebuild_fail),
@@ -357,6 +370,10 @@ module kl_change_level
   assign o_alloc_valid = sequence_alloc_valid || rebuild_alloc_valid;
   assign o_alloc_class = rebuild_alloc_valid ? rebuild_alloc_class : sequence_alloc_class;
 
+  // a parked copy or rebuild asks for what its budget lacks
+  assign o_short = sequence_short || rebuild_short;
+  assign o_shortfall = rebuild_short ? rebuild_shortfall : sequence_shortfall;
+
   assign o_emit_line = o_node.line;
   assign o_emit_quarter = o_node.quarter;
 
@@ -375,6 +392,9 @@ module kl_change_level
 
   a_alloc_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_valid |-> o_alloc_request);
+
+  a_one_short :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sequence_short && rebuild_short));
 
   a_one_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

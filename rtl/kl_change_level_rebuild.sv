@@ -28,6 +28,9 @@ module kl_change_level_rebuild
     input  logic                             i_header_valid,
     input  result_t                          i_header_result,
     input  node_format_e                     i_format,
+    input  stage_counts_t                    i_budget,
+    output logic                             o_short,
+    output stage_counts_t                    o_shortfall,
     output logic                             o_done,
     output logic                             o_lines,
     output logic                             o_fail,
@@ -123,7 +126,8 @@ module kl_change_level_rebuild
     ST_START,
     ST_RESULT,
     ST_ALLOC,
-    ST_EMIT
+    ST_EMIT,
+    ST_PARK
   } state_e;
 
   state_e state_r;
@@ -143,6 +147,8 @@ module kl_change_level_rebuild
   logic [ITEMS-1:0][UNIT_W-1:0] spare_unit_r;
   logic [ITEMS-1:0][UNIT_W-1:0] spare_unit_nxt;
   logic [3:0] item_run;
+  stage_counts_t park_need_r;
+  stage_counts_t park_need_nxt;
 
   assign item_run = 4'(item_r - 1'b1);
 
@@ -258,12 +264,44 @@ module kl_change_level_rebuild
   assign o_start_header_valid = i_header_valid;
   assign o_start_header_result = i_header_result;
 
+  // Units the new node takes beyond the spares of its kinds. A node that its budget does not
+  // cover is dropped and the builder released, and the rebuild starts again from the warm read
+  // once the change has reserved the rest.
+  stage_counts_t result_need;
+  stage_counts_t spare_count;
+  logic result_short;
+
+  always_comb begin
+    stage_counts_t taken;
+    taken = '0;
+    spare_count = '0;
+    taken[format_kind(i_result_format)] = RESERVE_W'(1);
+    if (i_result_format == FORMAT_FENCE) begin
+      for (int unsigned r = 0; r < ENTRIES_PER_LINE; r++) begin
+        if (RUN_COUNT_W'(r) < i_result_run_lines) begin
+          if (i_result_leaf_lines[r]) taken[CLASS_LEAF_LINE] = taken[CLASS_LEAF_LINE] + 1'b1;
+          else taken[CLASS_LINE] = taken[CLASS_LINE] + 1'b1;
+        end
+      end
+    end
+    for (int unsigned p = 0; p < ITEMS; p++) begin
+      if (spare_valid_r[p]) spare_count[spare_kind_r[p]] = spare_count[spare_kind_r[p]] + 1'b1;
+    end
+    result_need = shortfall(taken, spare_count);
+  end
+
+  assign result_short = (shortfall(result_need, i_budget) != '0);
+  assign o_short = (state_r == ST_PARK) && (shortfall(park_need_r, i_budget) != '0);
+  assign o_shortfall = shortfall(park_need_r, i_budget);
+
   // result verdict
   logic result_discard;
   logic result_retry;
+  logic result_park;
 
   assign result_retry   = i_result_error;
-  assign result_discard = i_result_error || i_result_capacity || !any_present_r;
+  assign result_park    = !i_result_error && !i_result_capacity && any_present_r && result_short;
+  assign result_discard = i_result_error || i_result_capacity || !any_present_r || result_park;
 
   always_comb begin
     o_emit_valid   = 1'b0;
@@ -285,6 +323,7 @@ module kl_change_level_rebuild
     spare_valid_nxt = spare_valid_r;
     spare_kind_nxt = spare_kind_r;
     spare_unit_nxt = spare_unit_r;
+    park_need_nxt = park_need_r;
 
     o_done = 1'b0;
     o_lines = 1'b0;
@@ -373,6 +412,9 @@ module kl_change_level_rebuild
             o_hold_clear = 1'b1;
             if (result_retry) begin
               state_nxt = ST_WARM;
+            end else if (result_park) begin
+              park_need_nxt = result_need;
+              state_nxt = ST_PARK;
             end else if (i_result_capacity && any_present_r) begin
               o_done = 1'b1;
               o_fail = 1'b1;
@@ -405,6 +447,9 @@ module kl_change_level_rebuild
           o_lines = 1'b1;
           state_nxt = ST_IDLE;
         end
+      end
+      ST_PARK: begin
+        if (!o_short) state_nxt = ST_WARM;
       end
       default: state_nxt = ST_IDLE;
     endcase
@@ -443,12 +488,17 @@ module kl_change_level_rebuild
     new_leaf_r <= new_leaf_nxt;
     spare_kind_r <= spare_kind_nxt;
     spare_unit_r <= spare_unit_nxt;
+    park_need_r <= park_need_nxt;
   end
 
   // assertions
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+
+  a_alloc_in_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_RESULT) && i_result_valid && !result_discard |-> !result_short);
 
   a_alloc_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,9 @@ module kl_change_level_sequence
     input  logic         [     STRIDE_BITS-1:0]             i_address,
     input  node_word_t                                      i_old,
     input  logic                                            i_force_rebuild,
+    input  stage_counts_t                                   i_budget,
+    output logic                                            o_short,
+    output stage_counts_t                                   o_shortfall,
     input  node_ptr_t                                       i_child,
     output logic                                            o_done,
     output status_e                                         o_status,
@@ -120,6 +123,7 @@ module kl_change_level_sequence
     ST_LV_OLD_WAIT,
     ST_LV_UNLINK,
     ST_REBUILD,
+    ST_CP_BUDGET,
     ST_CP_GRANT,
     ST_CP_ALLOC,
     ST_CP_FEED,
@@ -239,6 +243,31 @@ module kl_change_level_sequence
   end
 
   assign o_leak_count = leak_count_r;
+
+  // A copy takes a unit of the old node's class and one run line of each old run line's kind. It
+  // waits here for its budget before it asks for the copy path.
+  stage_counts_t copy_need;
+  stage_counts_t copy_shortfall;
+  logic copy_short;
+
+  always_comb begin
+    copy_need = '0;
+    copy_need[format_kind(i_old.node.format)] = RESERVE_W'(1);
+    for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
+      if (old_run_valid_r[j]) begin
+        if (run_leaf_backed(i_bases, old_run_r[j])) begin
+          copy_need[CLASS_LEAF_LINE] = copy_need[CLASS_LEAF_LINE] + 1'b1;
+        end else begin
+          copy_need[CLASS_LINE] = copy_need[CLASS_LINE] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign copy_shortfall = shortfall(copy_need, i_budget);
+  assign copy_short = (copy_shortfall != '0);
+  assign o_short = (state_r == ST_CP_BUDGET) && copy_short;
+  assign o_shortfall = copy_shortfall;
 
   // units of the node built here, node first
   logic [KIND_W-1:0] item_kind;
@@ -425,7 +454,7 @@ module kl_change_level_sequence
         item_nxt = item_r + 1'b1;
         if (!old_fence || (item_r == ITEM_W'(ENTRIES_PER_LINE))) begin
           item_nxt  = '0;
-          state_nxt = rebuild_r ? ST_REBUILD : ST_CP_GRANT;
+          state_nxt = rebuild_r ? ST_REBUILD : ST_CP_BUDGET;
         end
       end
 
@@ -461,6 +490,9 @@ module kl_change_level_sequence
       end
 
       // copy from node memory with one pointer replaced
+      ST_CP_BUDGET: begin
+        if (!copy_short) state_nxt = ST_CP_GRANT;
+      end
       ST_CP_GRANT: begin
         builder_hold_nxt = 1'b1;
         copy_path_nxt = 1'b1;
@@ -641,6 +673,10 @@ module kl_change_level_sequence
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+
+  a_parked_copy_holds_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CP_BUDGET) |-> !builder_hold_r);
 
   a_copy_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

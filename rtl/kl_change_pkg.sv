@@ -190,6 +190,43 @@ package kl_change_pkg;
     return counts;
   endfunction
 
+  // Likely need of a delete once its walk has found the old nodes: one unit of each old node's
+  // class, and a fence's run lines of either kind. A level that needs more asks for the rest.
+  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] delete_reservation(
+      node_word_t [LEVEL_SLOTS-1:0] old, logic [LEVEL_W-1:0] deepest);
+    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
+    logic [LEVEL_W-1:0] stage;
+    node_format_e format;
+    counts = '0;
+    for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
+      if ((LEVEL_W'(level) <= deepest) && old[level].present) begin
+        stage  = stage_of(LEVEL_W'(level));
+        format = old[level].node.format;
+        counts[stage_class(stage, format_kind(format))] =
+            add_saturate(counts[stage_class(stage, format_kind(format))], 1);
+        if (format == FORMAT_FENCE) begin
+          counts[stage_class(stage, CLASS_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
+          counts[stage_class(stage, CLASS_LEAF_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
+        end
+      end
+    end
+    return counts;
+  endfunction
+
+  // units of one stage's classes, by kind
+  typedef logic [STAGE_CLASSES-1:0][RESERVE_W-1:0] stage_counts_t;
+
+  // what a node takes beyond its budget, zero when the budget covers it
+  function automatic stage_counts_t shortfall(stage_counts_t need, stage_counts_t budget);
+    stage_counts_t short_counts;
+    for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
+      short_counts[k] = (need[k] > budget[k]) ? need[k] - budget[k] : '0;
+    end
+    return short_counts;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
 endpackage

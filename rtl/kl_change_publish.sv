@@ -112,6 +112,7 @@ module kl_change_publish
     o_edit.vrf = i_vrf;
     o_edit.family = i_family;
     o_edit.staged = i_staged;
+    o_edit.removal = !i_changed_word.present;
     o_edit.prefix = i_prefix;
     if (i_root_level) begin
       o_edit.kind = (i_length == '0) ? EDIT_DEFAULT : EDIT_RUNS;

@@ -4,6 +4,7 @@ module kl_free_list
     parameter  int unsigned CAPACITY  = 4,
     parameter  int unsigned COUNT_W   = 3,
     parameter  int unsigned RESERVE_W = 6,
+    parameter  int unsigned RESERVE   = 0,
     localparam int unsigned POINTER_W = (CAPACITY > 1) ? $clog2(CAPACITY) : 1
 ) (
     input logic i_clk,
@@ -17,6 +18,7 @@ module kl_free_list
 
     // reservations
     input  logic [RESERVE_W-1:0] i_request,
+    input  logic                 i_check,
     output logic                 o_fits,
     output logic                 o_covers,
     input  logic                 i_grant,
@@ -46,6 +48,7 @@ module kl_free_list
   localparam int unsigned COMPARE_W = (COUNT_W > RESERVE_W) ? COUNT_W : RESERVE_W;
   localparam logic [COUNT_W-1:0] CAPACITY_COUNT = COUNT_W'(CAPACITY);
   localparam logic [POINTER_W-1:0] LAST_POINTER = POINTER_W'(CAPACITY - 1);
+  localparam int unsigned WIDE_W = COMPARE_W + 1;
 
   function automatic logic [POINTER_W-1:0] step(input logic [POINTER_W-1:0] pointer);
     return (pointer == LAST_POINTER) ? '0 : pointer + 1'b1;
@@ -223,8 +226,15 @@ module kl_free_list
     return_wide[RESERVE_W-1:0] = i_return_count;
   end
 
-  assign o_fits = available_wide >= request_wide;
-  assign o_covers = unallocated_wide >= request_wide;
+  // A checked request fits and is covered only with the reserve left over for unchecked ones. The
+  // reserve is not charged for the budgets already granted, so their allocations can still reach
+  // into it.
+  logic [WIDE_W-1:0] request_need;
+
+  assign request_need = WIDE_W'(request_wide) +
+      ((i_check && (request_wide != '0)) ? WIDE_W'(RESERVE) : '0);
+  assign o_fits = WIDE_W'(available_wide) >= request_need;
+  assign o_covers = WIDE_W'(unallocated_wide) >= request_need;
 
   // a granted request is at most available_r and a return at most reserved_r, so both fit COUNT_W
   assign request_count = i_grant ? request_wide[COUNT_W-1:0] : '0;
@@ -355,6 +365,11 @@ module kl_free_list
 
   a_free_not_hungry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> !hungry_r);
+
+  a_check_leaves_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant && i_check && (request_wide != '0) |->
+    (WIDE_W'(available_wide) >= (WIDE_W'(request_wide) + WIDE_W'(RESERVE))));
 
   a_grant_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_fits);

@@ -135,6 +135,19 @@ module kl_lpm
 
   localparam capacity_t CAPACITY = class_capacities();
 
+  function automatic capacity_t class_reserves();
+    capacity_t reserve;
+    reserve = '{default: 0};
+    for (int unsigned stage = 0; stage < NUM_WALK_STAGES; stage++) begin
+      for (int unsigned kind = 0; kind < STAGE_CLASSES; kind++) begin
+        reserve[STAGE_CLASSES*stage+kind] = delete_reserve(kind);
+      end
+    end
+    return reserve;
+  endfunction
+
+  localparam capacity_t RESERVE = class_reserves();
+
   function automatic int unsigned max_depth();
     int unsigned depth;
     depth = DIRECT_ENTRIES;
@@ -383,6 +396,8 @@ module kl_lpm
   logic [1:0] reserve_valid;
   logic [1:0] reserve_ready;
   logic [1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
+  logic reserve_check;
+  logic alloc_reserve_check;
   logic [1:0] reserve_granted;
   logic [1:0] reserve_wait;
   logic [1:0] reserve_capacity;
@@ -905,6 +920,7 @@ module kl_lpm
     .o_reserve_valid     (reserve_valid[0]),
     .i_reserve_ready     (reserve_ready[0]),
     .o_reserve_count     (reserve_count[0]),
+    .o_reserve_check     (reserve_check),
     .i_reserve_granted   (reserve_granted[0]),
     .i_reserve_wait      (reserve_wait[0]),
     .i_reserve_capacity  (reserve_capacity[0]),
@@ -1237,6 +1253,7 @@ module kl_lpm
     .i_reserve_valid   (reserve_valid),
     .o_reserve_ready   (reserve_ready),
     .i_reserve_count   (reserve_count),
+    .i_reserve_check   ({1'b0, reserve_check}),
     .o_reserve_granted (reserve_granted),
     .o_reserve_wait    (reserve_wait),
     .o_reserve_capacity(reserve_capacity),
@@ -1251,6 +1268,7 @@ module kl_lpm
     .o_reserve_valid   (alloc_reserve_valid),
     .i_reserve_ready   (alloc_reserve_ready),
     .o_reserve_count   (alloc_reserve_count),
+    .o_reserve_check   (alloc_reserve_check),
     .i_reserve_granted (alloc_reserve_granted),
     .i_reserve_wait    (alloc_reserve_wait),
     .i_reserve_capacity(alloc_reserve_capacity),
@@ -1268,7 +1286,8 @@ module kl_lpm
     .NUM_CLASSES(NUM_CLASSES),
     .CAPACITY   (CAPACITY),
     .UNIT_W     (UNIT_W),
-    .RESERVE_W  (RESERVE_W)
+    .RESERVE_W  (RESERVE_W),
+    .RESERVE    (RESERVE)
   ) u_node_alloc (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -1278,6 +1297,7 @@ module kl_lpm
     .i_reserve_valid   (alloc_reserve_valid),
     .o_reserve_ready   (alloc_reserve_ready),
     .i_reserve_count   (alloc_reserve_count),
+    .i_reserve_check   (alloc_reserve_check),
     .o_reserve_granted (alloc_reserve_granted),
     .o_reserve_wait    (alloc_reserve_wait),
     .o_reserve_capacity(alloc_reserve_capacity),

@@ -5,6 +5,7 @@ module kl_node_alloc
     parameter  int unsigned CAPACITY   [NUM_CLASSES] = '{default: 4},
     parameter  int unsigned UNIT_W                   = 2,
     parameter  int unsigned RESERVE_W                = 6,
+    parameter  int unsigned RESERVE    [NUM_CLASSES] = '{default: 0},
     localparam int unsigned CLASS_W                  = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1
 ) (
     input logic i_clk,
@@ -19,6 +20,7 @@ module kl_node_alloc
     input  logic                                  i_reserve_valid,
     output logic                                  o_reserve_ready,
     input  logic [NUM_CLASSES-1:0][RESERVE_W-1:0] i_reserve_count,
+    input  logic                                  i_reserve_check,
     output logic                                  o_reserve_granted,
     output logic                                  o_reserve_wait,
     output logic                                  o_reserve_capacity,
@@ -80,7 +82,7 @@ module kl_node_alloc
 
   assign free_accept = i_free_valid && o_free_ready;
   assign reserve_take = i_reserve_valid && o_reserve_ready;
-  assign grant = reserve_take && (&fits);
+  assign grant = reserve_take && (&fits) && (&covers);
 
   // classes
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -92,7 +94,8 @@ module kl_node_alloc
     kl_free_list #(
         .CAPACITY (CAPACITY[c]),
         .COUNT_W  (COUNT_W),
-        .RESERVE_W(RESERVE_W)
+        .RESERVE_W(RESERVE_W),
+        .RESERVE  (RESERVE[c])
     ) u_free_list (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -101,6 +104,7 @@ module kl_node_alloc
         .i_drain        (i_drain_valid),
         .i_drain_epoch  (i_drain_epoch),
         .i_request      (i_reserve_count[c]),
+        .i_check        (i_reserve_check),
         .o_fits         (fits[c]),
         .o_covers       (covers[c]),
         .i_grant        (grant),
@@ -186,6 +190,9 @@ module kl_node_alloc
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
     if ((CAPACITY[c] == 0) || (CAPACITY[c] > (1 << UNIT_W))) begin : g_bad_capacity
       $error("class capacity must be between 1 and 2**UNIT_W");
+    end
+    if (RESERVE[c] >= CAPACITY[c]) begin : g_bad_reserve
+      $error("a class reserve must be smaller than its capacity");
     end
   end
 

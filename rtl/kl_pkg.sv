@@ -336,7 +336,10 @@ package kl_pkg;
     STATUS_HOST_MEMORY = 4'h6,
     STATUS_BUSY        = 4'h7,
     STATUS_FATAL       = 4'h8,
-    STATUS_ECC         = 4'h9
+    STATUS_ECC         = 4'h9,
+    // The publisher's answer to a delete's edit that found too few root units. The context sends
+    // the edit again, so this status is never posted.
+    STATUS_RETRY       = 4'hA
   } status_e;
 
   // word 0: opcode, prefix length, tag; word 1: vrf, family, result;

@@ -120,6 +120,7 @@ module kl_root_publisher
   logic [FOLD_W-1:0] group_last;
   logic [FOLD-1:0][CONTEXT_W-1:0] group_context;
   logic [FOLD-1:0] group_refused;
+  logic [FOLD-1:0] group_removal;
   logic [ROOT_BITS-1:0] edit_first;
   logic main_post;
   logic report_go;
@@ -342,6 +343,7 @@ module kl_root_publisher
       .o_group_last       (group_last),
       .o_group_context    (group_context),
       .o_group_refused    (group_refused),
+      .o_group_removal    (group_removal),
       .o_edit_first       (edit_first),
       .o_main_post        (main_post),
       .o_report_go        (report_go),
@@ -444,6 +446,7 @@ module kl_root_publisher
       .i_group_last(group_last),
       .i_group_context(group_context),
       .i_group_refused(group_refused),
+      .i_group_removal(group_removal),
       .i_bank(!pending_bank),
       .i_descriptor({current[1].descriptor, current[0].descriptor}),
       .i_poison(current_error),

@@ -33,6 +33,7 @@ module kl_root_sequencer
     output logic [   FOLD_W-1:0]                o_group_last,
     output logic [     FOLD-1:0][CONTEXT_W-1:0] o_group_context,
     output logic [     FOLD-1:0]                o_group_refused,
+    output logic [     FOLD-1:0]                o_group_removal,
     output logic [ROOT_BITS-1:0]                o_edit_first,
     output logic                                o_main_post,
     output logic                                o_report_go,
@@ -171,6 +172,7 @@ module kl_root_sequencer
   logic [FOLD_W-1:0] group_last_r;
   logic [FOLD-1:0][CONTEXT_W-1:0] group_context_r;
   logic [FOLD-1:0] group_refused_r;
+  logic [FOLD-1:0] group_removal_r;
   logic main_post;
   logic report_go;
   logic report_held;
@@ -401,6 +403,7 @@ module kl_root_sequencer
           group_last_r <= '0;
           group_refused_r <= '0;
           group_context_r[0] <= i_edit.context_index;
+          group_removal_r[0] <= i_edit.removal;
           if (drain_job_ready) begin
             job_r   <= drain_open_r ? JOB_DRAIN : JOB_CAPTURE;
             state_r <= STATE_COPY_READ;
@@ -583,6 +586,7 @@ module kl_root_sequencer
               if (fold_take) begin
                 group_last_r <= group_last_r + FOLD_W'(1);
                 group_context_r[group_last_r+FOLD_W'(1)] <= i_edit.context_index;
+                group_removal_r[group_last_r+FOLD_W'(1)] <= i_edit.removal;
               end else begin
                 state_r <= STATE_RESERVE;
               end
@@ -620,7 +624,8 @@ module kl_root_sequencer
             if (bound_r) begin
               state_r <= STATE_OPEN;
             end else begin
-              status_r <= STATUS_CAPACITY;
+              // the deletes of a refused edit job send their edits again
+              status_r <= (job_r == JOB_EDIT) ? STATUS_RETRY : STATUS_CAPACITY;
               state_r  <= STATE_CLOSE;
             end
           end else if (i_reserve_wait) begin
@@ -854,6 +859,7 @@ module kl_root_sequencer
   assign o_group_last = group_last_r;
   assign o_group_context = group_context_r;
   assign o_group_refused = group_refused_r;
+  assign o_group_removal = group_removal_r;
   assign o_edit_first = edit_first_r;
   assign o_main_post = main_post;
   assign o_report_go = report_go;

@@ -29,6 +29,7 @@ module kl_root_waiters
     input logic        [            FOLD_W-1:0]                  i_group_last,
     input logic        [              FOLD-1:0][  CONTEXT_W-1:0] i_group_context,
     input logic        [              FOLD-1:0]                  i_group_refused,
+    input logic        [              FOLD-1:0]                  i_group_removal,
     input logic                                                  i_bank,
     input descriptor_t [          FAMILIES-1:0]                  i_descriptor,
     input logic        [          FAMILIES-1:0]                  i_poison,
@@ -341,7 +342,11 @@ module kl_root_waiters
     if (i_main_post) begin
       report_context_r <= i_group_context[member_r];
       report_vrf_r <= i_vrf;
-      report_status_r <= i_group_refused[member_r] ? STATUS_CAPACITY : i_main_status;
+      report_status_r <= i_main_status;
+      if (i_group_refused[member_r] ||
+          ((i_main_status == STATUS_RETRY) && !i_group_removal[member_r])) begin
+        report_status_r <= STATUS_CAPACITY;
+      end
     end else if (waiter_report) begin
       report_context_r <= waiter_context_r[waiter_report_index][member_r];
       report_vrf_r <= waiter_vrf_r[waiter_report_index];

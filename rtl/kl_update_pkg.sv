@@ -78,6 +78,15 @@ package kl_update_pkg;
     return (run_lines - leaf_lines) / 4;
   endfunction
 
+  // Units of each walk class that adds and modifies leave to deletes: two levels' worth, because
+  // IPv6 levels k and k + 8 share stage k, of one node and a fence's run lines of either kind.
+  function automatic int unsigned delete_reserve(int unsigned kind);
+    case (kind)
+      CLASS_LINE, CLASS_LEAF_LINE: return 2 * ENTRIES_PER_LINE;
+      default: return 2;
+    endcase
+  endfunction
+
   function automatic int unsigned class_capacity(int unsigned run_lines, int unsigned leaf_lines,
                                                  int unsigned fence_lines, int unsigned kind);
     int unsigned quarters;
@@ -207,6 +216,7 @@ package kl_update_pkg;
     logic [VRF_W-1:0] vrf;
     logic family;
     logic staged;
+    logic removal;
     logic [ROOT_BITS-1:0] prefix;
     logic [ROOT_LENGTH_W-1:0] length;
     logic [ROOT_LENGTH_W-1:0] scope;

@@ -22,6 +22,7 @@ module kl_node_alloc_formal
     // change side
     input logic                                  i_reserve_valid,
     input logic [NUM_CLASSES-1:0][RESERVE_W-1:0] i_reserve_count,
+    input logic                                  i_reserve_check,
     input logic                                  i_return_valid,
     input logic [NUM_CLASSES-1:0][RESERVE_W-1:0] i_return_count,
     input logic [NUM_CLASSES-1:0]                i_alloc,
@@ -33,6 +34,7 @@ module kl_node_alloc_formal
 );
 
   localparam int unsigned CAPACITY[NUM_CLASSES] = '{default: UNITS};
+  localparam int unsigned RESERVE[NUM_CLASSES] = '{default: 1};
 
   epoch_t epoch;
   logic [NUM_EPOCHS-1:0] live;
@@ -72,7 +74,8 @@ module kl_node_alloc_formal
       .NUM_CLASSES(NUM_CLASSES),
       .CAPACITY   (CAPACITY),
       .UNIT_W     (UNIT_W),
-      .RESERVE_W  (RESERVE_W)
+      .RESERVE_W  (RESERVE_W),
+      .RESERVE    (RESERVE)
   ) u_node_alloc (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -82,6 +85,7 @@ module kl_node_alloc_formal
       .i_reserve_valid   (i_reserve_valid),
       .o_reserve_ready   (reserve_ready),
       .i_reserve_count   (i_reserve_count),
+      .i_reserve_check   (i_reserve_check),
       .o_reserve_granted (reserve_granted),
       .o_reserve_wait    (reserve_wait),
       .o_reserve_capacity(reserve_capacity),
@@ -373,10 +377,17 @@ module kl_node_alloc_formal
   end
 
   // reachability
+  logic checked_r;
+
+  always_ff @(posedge i_clk) begin
+    checked_r <= i_reserve_valid && reserve_ready && i_reserve_check;
+  end
+
   always_comb begin
     if (i_rst_n) begin
       cover (reserve_wait);
       cover (reserve_capacity);
+      cover (reserve_capacity && checked_r);
       cover (i_alloc[0] && blocked_once_r[0][unit[0]]);
     end
   end

@@ -57,6 +57,7 @@ interface kl_change_engine_if
   logic reserve_valid;
   logic reserve_ready;
   logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
+  logic reserve_check;
   logic reserve_granted;
   logic reserve_wait;
   logic reserve_capacity;

@@ -76,6 +76,7 @@ module kl_change_engine_tb;
       .o_reserve_valid     (vif.reserve_valid),
       .i_reserve_ready     (vif.reserve_ready),
       .o_reserve_count     (vif.reserve_count),
+      .o_reserve_check     (vif.reserve_check),
       .i_reserve_granted   (vif.reserve_granted),
       .i_reserve_wait      (vif.reserve_wait),
       .i_reserve_capacity  (vif.reserve_capacity),
@@ -115,6 +116,7 @@ module kl_change_engine_tb;
     knobs.ancestor_error_percent = 0;
     knobs.walk_units = 0;
     knobs.ipv6_percent = 0;
+    knobs.delete_refuse_percent = 0;
     if (test == "errors") begin
       knobs.host_error_per_mille = 20;
       knobs.publisher_capacity_per_mille = 50;
@@ -128,6 +130,16 @@ module kl_change_engine_tb;
     end else if (test == "tight") begin
       knobs.walk_units = 150;
       knobs.changes = 400;
+    end else if (test == "delete_park") begin
+      knobs.delete_refuse_percent = 60;
+      knobs.ipv6_percent = 30;
+      knobs.changes = 500;
+    end else if (test == "full") begin
+      // few units per walk class, so that adds are refused and deletes wait for units
+      knobs.walk_units = 64;
+      knobs.slash16_count = 2;
+      knobs.vrfs = 1;
+      knobs.changes = 600;
     end else if (test == "burst") begin
       knobs.changes = 2000;
       knobs.max_host_latency = 400;

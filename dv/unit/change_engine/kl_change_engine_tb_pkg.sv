@@ -414,6 +414,7 @@ package kl_change_engine_tb_pkg;
     longint cut_after;
     int unsigned walk_units;
     int unsigned ipv6_percent;
+    int unsigned delete_refuse_percent;
   endclass
 
   typedef struct {
@@ -487,6 +488,8 @@ package kl_change_engine_tb_pkg;
     bit host_failed[CONTEXTS];
     bit reserve_failed[CONTEXTS];
     int unsigned reserve_refusals;
+    int unsigned delete_asks;
+    int unsigned delete_refusals;
 
     // changes
     change_t running[CONTEXTS];
@@ -1059,6 +1062,7 @@ package kl_change_engine_tb_pkg;
       end
       if (edit.vrf != change.vrf) error("edit of another vrf");
       if (edit.staged != change.staged) error("edit staged flag differs");
+      if (edit.removal != (change.opcode == OP_ROUTE_DELETE)) error("edit removal flag differs");
       if (edit.prefix != change.address[127:112]) error("edit prefix differs");
       if (change.length > 16) begin
         if ((edit.kind != EDIT_RUNS) || (edit.length != 16) || (edit.scope != 0) ||
@@ -1187,6 +1191,7 @@ package kl_change_engine_tb_pkg;
       if (vif.reserve_valid && vif.reserve_ready) begin
         bit fits;
         bit covers;
+        if (running[vif.reserve_context].opcode == OP_ROUTE_DELETE) delete_asks++;
         fits   = 1'b1;
         covers = 1'b1;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -1196,9 +1201,27 @@ package kl_change_engine_tb_pkg;
           later = 0;
           foreach (deferred[i]) if (deferred[i].class_index == c) later++;
           if (count + reserved[c] > free_units[c].size()) fits = 1'b0;
+          if (vif.reserve_check && (count != 0) && (c < STAGE_CLASSES * NUM_WALK_STAGES) &&
+              (count + reserved[c] + delete_reserve(c % STAGE_CLASSES) > free_units[c].size())) begin
+            fits = 1'b0;
+          end
           if (count + reserved[c] > free_units[c].size() + later) covers = 1'b0;
+          // an add or modify at issue leaves each walk class's reserve to deletes
+          if (vif.reserve_check && (count != 0) && (c < STAGE_CLASSES * NUM_WALK_STAGES) &&
+              (count + reserved[c] + delete_reserve(c % STAGE_CLASSES) >
+               free_units[c].size() + later)) begin
+            covers = 1'b0;
+          end
+          if (vif.reserve_check && (running[vif.reserve_context].opcode == OP_ROUTE_DELETE)) begin
+            error("a delete's reservation was checked against the reserve");
+          end
         end
-        if (fits) begin
+        // a class short for the moment refuses a delete, which must ask again
+        if ((running[vif.reserve_context].opcode == OP_ROUTE_DELETE) &&
+            chance(knobs.delete_refuse_percent)) begin
+          covers = 1'b0;
+        end
+        if (fits && covers) begin
           answer = 0;
           reserve_grants++;
           for (int unsigned c = 0; c < NUM_CLASSES; c++) reserved[c] += vif.reserve_count[c];
@@ -1206,7 +1229,10 @@ package kl_change_engine_tb_pkg;
           answer = covers ? 1 : 2;
           if (covers) reserve_waits++;
           else begin
-            reserve_failed[vif.reserve_context] = 1'b1;
+            // a delete asks again and is never refused
+            reserve_failed[vif.reserve_context] =
+                (running[vif.reserve_context].opcode != OP_ROUTE_DELETE);
+            if (running[vif.reserve_context].opcode == OP_ROUTE_DELETE) delete_refusals++;
             reserve_refusals++;
           end
         end
@@ -1335,6 +1361,7 @@ package kl_change_engine_tb_pkg;
                checks, reserve_waits, max_client_holds);
       $display("uncorrectable ancestor reads %0d, reservations refused %0d", ancestor_errors,
                reserve_refusals);
+      $display("reservations of deletes %0d, of which refused %0d", delete_asks, delete_refusals);
     endtask
   endclass
 

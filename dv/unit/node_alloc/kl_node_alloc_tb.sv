@@ -31,7 +31,8 @@ module kl_node_alloc_tb;
       .NUM_CLASSES(NUM_CLASSES),
       .CAPACITY   (CAPACITY),
       .UNIT_W     (UNIT_W),
-      .RESERVE_W  (RESERVE_W)
+      .RESERVE_W  (RESERVE_W),
+      .RESERVE    (RESERVE)
   ) u_node_alloc (
       .i_clk             (clk),
       .i_rst_n           (vif.rst_n),
@@ -41,6 +42,7 @@ module kl_node_alloc_tb;
       .i_reserve_valid   (vif.reserve_valid),
       .o_reserve_ready   (vif.reserve_ready),
       .i_reserve_count   (vif.reserve_count),
+      .i_reserve_check   (vif.reserve_check),
       .o_reserve_granted (vif.reserve_granted),
       .o_reserve_wait    (vif.reserve_wait),
       .o_reserve_capacity(vif.reserve_capacity),

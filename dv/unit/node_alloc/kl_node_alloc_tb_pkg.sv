@@ -7,6 +7,7 @@ package kl_node_alloc_tb_pkg;
   localparam int unsigned RESERVE_W = 4;
   localparam int unsigned CLASS_W = 2;
   localparam int unsigned CAPACITY[NUM_CLASSES] = '{1, 5, 12, 40};
+  localparam int unsigned RESERVE[NUM_CLASSES] = '{0, 1, 2, 3};
   localparam int unsigned RESERVE_MAX = (1 << RESERVE_W) - 1;
 
   // the class whose list ram the testbench corrupts
@@ -119,6 +120,7 @@ package kl_node_alloc_tb_pkg;
     bit drain_valid;
     epoch_t drain_epoch;
     bit reserve;
+    bit reserve_check;
     int unsigned reserve_count[NUM_CLASSES];
     bit return_valid;
     int unsigned return_count[NUM_CLASSES];
@@ -228,10 +230,19 @@ package kl_node_alloc_tb_pkg;
         foreach (classes[c]) begin
           m = classes[c];
           if (m.free_count() - m.reserved < e.reserve_count[c]) fits = 1'b0;
+          if (e.reserve_check && (e.reserve_count[c] != 0) &&
+              (m.free_count() - m.reserved < e.reserve_count[c] + RESERVE[c])) begin
+            fits = 1'b0;
+          end
           if (m.capacity - m.allocated_count() < e.reserve_count[c]) covers = 1'b0;
+          // a checked request leaves the class reserve untouched
+          if (e.reserve_check && (e.reserve_count[c] != 0) &&
+              (m.capacity - m.allocated_count() < e.reserve_count[c] + RESERVE[c])) begin
+            covers = 1'b0;
+          end
         end
-        expected_answer = fits ? ANSWER_GRANTED : (covers ? ANSWER_WAIT : ANSWER_CAPACITY);
-        if (fits) begin
+        expected_answer = !covers ? ANSWER_CAPACITY : (fits ? ANSWER_GRANTED : ANSWER_WAIT);
+        if (fits && covers) begin
           foreach (classes[c]) classes[c].reserved += e.reserve_count[c];
         end
       end
@@ -311,6 +322,7 @@ package kl_node_alloc_tb_pkg;
   // a reservation waiting for its answer
   class kl_request;
     int unsigned count[NUM_CLASSES];
+    bit check;
   endclass
 
   // a directed free
@@ -392,6 +404,7 @@ package kl_node_alloc_tb_pkg;
       foreach (request.count[c]) begin
         request.count[c] = ($urandom_range(1) == 0) ? 0 : $urandom_range(request_max);
       end
+      request.check = ($urandom_range(1) == 0);
       return request;
     endfunction
 
@@ -413,10 +426,12 @@ package kl_node_alloc_tb_pkg;
       if ((request != null) && reserve_ready) begin
         e.reserve = 1'b1;
         foreach (e.reserve_count[c]) e.reserve_count[c] = request.count[c];
+        e.reserve_check = request.check;
         pending.push_back(request);
         if (directed_requests.size() != 0) void'(directed_requests.pop_front());
       end else begin
         foreach (e.reserve_count[c]) e.reserve_count[c] = (request != null) ? request.count[c] : 0;
+        e.reserve_check = (request != null) && request.check;
         if ((request != null) && (directed_requests.size() == 0))
           directed_requests.push_back(request);
       end
@@ -557,6 +572,7 @@ package kl_node_alloc_tb_pkg;
       vif.flip = 1'b0;
       vif.reserve_valid = 1'b0;
       vif.reserve_count = '0;
+      vif.reserve_check = 1'b0;
       vif.return_valid = 1'b0;
       vif.return_count = '0;
       vif.alloc = '0;
@@ -657,6 +673,7 @@ package kl_node_alloc_tb_pkg;
       flip_now = 1'b0;
       vif.reserve_valid = agent.reserve_presented;
       foreach (e.reserve_count[c]) vif.reserve_count[c] = RESERVE_W'(e.reserve_count[c]);
+      vif.reserve_check = e.reserve_check;
       vif.return_valid = e.return_valid;
       foreach (e.return_count[c]) vif.return_count[c] = RESERVE_W'(e.return_count[c]);
       foreach (e.alloc[c]) vif.alloc[c] = e.alloc[c];
