@@ -726,3 +726,83 @@ paper. None is fixed yet.
      - Name the row for every change, and state that changes above /16 carry it for their stage-1
        edit.
      - Open.
+
+Rows 65 to 71 come from the review of how a delete reserves in the fixed-class allocator. It worked
+cases through the first text of the microarchitecture's subsection on deletes, with the interface
+specification's completions and ordering, without reading the RTL. That text had no delete
+reserve and let a parked change keep its budget. Row 66 and the reserve of row 67 were built
+before the merge, and the subsection was rewritten to match.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 65
+     - A delete that merges runs needs the smaller class, because the builder always picks the
+       smallest format. With stage 1's quarters and halves used up, a delete turning a quarter into
+       a half and one turning a half into a quarter each wait for the unit the other frees, and a
+       lone delete of the second kind waits for a quarter although a half would do.
+     - High
+     - Open. A delete whose content fits its old node's class could build in that class, which
+       needs a minimum format at the cluster builder. The delete reserve of row 67 keeps adds from
+       using up either class, so the case now needs deletes alone to use up the reserve.
+     - Open. No test builds the two-delete case.
+   * - 66
+     - A parked delete keeps the rest of its budget. Two deletes each hold the only free unit of a
+       class that the other's parked level needs, and the first one answered ``WAIT`` becomes the
+       engine's only waiter, so no reservation of any context is served again.
+     - High
+     - A parked level's context gives back the budget it has left before it asks for the level's
+       need, so a parked change holds no budget.
+     - ``change_engine_delete_park_1`` (the allocator model refuses deletes at random). The
+       two-delete case itself has no test.
+   * - 67
+     - A delete completes only once another change frees a unit, which need not happen: adds can
+       fill the class, eight parked deletes can hold every context, a staged delete can wait for
+       units that only its own commit frees, and a delete refused at the root retries while the
+       root classes stay full.
+     - High
+     - Adds and modifies leave a delete reserve in every walk class at issue (two units of the
+       quarter, half and fence classes and 32 of the line and leaf-backed classes per stage). The
+       root classes have no reserve, and deletes alone can still use up a walk class's reserve.
+       Those cases are in the README's known issues.
+     - Written: ``delete_after_fill``, ``reserve_wait_alone``, ``change_engine_full_3``. The staged,
+       root and all-contexts cases are open.
+   * - 68
+     - A delete reserves after its walk and parks holding its lock. With node-name locks a granted
+       add could wait for that lock while holding the unit the delete waits for.
+     - High
+     - Not a fault with locks per /16, because no granted change then waits for the delete's lock,
+       and the subsection says the design relies on it. Node-name locks need a refused delete to
+       release its locks and walk again, or a node-lock model variant with deletes that reserve
+       after their walk.
+     - Open, with node-name locks.
+   * - 69
+     - A delete answered ``CAPACITY`` takes no waiter or owner status, so adds and other deletes can
+       take every unit freed before its next ask, without bound.
+     - Medium
+     - Open. The reserve limits the adds that can take such a unit to those already granted.
+     - Open.
+   * - 70
+     - With the two answers of the plan (accepted, then published), ``RETRY`` after the
+       acceptance lets a delete's lock go before its root edit is published, so a later change of
+       the prefix can publish first.
+     - Medium
+     - The RTL answers an edit once, after its publication or failure, and the context writes no
+       record and keeps its lock until then. The subsection now says that ``RETRY`` comes before
+       any record write.
+     - ``change_engine_delete_park_1``, whose publisher model answers some deletes' edits with
+       ``RETRY``.
+   * - 71
+     - The text said a delete never fails, although a root past 512 runs or a staged change short of
+       chain room fails it with ``CAPACITY``. An add folded with a refused delete fails with
+       ``CAPACITY`` at publication, not at issue.
+     - Low
+     - The subsection says a delete is never failed for lack of units. The folded add is in the
+       README's known issues.
+     - None.

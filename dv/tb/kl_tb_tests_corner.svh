@@ -150,6 +150,9 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
   // stage 1 quarters: an eighth of the run lines past the leaf-backed ones, four units a line
   localparam int unsigned QUARTER_CLASS = 0;
   localparam int unsigned QUARTER_UNITS = (TB_STAGE_RUN_LINES - TB_STAGE_LEAF_LINES) / 8 * 4;
+  // quarters that adds leave to deletes
+  localparam int unsigned QUARTER_RESERVE = 2;
+  localparam int unsigned ADD_UNITS = QUARTER_UNITS - QUARTER_RESERVE;
 
   function new(kl_tb_env env);
     super.new(env);
@@ -201,11 +204,11 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
                          QUARTER_UNITS
                          ));
 
-    // one quarter node short of full: node 0 holds two /20s, every other node one
+    // one quarter node short of the reserve: node 0 holds two /20s, every other node one
     add(VRF_A, ipv4(20, 0, 0, 0), 20, routes.result(), 1);
     second_route = ipv4(20, 0, 32, 0);
     add(VRF_A, second_route, 20, routes.result(), 1);
-    for (int unsigned node = 1; node < QUARTER_UNITS - 1; node++) begin
+    for (int unsigned node = 1; node < ADD_UNITS - 1; node++) begin
       if (node == QUARTER_UNITS / 2) env.commands.wait_idle();
       add(node < QUARTER_UNITS / 2 ? VRF_A : VRF_B, slash20(node), 20, routes.result());
     end
@@ -215,14 +218,14 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
     read_class(free, deferred);
     kl_tb_report::note(
         $sformatf(
-        "filled with %0d quarter nodes: %0d free, %0d deferred", QUARTER_UNITS - 1, free, deferred
+        "filled with %0d quarter nodes: %0d free, %0d deferred", ADD_UNITS - 1, free, deferred
         ));
-    if (free + deferred != 1)
+    if (free + deferred != QUARTER_RESERVE + 1)
       kl_tb_report::fail($sformatf(
                          "%0d free and %0d deferred quarters with %0d of %0d in use",
                          free,
                          deferred,
-                         QUARTER_UNITS - 1,
+                         ADD_UNITS - 1,
                          QUARTER_UNITS
                          ));
 
@@ -231,7 +234,7 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
     send(removal, 1);
     read_class(free, deferred);
     kl_tb_report::note($sformatf("after the delete: %0d free, %0d deferred", free, deferred));
-    if (free != 0 || deferred != 1)
+    if (free != QUARTER_RESERVE || deferred != 1)
       kl_tb_report::fail($sformatf(
                          "after the delete %0d free and %0d deferred quarters, so the add cannot meet a reservation wait",
                          free,
@@ -239,7 +242,7 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
                          ));
 
     // the add alone: only the open epoch's drain can grant its reservation
-    address = slash20(QUARTER_UNITS - 1);
+    address = slash20(ADD_UNITS - 1);
     waiting = route_command(OP_ROUTE_ADD, VRF_B, address, 20, routes.result());
     send(waiting, 1);
     kl_tb_report::note($sformatf(
@@ -251,11 +254,14 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
     probe(VRF_A, second_route, 20);
     wait_directed();
     read_class(free, deferred);
-    if (free + deferred != 0)
-      kl_tb_report::fail(
-          $sformatf("%0d free and %0d deferred quarters with every unit in use", free, deferred));
+    if (free + deferred != QUARTER_RESERVE)
+      kl_tb_report::fail($sformatf(
+                         "%0d free and %0d deferred quarters with every unit outside the reserve in use",
+                         free,
+                         deferred
+                         ));
 
-    // nothing left to wait for: the next new node is refused
+    // nothing left to wait for outside the reserve: the next new node is refused
     env.model.commands.class_capacity_possible = 1;
     address = ipv4(30, QUARTER_UNITS / 2, 16 * kl_tb_random::below(16), 0);
     refused = route_command(OP_ROUTE_ADD, VRF_B, address, 20, routes.result());
@@ -263,7 +269,7 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
     env.model.commands.class_capacity_possible = 0;
     if (refused.status != STATUS_CAPACITY)
       kl_tb_report::fail($sformatf(
-                         "%s completed with %s in a full quarter class, expected CAPACITY",
+                         "%s completed with %s with only the reserve left, expected CAPACITY",
                          refused.show(),
                          kl_tb_command::status_name(
                              refused.status

@@ -391,9 +391,13 @@ class kl_tb_test_cmd_failed_add_subrecord extends kl_tb_command_test;
 
     configure_vrf(560, ACTION_DROP);
     start_traffic('{560}, 100, 100);
-    // a /24 in every other /16 adds two runs each, so 256 of them fill the compact root
-    for (int unsigned i = 0; i < 256; i++)
+    // A /24 in every other /16 adds two runs each, so 256 of them fill the compact root. The last
+    // goes alone, because adds of different /16s can publish out of command order and the full
+    // root refuses whichever comes last.
+    for (int unsigned i = 0; i < 256; i++) begin
+      if (i == 255) env.commands.wait_idle();
       add(560, ipv4(20 + i / 128, 2 * (i % 128) + 1, 5, 0), 24, 17'(1 + i));
+    end
     env.commands.wait_idle();
     records_in_use(held_first);
 

@@ -117,6 +117,7 @@ module kl_change_engine_tb;
     knobs.walk_units = 0;
     knobs.ipv6_percent = 0;
     knobs.delete_refuse_percent = 0;
+    knobs.delete_retry_percent = 0;
     if (test == "errors") begin
       knobs.host_error_per_mille = 20;
       knobs.publisher_capacity_per_mille = 50;
@@ -132,6 +133,7 @@ module kl_change_engine_tb;
       knobs.changes = 400;
     end else if (test == "delete_park") begin
       knobs.delete_refuse_percent = 60;
+      knobs.delete_retry_percent = 30;
       knobs.ipv6_percent = 30;
       knobs.changes = 500;
     end else if (test == "full") begin

@@ -415,6 +415,7 @@ package kl_change_engine_tb_pkg;
     int unsigned walk_units;
     int unsigned ipv6_percent;
     int unsigned delete_refuse_percent;
+    int unsigned delete_retry_percent;
   endclass
 
   typedef struct {
@@ -489,6 +490,7 @@ package kl_change_engine_tb_pkg;
     bit reserve_failed[CONTEXTS];
     int unsigned reserve_refusals;
     int unsigned delete_asks;
+    int unsigned edit_retries;
     int unsigned delete_refusals;
 
     // changes
@@ -1123,6 +1125,11 @@ package kl_change_engine_tb_pkg;
         reply.context_index = vif.edit.context_index;
         reply.status = ($urandom_range(0, 999) < knobs.publisher_capacity_per_mille) ?
             STATUS_CAPACITY : STATUS_OK;
+        // a delete refused for root units sends its edit again
+        if (vif.edit.removal && chance(knobs.delete_retry_percent)) begin
+          reply.status = STATUS_RETRY;
+          edit_retries++;
+        end
         reply.due = now + $urandom_range(10, 120);
         if ((edits.size() != 0) && (reply.due <= edits[$].due)) reply.due = edits[$].due + 1;
         edits.push_back(reply);
@@ -1130,7 +1137,9 @@ package kl_change_engine_tb_pkg;
       if (vif.edit_done) begin
         edit_reply_t reply;
         reply = edits.pop_front();
-        if (reply.status != STATUS_OK) begin
+        if (reply.status == STATUS_RETRY) begin
+          if (running[reply.context_index].opcode != OP_ROUTE_DELETE) error("retry of an add's edit");
+        end else if (reply.status != STATUS_OK) begin
           edit_failed[reply.context_index] = 1'b1;
         end else if (reply.edit.kind == EDIT_RUNS) begin
           bit [31:0] key;
@@ -1361,7 +1370,8 @@ package kl_change_engine_tb_pkg;
                checks, reserve_waits, max_client_holds);
       $display("uncorrectable ancestor reads %0d, reservations refused %0d", ancestor_errors,
                reserve_refusals);
-      $display("reservations of deletes %0d, of which refused %0d", delete_asks, delete_refusals);
+      $display("reservations of deletes %0d, of which refused %0d, root edits answered retry %0d",
+               delete_asks, delete_refusals, edit_retries);
     endtask
   endclass
 
