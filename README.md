@@ -359,6 +359,11 @@ CSR unit (41,244 cells) is already over it.
   the result writer (`kl_result_writer`) for next-hop and ECMP writes. The top-level tests add,
   modify and delete IPv4 routes of every length under full-rate lookups and check every response
   against the versioned reference model.
+- Deletes never fail for lack of node units. A delete walks before it reserves, so a missing
+  prefix answers `NOT_FOUND` with every class full, reserves its old nodes' classes after the walk,
+  and parks a level that its budget does not cover until it has reserved the rest, while adds and
+  modifies leave a delete reserve in every walk class (`delete_after_fill`, `reserve_wait_alone`,
+  and the change engine's unit tests `full` and `delete_park`).
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -428,8 +433,13 @@ CSR unit (41,244 cells) is already over it.
   each run alone by its `make build/model/<run>` target, not as one `make model`) and
   `make model-variants` fails as expected for each old rule (first lock then reserve, a place held
   while waiting, no owner, no reserve, the root outside the reservation). The RTL still has fixed
-  classes, the old check (a reservation fails with `CAPACITY` unless deferred units cover it) and
-  reservations of a quarter, a half, 16 lines and 16 leaf-backed lines per level. The model found
+  classes, the old check (an add's or modify's reservation fails with `CAPACITY` unless free and
+  deferred units cover it) and, for adds and modifies, reservations of a quarter, a half, 16 lines
+  and 16 leaf-backed lines per level. In place of the reserve of eight worst-case reservations, an
+  add or modify must leave a delete reserve in every walk class it asks for (two quarters, halves
+  and fence lines and 32 lines and leaf-backed lines per stage), not charged for the budgets already
+  granted, and deletes reserve after their walk (see the subsection on deletes in the
+  microarchitecture). The model found
   three open faults in the rule as stated (design review rows 56 to 58): units that a change in
   flight has taken and not yet published are missing from the supply while its growth is still
   charged, so the check can refuse a change whose growth fits; a waiting reservation that is not
@@ -486,7 +496,7 @@ CSR unit (41,244 cells) is already over it.
   waited up to 615,822 cycles (an add of a /128 at edge 3,580,368). `ipv6_cmd_flip_every_slot` with
   `+CMD_PROGRESS_LIMIT=400000` completed every command within that limit, but with gaps of at least
   38,961 cycles between completions and single commands outstanding for more than 1,284,000 cycles
-  (an add of a /56 queued at edge 67,966). It then failed at edge 3,871,417 on a delete of a /128
+  (an add of a /56 queued at edge 67,966). It then failed, before deletes reserved after their walk, at edge 3,871,417 on a delete of a /128
   that completed with `CAPACITY` while 441 of the 448 stage-4 quarters were in use (`+STATUS_EVERY`)
   and about 692 of its 1,056 commands had completed. `ipv6_cmd_levels` stopped at edge 1,070,529 on
   the scoreboard's limit and not on a wrong response. A random lookup of VRF 500 at
@@ -650,22 +660,21 @@ CSR unit (41,244 cells) is already over it.
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `delete_after_fill` fails: a delete still reserves the same worst case as an add before its walk
-  (a quarter, a half, 16 lines, 16 leaf-backed lines and a fence line per level), and a reservation
-  that free and deferred units do not cover completes the change with `CAPACITY`, deletes included.
-  On seed 1 the 449th /17 add under its own /16 is refused once stage 1's 448 quarters are in use,
-  and the first delete (10.0.0.0/17) then completes with `CAPACITY` at edge 263,813, although it
-  needs no quarter because it empties its cluster. Deletes of absent prefixes are refused the same
-  way before the walk that would answer `NOT_FOUND`. Two mends were tried and are not in the RTL. A
-  per-class reserve that adds may not enter made `reserve_wait_alone` (seeds 1 and 2) and
-  `cmd_failed_add_subrecord` fail. A delete that walks first and then reserves only what its old
-  nodes' formats need fired the change engine's `a_alloc_reserved` assertion in the unit test
-  `change_engine_tight_7`: a delete of a /24 allocated a stage-1 fence line for its level-1 node,
-  which its reservation did not hold because the old node was not a fence. A delete can add a run
-  when the deleted prefix shared a run with a neighbour of the same result and its cover differs
-  from its other neighbour, so a node can cross from quarter to half, half to line or line to fence,
-  and a delete's reservation must allow for one run more than its old node. The root publisher also
-  ends a job with `CAPACITY` when its new root's units are not covered, deletes included.
+- A delete waits for the units it needs for as long as they stay taken, and nothing bounds that
+  wait. The delete reserve keeps units against adds only: deletes that park together can use up a
+  class's reserve with the levels they have built and then wait for each other, and eight parked
+  deletes hold every context, so a change that would free a unit cannot issue. A staged delete
+  that needs units that only its own transaction's commit frees waits forever, because the commit
+  waits for it. The root classes have no delete reserve, so a delete whose root edit is answered
+  `RETRY` sends it again for as long as the root classes stay full. A delete answered `CAPACITY`
+  takes no waiter status, so changes granted before its next ask can take every unit freed
+  meanwhile. A delete that merges runs needs a unit of the smaller class, because the builder
+  always picks the smallest format, and waits while that class has none although its old class
+  would do. A parked delete holds its /16 lock, so later changes of that /16 wait in the waiting
+  set behind it. None of these cases has a test (design review rows 65 to 69).
+- An add or modify whose root edit is in a job whose exact root reservation is refused fails with
+  `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
+  same job sends its edit again.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
