@@ -359,6 +359,7 @@ module kl_change_control
   // own address, so only a modify leaves the target node to a copy then.
   assign o_level_force = (level_r == walk_deepest) || (walk_old[level_up].present == empty_r[level_up]) ||
       ((level_r == target_level) && (change_r.opcode != OP_ROUTE_MODIFY));
+
   always_comb begin
     for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
       o_level_budget[k] = remaining_r[stage_class(stage, k)];
@@ -487,10 +488,12 @@ module kl_change_control
             state_nxt = ST_EDIT;
           end else begin
             level_nxt = walk_deepest;
-            ask_nxt = delete_reservation(walk_old, walk_deepest);
-            ask_kind_nxt = ASK_DELETE;
-            state_nxt = (is_delete && (delete_reservation(walk_old, walk_deepest) != '0)) ?
-                ST_RESERVE : ST_LV_START;
+            state_nxt = ST_LV_START;
+            if (is_delete && (delete_reservation(walk_old, walk_deepest) != '0)) begin
+              ask_nxt = delete_reservation(walk_old, walk_deepest);
+              ask_kind_nxt = ASK_DELETE;
+              state_nxt = ST_RESERVE;
+            end
           end
         end
       end
