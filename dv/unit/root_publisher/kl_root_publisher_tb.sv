@@ -94,11 +94,14 @@ module kl_root_publisher_tb;
     kl_rp_test   test;
     int unsigned seed;
     int unsigned operations;
+    int unsigned exact_refuse;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("operations=%d", operations)) operations = 200;
+    if (!$value$plusargs("exact_refuse=%d", exact_refuse)) exact_refuse = 0;
     $display("root publisher, seed %0d, %0d random edits", seed, operations);
     void'($urandom(seed));
     test = new(vif);
+    test.exact_refuse_percent = exact_refuse;
     test.run(operations);
     $finish(0);
   end

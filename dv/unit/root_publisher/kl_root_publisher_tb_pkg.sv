@@ -22,6 +22,7 @@ package kl_root_publisher_tb_pkg;
   localparam int unsigned VALUES = 1 << ROOT_BITS;
   localparam int unsigned RUN_LIMIT = ROOT_MAX_RUNS;
   localparam int unsigned WAIT_LIMIT = 40000;
+  localparam int unsigned RETRY_LIMIT = 64;
 
   // what a lookup takes from the root for one 16-bit value
   typedef struct packed {
@@ -226,7 +227,10 @@ package kl_root_publisher_tb_pkg;
     int unsigned reserve_waits;
     int unsigned wait_percent;
     int unsigned refuse_percent;
+    int unsigned exact_refuse_percent;
     int unsigned bounds_refused;
+    int unsigned exact_refusals;
+    int unsigned refused_members;
     int unsigned returned_units;
     int unsigned deferred_frees;
     int unsigned immediate_frees;
@@ -234,10 +238,14 @@ package kl_root_publisher_tb_pkg;
     // stimulus
     bit edit_pending;
     root_edit_t edit_item;
+    bit edit_taken;
     bit edit_finished;
+    bit edit_refused;
     status_e edit_result;
     root_edit_t edit_queue[$];
     int unsigned queued_vrf[int unsigned];
+    bit queued_family[int unsigned];
+    bit queued_refused[int unsigned];
     status_e queued_result[int unsigned];
     int unsigned queued_flips[int unsigned];
     int unsigned flip_delay_min;
@@ -277,6 +285,7 @@ package kl_root_publisher_tb_pkg;
       record_ready_percent = 70;
       wait_percent = 10;
       refuse_percent = 5;
+      exact_refuse_percent = 0;
       clear(0);
     endfunction
 
@@ -312,8 +321,10 @@ package kl_root_publisher_tb_pkg;
       answer_capacity = 0;
       bound_refused = 0;
       edit_pending = 0;
+      edit_taken = 0;
       edit_queue.delete();
       queued_vrf.delete();
+      queued_family.delete();
       control_pending = 0;
       control_queue.delete();
       control_taken.delete();
@@ -603,10 +614,13 @@ package kl_root_publisher_tb_pkg;
       if (vif.edit_valid && vif.edit_ready) begin
         if (edit_pending) begin
           edit_pending = 0;
+          edit_taken   = 1;
         end else begin
           root_edit_t taken;
           taken = edit_queue.pop_front();
           queued_vrf[taken.context_index] = taken.vrf;
+          queued_family[taken.context_index] = taken.family;
+          queued_refused[taken.context_index] = 0;
         end
       end
       if (vif.control_valid && vif.control_ready) begin
@@ -620,8 +634,9 @@ package kl_root_publisher_tb_pkg;
         queued_vrf.delete(vif.edit_context);
       end else if (vif.edit_done) begin
         if (vif.edit_context != edit_item.context_index) fail("edit done with the wrong context");
+        edit_taken = 0;
         edit_finished = 1;
-        edit_result   = vif.edit_status;
+        edit_result = vif.edit_status;
       end
       if (vif.control_done && (control_taken.size() != 0)) begin
         control_t done_item;
@@ -883,6 +898,11 @@ package kl_root_publisher_tb_pkg;
           covers = 0;
           bounds_refused++;
         end
+        if (list_open && (exact_refuse_percent != 0) && chance(exact_refuse_percent)) begin
+          fits   = 0;
+          covers = 0;
+        end
+        if (list_open && !covers) refuse_members();
         if (fits) begin
           for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
             reserved[c] += vif.reserve_count[ROOT_CLASS_BASE+c];
@@ -977,6 +997,34 @@ package kl_root_publisher_tb_pkg;
       end
     endfunction
 
+    // An exact reservation refused for capacity ends its job without effect. The job's members
+    // are the edits of the open list's table taken and not yet answered, because an edit of a
+    // vrf with a flip outstanding is not taken and a folded edit joins only the building job.
+    function void refuse_members();
+      int unsigned key;
+      bit found;
+      found = 0;
+      foreach (open_count[r]) begin
+        if ((open_count[r] != 0) && !rebuild_record.exists(r)) begin
+          key   = (r - RUN_LIST_RECORD_BASE) % NUM_DESCRIPTORS;
+          found = 1;
+        end
+      end
+      if (!found) return;
+      exact_refusals++;
+      refused_members = 0;
+      if (edit_taken && (edit_item.vrf == VRF_W'(key >> 1)) && (edit_item.family == key[0])) begin
+        edit_refused = 1;
+        refused_members++;
+      end
+      foreach (queued_vrf[c]) begin
+        if ((queued_vrf[c] == key >> 1) && (queued_family[c] == key[0])) begin
+          queued_refused[c] = 1;
+          refused_members++;
+        end
+      end
+    endfunction
+
     // a newly allocated unit's lines hold nothing written for it yet
     function void forget_unit(int unsigned c, int unsigned unit);
       case (c)
@@ -1045,6 +1093,10 @@ package kl_root_publisher_tb_pkg;
     bit capacity_past_limit;
     bit boundary_at_limit;
     int unsigned staged_edits;
+    int unsigned exact_refuse_percent;
+    int unsigned retries_seen;
+    int unsigned retried_applied;
+    int unsigned refused_capacity;
 
     function new(virtual kl_root_publisher_if vif);
       this.vif = vif;
@@ -1279,6 +1331,7 @@ package kl_root_publisher_tb_pkg;
       item.length = ROOT_LENGTH_W'(length);
       item.scope = ROOT_LENGTH_W'(length);
       item.child_mode = CHILD_PASS;
+      item.removal = remove;
       if (remove) begin
         bit valid;
         result_t covered;
@@ -1298,10 +1351,11 @@ package kl_root_publisher_tb_pkg;
     endfunction
 
     function root_edit_t child_edit(kl_rp_table changed, int unsigned key, bit set,
-                                    node_ptr_t pointer);
+                                    node_ptr_t pointer, bit remove);
       root_edit_t item;
       item = '0;
       item.kind = EDIT_RUNS;
+      item.removal = remove;
       item.prefix = ROOT_BITS'(key);
       item.length = ROOT_LENGTH_W'(ROOT_BITS);
       item.scope = '0;
@@ -1318,15 +1372,36 @@ package kl_root_publisher_tb_pkg;
       status_e status;
       status_e want;
       int unsigned runs;
+      int unsigned attempts;
       item.vrf = VRF_W'(vrf);
       item.family = family;
       item.context_index = CONTEXT_W'($urandom);
       item.staged = txn_open.exists(vrf) && txn_open[vrf];
       runs = (item.kind == EDIT_RUNS) ? changed.run_count() : 1;
-      want = (runs > RUN_LIMIT) ? STATUS_CAPACITY : STATUS_OK;
-      edit(item, status);
-      expect_status(status, want, $sformatf(
-                    "%s on vrf %0d family %0d (%0d runs)", what, vrf, family, runs));
+      attempts = 0;
+      forever begin
+        env.edit_refused = 0;
+        edit(item, status);
+        want = STATUS_OK;
+        if (runs > RUN_LIMIT) want = STATUS_CAPACITY;
+        else if (env.edit_refused) want = item.removal ? STATUS_RETRY : STATUS_CAPACITY;
+        expect_status(status, want, $sformatf(
+                      "%s on vrf %0d family %0d (%0d runs)", what, vrf, family, runs));
+        if (status != STATUS_RETRY) break;
+
+        // a delete answered retry changed nothing, and its context sends it again after a pause
+        retries_seen++;
+        attempts++;
+        check_active(vrf, {what, " answered retry"});
+        if (item.staged) check_pending(vrf, {what, " answered retry"});
+        if (attempts == RETRY_LIMIT) begin
+          env.fail($sformatf("%s on vrf %0d answered retry %0d times", what, vrf, attempts));
+          return;
+        end
+        idle_cycles($urandom_range(1, 30));
+      end
+      if ((attempts != 0) && (status == STATUS_OK)) retried_applied++;
+      if (env.edit_refused && (status == STATUS_CAPACITY)) refused_capacity++;
       if (status == STATUS_CAPACITY) begin
         capacity_seen++;
         if (runs == RUN_LIMIT + 1) capacity_past_limit = 1;
@@ -1359,6 +1434,7 @@ package kl_root_publisher_tb_pkg;
         item.kind = EDIT_DEFAULT;
         item.leaf_valid = chance(70);
         item.leaf_result = random_result();
+        item.removal = !item.leaf_valid;
         changed.default_valid = item.leaf_valid;
         changed.default_result = item.leaf_result;
         apply(vrf, family, item, changed, "default route");
@@ -1368,10 +1444,13 @@ package kl_root_publisher_tb_pkg;
         foreach (t.child[k]) keys.push_back(k);
         if ((keys.size() != 0) && chance(40)) begin
           key  = keys[$urandom_range(0, keys.size()-1)];
-          item = child_edit(changed, key, 0, '0);
+          item = child_edit(changed, key, 0, '0, 1);
         end else begin
-          key  = $urandom_range(0, 16383);
-          item = child_edit(changed, key, 1, random_pointer());
+          node_ptr_t pointer;
+          key = $urandom_range(0, 16383);
+          pointer = random_pointer();
+          // a new pointer under a key that has one comes from an add or a delete below the /16
+          item = child_edit(changed, key, 1, pointer, t.child.exists(key) && pointer[0]);
         end
         apply(vrf, family, item, changed, "stage-1 pointer");
       end else begin
@@ -1444,7 +1523,7 @@ package kl_root_publisher_tb_pkg;
         end
         if (!found) begin
           foreach (t.child[k]) begin
-            item  = child_edit(changed, k, 0, '0);
+            item  = child_edit(changed, k, 0, '0, 1);
             found = 1;
             break;
           end
@@ -1452,6 +1531,7 @@ package kl_root_publisher_tb_pkg;
         if (!found && t.default_valid) begin
           item = '0;
           item.kind = EDIT_DEFAULT;
+          item.removal = 1'b1;
           changed.default_valid = 0;
           changed.default_result = '0;
           found = 1;
@@ -1735,7 +1815,7 @@ package kl_root_publisher_tb_pkg;
       items.push_back(prefix_edit(m, m, 8, 8'h20, 0, random_result()));
       items.push_back(prefix_edit(m, m, 12, 12'h400, 0, random_result()));
       items.push_back(prefix_edit(m, m, 16, 16'h4000, 0, random_result()));
-      items.push_back(child_edit(m, 16'h4000, 1, random_pointer()));
+      items.push_back(child_edit(m, 16'h4000, 1, random_pointer(), 0));
       items.push_back(prefix_edit(m, m, 10, 10'h0a1, 0, random_result()));
       for (int unsigned i = 0; i < 90; i++) begin
         items.push_back(prefix_edit(m, m, 16, 16'h5000 + 2 * i, 0, random_result()));
@@ -1986,6 +2066,135 @@ package kl_root_publisher_tb_pkg;
       env.check_conservation();
     endtask
 
+    // one route change of family 0 as a single edit
+    task automatic route_change(int unsigned vrf, int unsigned length, int unsigned value,
+                                bit remove, result_t result, string what);
+      kl_rp_table t;
+      kl_rp_table changed;
+      t = table_of(1, vrf * 2);
+      changed = t.copy();
+      apply(vrf, 0, prefix_edit(t, changed, length, value, remove, result), changed, what);
+    endtask
+
+    // A group of four edits of a table one run short of the limit, folded into one job whose bound
+    // and exact reservation are both refused. The two deletes answer retry. The add, and a delete
+    // that splits a run of equal /16 routes under a /8 and was refused by the builder for runs
+    // past the limit, answer capacity. The table is unchanged until the deletes are sent again.
+    task automatic retry_group(int unsigned vrf);
+      kl_rp_table t;
+      kl_rp_table scratch;
+      root_edit_t items[$];
+      root_edit_t again[$];
+      bit over_limit[$];
+      int unsigned lengths[4];
+      int unsigned values[4];
+      bit removes[4];
+      int unsigned flips_before;
+      int unsigned refusals_before;
+      int unsigned saved_refuse;
+      result_t equal;
+
+      // room for a /8 over three equal /16 routes and an isolated /16, back to 511 runs
+      route_change(vrf, 16, 10, 1, '0, "room for the retry group");
+      route_change(vrf, 16, 13, 1, '0, "room for the retry group");
+      route_change(vrf, 16, 16, 1, '0, "room for the retry group");
+      route_change(vrf, 8, 8'hff, 0, random_result(), "cover of the split run");
+      equal = random_result();
+      for (int unsigned i = 0; i < 3; i++) begin
+        route_change(vrf, 16, 16'hff10 + i, 0, equal, "equal /16 under the cover");
+      end
+      route_change(vrf, 16, 16'h1000, 0, random_result(), "isolated /16");
+      settle();
+      t = table_of(1, vrf * 2);
+      if (t.run_count() != RUN_LIMIT - 1) begin
+        env.fail($sformatf("retry group: %0d runs before the group", t.run_count()));
+        return;
+      end
+
+      // the members as the model sees them, each on the list the group left
+      lengths = '{16, 16, 16, 16};
+      values  = '{19, 16'h1100, 16'hff11, 22};
+      removes = '{1, 0, 1, 1};
+      scratch = t.copy();
+      for (int unsigned n = 0; n < 4; n++) begin
+        kl_rp_table trial;
+        root_edit_t item;
+        trial = scratch.copy();
+        item = prefix_edit(t, trial, lengths[n], values[n], removes[n], random_result());
+        item.vrf = VRF_W'(vrf);
+        item.family = 1'b0;
+        item.staged = 1'b0;
+        item.context_index = CONTEXT_W'(n);
+        items.push_back(item);
+        over_limit.push_back(trial.run_count() > RUN_LIMIT);
+        if (!over_limit[n]) scratch = trial;
+      end
+      if (over_limit[0] || over_limit[1] || !over_limit[2] || over_limit[3])
+        env.fail($sformatf("retry group: builder refusals %p", over_limit));
+
+      saved_refuse = env.refuse_percent;
+      env.refuse_percent = 100;
+      env.exact_refuse_percent = 100;
+      flips_before = env.flips_of(vrf);
+      refusals_before = env.exact_refusals;
+      queued_edits(items);
+      env.refuse_percent = saved_refuse;
+      env.exact_refuse_percent = 0;
+      if ((env.exact_refusals != refusals_before + 1) || (env.refused_members != 4)) begin
+        env.fail($sformatf(
+                 "retry group: %0d exact refusals, the last of %0d members",
+                 env.exact_refusals - refusals_before,
+                 env.refused_members
+                 ));
+      end
+      if (env.flips_of(vrf) != flips_before) env.fail("retry group: refused group flipped");
+      foreach (items[i]) begin
+        int unsigned context_index;
+        status_e want;
+        context_index = items[i].context_index;
+        want = STATUS_OK;
+        if (over_limit[i]) want = STATUS_CAPACITY;
+        else if (env.queued_refused[context_index])
+          want = items[i].removal ? STATUS_RETRY : STATUS_CAPACITY;
+        if (!env.queued_result.exists(context_index)) continue;
+        expect_status(env.queued_result[context_index], want, $sformatf("retry member %0d", i));
+        if (env.queued_result[context_index] == STATUS_RETRY) begin
+          retries_seen++;
+          again.push_back(items[i]);
+        end else if ((env.queued_result[context_index] == STATUS_CAPACITY) && !over_limit[i]) begin
+          refused_capacity++;
+        end
+      end
+      check_active(vrf, "retry group refused");
+
+      // the deletes answered retry, sent again after a pause
+      idle_cycles($urandom_range(1, 30));
+      refusals_before = env.exact_refusals;
+      queued_edits(again);
+      if (env.exact_refusals != refusals_before) env.fail("retry group: a resent delete refused");
+      t = table_of(1, vrf * 2);
+      foreach (again[i]) begin
+        expect_status(env.queued_result[again[i].context_index], STATUS_OK, $sformatf(
+                      "resent delete of context %0d", again[i].context_index));
+        if (env.queued_result[again[i].context_index] == STATUS_OK) begin
+          retried_applied++;
+          t.prefix[16].delete(int'(again[i].prefix));
+        end
+      end
+      published[vrf*2] = t.copy();
+      check_active(vrf, "retry group resent");
+      $display("root publisher: retry group of %0d members refused, %0d deletes sent again",
+               env.refused_members, again.size());
+      settle();
+      env.check_conservation();
+    endtask
+
+    // exact reservations refused in the retry test, with more bounds refused to reach them
+    function void refuse_exact(bit on);
+      env.exact_refuse_percent = on ? exact_refuse_percent : 0;
+      env.refuse_percent = (on && (exact_refuse_percent != 0)) ? 40 : 5;
+    endfunction
+
     task automatic settle();
       int unsigned waited;
       waited = 0;
@@ -2014,6 +2223,7 @@ package kl_root_publisher_tb_pkg;
       end
 
       // random edits on four vrfs and both families
+      refuse_exact(1);
       for (int unsigned n = 0; n < operations; n++) begin
         random_edit(vrf_list[$urandom_range(0, 3)], chance(30));
         if (chance(10)) idle_cycles($urandom_range(1, 40));
@@ -2070,6 +2280,7 @@ package kl_root_publisher_tb_pkg;
       transaction(CONTROL_COMMIT, 3, STATUS_OK);
       settle();
       env.check_conservation();
+      refuse_exact(0);
 
       // a failed record read changes nothing, once the cache holds another list
       random_edit(700, 0);
@@ -2103,6 +2314,7 @@ package kl_root_publisher_tb_pkg;
       fill_to_limit(20);
       settle();
       env.check_conservation();
+      if (exact_refuse_percent != 0) retry_group(20);
 
       // folded and overlapped publications
       grouped_edits(40, 41);
@@ -2184,6 +2396,13 @@ package kl_root_publisher_tb_pkg;
           "root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
           env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
           env.immediate_frees);
+      if (exact_refuse_percent != 0) begin
+        $display(
+            "root publisher: %0d exact reservations refused, %0d retries, %0d retried deletes applied, %0d other members refused",
+            env.exact_refusals, retries_seen, retried_applied, refused_capacity);
+        if ((retried_applied == 0) || (refused_capacity == 0))
+          env.fail("refused exact reservations never led to both a retry and a capacity answer");
+      end
       if (env.errors == 0) $display("PASS");
       else $display("FAIL: %0d errors", env.errors);
     endtask

@@ -546,7 +546,9 @@ CSR unit (41,244 cells) is already over it.
   the bound, and the job reserves the exact units after the edit, holding the record's cache slot,
   the builder and its job slot while it waits as before. So near a full root class an edit can
   still wait while holding them. The unit testbench answers wait and refuses bounds at random; no
-  top-level test fills a root class.
+  top-level test fills a root class. The exact reservation is refused only in the unit tests
+  `root_publisher_retry_1` and `_2`, so a delete's `RETRY` from the publisher is not reached at the
+  top level.
 - The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
   edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
   words a lookup uses. The interface specification lists, per memory, the words whose errors a
