@@ -771,8 +771,9 @@ before the merge, and the subsection was rewritten to match.
        quarter, half and fence classes and 32 of the line and leaf-backed classes per stage). The
        root classes have no reserve, and deletes alone can still use up a walk class's reserve.
        Those cases are in the README's known issues.
-     - Written: ``delete_after_fill``, ``reserve_wait_alone``, ``change_engine_full_3``. The staged,
-       root and all-contexts cases are open.
+     - Written: ``delete_after_fill``, ``reserve_wait_alone``, ``change_engine_full_3``, and for the
+       root's answer ``root_publisher_retry_1`` and ``_2``. The staged, root-full and all-contexts
+       cases are open.
    * - 68
      - A delete reserves after its walk and parks holding its lock. With node-name locks a granted
        add could wait for that lock while holding the unit the delete waits for.
@@ -797,7 +798,8 @@ before the merge, and the subsection was rewritten to match.
        record and keeps its lock until then. The subsection now says that ``RETRY`` comes before
        any record write.
      - ``change_engine_delete_park_1``, whose publisher model answers some deletes' edits with
-       ``RETRY``.
+       ``RETRY``, and ``root_publisher_retry_1`` and ``_2``, which refuse exact root reservations
+       and check ``RETRY`` and ``CAPACITY`` per member of a folded job.
    * - 71
      - The text said a delete never fails, although a root past 512 runs or a staged change short of
        chain room fails it with ``CAPACITY``. An add folded with a refused delete fails with
