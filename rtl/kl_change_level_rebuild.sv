@@ -127,6 +127,8 @@ module kl_change_level_rebuild
     ST_RESULT,
     ST_ALLOC,
     ST_EMIT,
+    ST_CHECK,
+    ST_DECIDE,
     ST_PARK
   } state_e;
 
@@ -149,6 +151,8 @@ module kl_change_level_rebuild
   logic [3:0] item_run;
   stage_counts_t park_need_r;
   stage_counts_t park_need_nxt;
+  logic park_r;
+  logic park_nxt;
 
   assign item_run = 4'(item_r - 1'b1);
 
@@ -264,12 +268,12 @@ module kl_change_level_rebuild
   assign o_start_header_valid = i_header_valid;
   assign o_start_header_result = i_header_result;
 
-  // Units the new node takes beyond the spares of its kinds. A node that its budget does not
-  // cover is dropped and the builder released, and the rebuild starts again from the warm read
-  // once the change has reserved the rest.
+  // Units the new node takes beyond the spares of its kinds, registered and checked against the
+  // budget in the two cycles after the result. A node that its budget does not cover is dropped
+  // and the builder released, and the rebuild starts again from the warm read once the change has
+  // reserved the rest.
   stage_counts_t result_need;
   stage_counts_t spare_count;
-  logic result_short;
 
   always_comb begin
     stage_counts_t taken;
@@ -290,23 +294,24 @@ module kl_change_level_rebuild
     result_need = shortfall(taken, spare_count);
   end
 
-  assign result_short = (shortfall(result_need, i_budget) != '0);
   assign o_short = (state_r == ST_PARK) && (shortfall(park_need_r, i_budget) != '0);
   assign o_shortfall = shortfall(park_need_r, i_budget);
 
   // result verdict
   logic result_discard;
   logic result_retry;
-  logic result_park;
 
   assign result_retry   = i_result_error;
-  assign result_park    = !i_result_error && !i_result_capacity && any_present_r && result_short;
-  assign result_discard = i_result_error || i_result_capacity || !any_present_r || result_park;
+  assign result_discard = i_result_error || i_result_capacity || !any_present_r;
 
   always_comb begin
     o_emit_valid   = 1'b0;
     o_emit_discard = 1'b0;
     if ((state_r == ST_RESULT) && i_result_valid && result_discard) begin
+      o_emit_valid   = 1'b1;
+      o_emit_discard = 1'b1;
+    end
+    if ((state_r == ST_DECIDE) && park_r) begin
       o_emit_valid   = 1'b1;
       o_emit_discard = 1'b1;
     end
@@ -324,6 +329,7 @@ module kl_change_level_rebuild
     spare_kind_nxt = spare_kind_r;
     spare_unit_nxt = spare_unit_r;
     park_need_nxt = park_need_r;
+    park_nxt = park_r;
 
     o_done = 1'b0;
     o_lines = 1'b0;
@@ -406,15 +412,12 @@ module kl_change_level_rebuild
           new_runs_nxt   = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
           new_leaf_nxt   = i_result_leaf_lines;
           if (!result_discard) begin
-            item_nxt  = '0;
-            state_nxt = ST_ALLOC;
+            park_need_nxt = result_need;
+            state_nxt = ST_CHECK;
           end else if (i_emit_ready) begin
             o_hold_clear = 1'b1;
             if (result_retry) begin
               state_nxt = ST_WARM;
-            end else if (result_park) begin
-              park_need_nxt = result_need;
-              state_nxt = ST_PARK;
             end else if (i_result_capacity && any_present_r) begin
               o_done = 1'b1;
               o_fail = 1'b1;
@@ -426,6 +429,19 @@ module kl_change_level_rebuild
               state_nxt = ST_IDLE;
             end
           end
+        end
+      end
+      ST_CHECK: begin
+        park_nxt  = (shortfall(park_need_r, i_budget) != '0);
+        state_nxt = ST_DECIDE;
+      end
+      ST_DECIDE: begin
+        if (!park_r) begin
+          item_nxt  = '0;
+          state_nxt = ST_ALLOC;
+        end else if (i_emit_ready) begin
+          o_hold_clear = 1'b1;
+          state_nxt = ST_PARK;
         end
       end
       ST_ALLOC: begin
@@ -489,6 +505,7 @@ module kl_change_level_rebuild
     spare_kind_r <= spare_kind_nxt;
     spare_unit_r <= spare_unit_nxt;
     park_need_r <= park_need_nxt;
+    park_r <= park_nxt;
   end
 
   // assertions
@@ -498,7 +515,11 @@ module kl_change_level_rebuild
 
   a_alloc_in_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_RESULT) && i_result_valid && !result_discard |-> !result_short);
+    (state_r == ST_ALLOC) |-> (shortfall(park_need_r, i_budget) == '0) || (item_r != '0));
+
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CHECK) || (state_r == ST_DECIDE) |-> i_result_valid);
 
   a_alloc_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -245,8 +245,10 @@ module kl_change_level_sequence
   assign o_leak_count = leak_count_r;
 
   // A copy takes a unit of the old node's class and one run line of each old run line's kind. It
-  // waits here for its budget before it asks for the copy path.
+  // waits for its budget before it asks for the copy path. The count is registered, and the old
+  // fence line is read at least a cycle before the check.
   stage_counts_t copy_need;
+  stage_counts_t copy_need_r;
   stage_counts_t copy_shortfall;
   logic copy_short;
 
@@ -264,7 +266,11 @@ module kl_change_level_sequence
     end
   end
 
-  assign copy_shortfall = shortfall(copy_need, i_budget);
+  always_ff @(posedge i_clk) begin
+    copy_need_r <= copy_need;
+  end
+
+  assign copy_shortfall = shortfall(copy_need_r, i_budget);
   assign copy_short = (copy_shortfall != '0);
   assign o_short = (state_r == ST_CP_BUDGET) && copy_short;
   assign o_shortfall = copy_shortfall;
