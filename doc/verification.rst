@@ -795,6 +795,21 @@ the most change contexts busy at once (read through the backdoor).
        the first refusal with ``CAPACITY``. Every added /17 is then deleted with ``OK``, deleted
        again and 64 /17s never added are deleted with ``NOT_FOUND``, and 40 /17 adds must succeed,
        with unit audits after the fill, after the deletes and at the end.
+   * - ``delete_grows_node_when_full``
+     - One compact VRF. A stage 1 quarter node of a /17 over three /19s with one result, which
+       share a run, and three-route clusters under adjacent /16s (half nodes of six entries) added
+       until the first refusal with ``CAPACITY`` and then one add at a time until ``FREE_COUNT``
+       of stage 1's half class reads zero. The middle /19 is deleted, which splits the run and
+       makes the node a half, and 8,000 cycles later one /19 of a complete filler, which shrinks
+       it to a quarter. Both deletes must complete with ``OK`` in either order within the command
+       watchdog, followed by sweeps of both clusters and unit audits after the fill and at the end.
+   * - ``delete_absent_when_full_ipv6``
+     - One compact VRF with IPv6 only. /20 adds under adjacent /16s, each a single-route stage 1
+       cluster, until the first refusal with ``CAPACITY``. While the quarters are used up, 72
+       absent prefixes of lengths 17, 20, 24, 32, 48, 64, 100 and 128 are deleted with
+       ``NOT_FOUND``. Every added /20 is then deleted with ``OK``, the deletes are repeated with the
+       refused adds and new absent prefixes (``NOT_FOUND``), and 40 /20 adds must succeed, with
+       unit audits after the fill, after the deletes and at the end.
    * - ``root_512_runs``
      - 510 adjacent /16s with distinct leaves in a compact VRF, 512 runs. One more adjacent /16
        must fail with ``CAPACITY``, a /24 under one of the /16s (no new run) must succeed, a /24

@@ -705,6 +705,14 @@ class kl_tb_tests;
         kl_tb_test_delete_after_fill test = new(env);
         return test;
       end
+      "delete_grows_node_when_full": begin
+        kl_tb_test_delete_grows_node_when_full test = new(env);
+        return test;
+      end
+      "delete_absent_when_full_ipv6": begin
+        kl_tb_test_delete_absent_when_full_ipv6 test = new(env);
+        return test;
+      end
       "node_header_pair": begin
         kl_tb_test_node_header_pair test = new(env);
         return test;

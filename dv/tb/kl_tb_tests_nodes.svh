@@ -50,6 +50,33 @@ virtual class kl_tb_node_test extends kl_tb_ipv6_command_test;
                          ));
   endfunction
 
+  // pushed together, each expected with one status, then probed
+  task run_all(string label, kl_tb_command list[$], status_e status);
+    issue_all(list);
+    wait_all(list);
+    foreach (list[i]) expect_status(list[i], status);
+    kl_tb_report::note($sformatf(
+                       "%s: %0d commands completed with %s at edge %0d",
+                       label,
+                       list.size(),
+                       kl_tb_command::status_name(
+                           status
+                       ),
+                       env.cycle
+                       ));
+    probe_all(list, 2);
+    wait_directed();
+  endtask
+
+  task read_class(int unsigned unit_class, output int unsigned free, output int unsigned deferred);
+    bit [31:0] value;
+    env.write_ok(REG_FREE_SELECT, 32'(unit_class));
+    env.read_ok(REG_FREE_COUNT, value);
+    free = value;
+    env.read_ok(REG_DEFERRED_COUNT, value);
+    deferred = value;
+  endtask
+
   // Adds pushed in order until one completes with CAPACITY, which the model allows from the add
   // numbered sure on. Gives the adds pushed and the number of the first refused one (0 for none).
   task fill_until_capacity(kl_tb_command adds[$], int unsigned sure, int unsigned every,
@@ -980,23 +1007,6 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
     deferred = value;
   endtask
 
-  task run_all(string label, kl_tb_command list[$], status_e status);
-    issue_all(list);
-    wait_all(list);
-    foreach (list[i]) expect_status(list[i], status);
-    kl_tb_report::note($sformatf(
-                       "%s: %0d commands completed with %s at edge %0d",
-                       label,
-                       list.size(),
-                       kl_tb_command::status_name(
-                           status
-                       ),
-                       env.cycle
-                       ));
-    probe_all(list, 2);
-    wait_directed();
-  endtask
-
   virtual task body();
     kl_tb_command adds[$];
     kl_tb_command filled[$];
@@ -1059,6 +1069,313 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
     for (int unsigned i = 0; i < READDS / 2; i++) begin
       list.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i), 17, routes.result()));
       list.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i, 1), 17, routes.result()));
+    end
+    run_all("adds after the deletes", list, STATUS_OK);
+    stop_traffic();
+    audit_units("at the end");
+  endtask
+
+endclass
+
+// A stage 1 quarter node of a /17 over three /19s that share one run. Stage 1's halves are used up
+// by three-route clusters, and the middle /19 is then deleted, which splits the run and needs a
+// half. Another delete shrinks one of those clusters to a quarter and so frees a half, and both
+// deletes must complete with OK in either order.
+class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 920;
+  localparam int unsigned TARGET = 12 * 256;
+  localparam int unsigned HALF_CLASS = kl_tb_unit_audit::KIND_HALF;
+  localparam int unsigned QUARTER_CLASS = kl_tb_unit_audit::KIND_QUARTER;
+  localparam int unsigned ROUTES = 3;
+  localparam int unsigned GROUP = 8;
+
+  // the target and the fillers lie in adjacent /16s, one root run each and one on either side
+  localparam int unsigned MOST_FILLERS = ROOT_MAX_RUNS - 12;
+
+  // below the command watchdog's limit, so the grown delete may still be waiting
+  localparam int unsigned HELD_CYCLES = 8000;
+
+  localparam kl_tb_result_t COVER = RESULT_W'(301);
+  localparam kl_tb_result_t SIBLING = RESULT_W'(302);
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{"cmd.ROUTE_ADD.OK", "cmd.ROUTE_ADD.CAPACITY", "cmd.ROUTE_DELETE.OK"};
+  endfunction
+
+  function bit [ADDR_W-1:0] target(int unsigned third);
+    return ipv4(TARGET / 256, TARGET % 256, third, 0);
+  endfunction
+
+  // /19 number route of filler k, at 32, 96 or 160 with no match between them: six entries
+  function bit [ADDR_W-1:0] filler(int unsigned k, int unsigned route);
+    return ipv4((TARGET + 1 + k) / 256, (TARGET + 1 + k) % 256, 32 + 64 * route, 0);
+  endfunction
+
+  function bit complete(int unsigned k);
+    for (int unsigned r = 0; r < ROUTES; r++) if (!present(VRF, filler(k, r), 19)) return 0;
+    return 1;
+  endfunction
+
+  task note_classes(string point);
+    int unsigned halves;
+    int unsigned halves_deferred;
+    int unsigned quarters;
+    int unsigned quarters_deferred;
+    read_class(HALF_CLASS, halves, halves_deferred);
+    read_class(QUARTER_CLASS, quarters, quarters_deferred);
+    kl_tb_report::note($sformatf(
+                       "%s: stage 1 halves free %0d, deferred %0d; quarters free %0d, deferred %0d",
+                       point,
+                       halves,
+                       halves_deferred,
+                       quarters,
+                       quarters_deferred
+                       ));
+  endtask
+
+  virtual task body();
+    kl_tb_command adds[$];
+    kl_tb_command filled[$];
+    kl_tb_command command;
+    kl_tb_command grow;
+    kl_tb_command shrink;
+    int unsigned first_capacity;
+    int unsigned free;
+    int unsigned deferred;
+    int unsigned complete_count;
+    int unsigned donor;
+    int unsigned fillers;
+    bit refused;
+    bit waited;
+    env.watchdog = 12000000;
+    configure_vrf(VRF, ACTION_PUNT);
+    start_traffic('{VRF}, 100, 100);
+
+    // the quarter: /19s at 0 to 95 in one run, the /17 cover from 96, no match from 128
+    add(VRF, target(0), 17, COVER);
+    for (int unsigned third = 0; third < 96; third += 32) add(VRF, target(third), 19, SIBLING);
+    env.commands.wait_idle();
+    note_classes("target built");
+
+    // fillers built eight at a time, one route of each in turn, until the first refusal
+    for (int unsigned g = 0; g < MOST_FILLERS; g += GROUP)
+      for (int unsigned r = 0; r < ROUTES; r++)
+        for (int unsigned k = g; k < g + GROUP && k < MOST_FILLERS; k++)
+          adds.push_back(route_command(OP_ROUTE_ADD, VRF, filler(k, r), 19, routes.result()));
+    fill_until_capacity(adds, 0, 300, filled, first_capacity);
+    if (first_capacity == 0)
+      kl_tb_report::fail($sformatf(
+                         "%0d filler adds fitted, so stage 1's halves were not used up within the root's %0d runs",
+                         filled.size(),
+                         ROOT_MAX_RUNS
+                         ));
+    fillers = (filled.size() + ROUTES * GROUP - 1) / (ROUTES * GROUP) * GROUP;
+    kl_tb_report::note($sformatf(
+                       "first CAPACITY on filler add %0d of %0d pushed, edge %0d",
+                       first_capacity,
+                       filled.size(),
+                       env.cycle
+                       ));
+    note_classes("after the fill");
+
+    // Halves reserved by adds in flight can refuse an add while some are still free, so fillers
+    // are completed one add at a time until none is.
+    if (fillers > MOST_FILLERS) fillers = MOST_FILLERS;
+    read_class(HALF_CLASS, free, deferred);
+    refused = 0;
+    for (int unsigned k = 0; k < MOST_FILLERS && free + deferred > 0 && !refused; k++) begin
+      for (int unsigned r = 0; r < ROUTES && !refused; r++) begin
+        if (present(VRF, filler(k, r), 19)) continue;
+        command = route_command(OP_ROUTE_ADD, VRF, filler(k, r), 19, routes.result());
+        issue(command, 1);
+        filled.push_back(command);
+        refused = command.status == STATUS_CAPACITY;
+        if (k >= fillers) fillers = k + 1;
+      end
+      read_class(HALF_CLASS, free, deferred);
+    end
+    if (refused)
+      kl_tb_report::note($sformatf("a lone filler add was refused with %0d halves free", free));
+    env.model.commands.class_capacity_possible = 0;
+    complete_count = 0;
+    donor = fillers;
+    for (int unsigned k = 0; k < fillers; k++) begin
+      if (!complete(k)) continue;
+      complete_count++;
+      if (donor == fillers) donor = k;
+    end
+    note_classes("before the deletes");
+    kl_tb_report::note($sformatf(
+                       "%0d fillers, %0d of them complete half nodes; filler %0d gives a half back",
+                       fillers,
+                       complete_count,
+                       donor
+                       ));
+    if (donor == fillers) kl_tb_report::fail("no filler holds all three routes");
+    probe_all(filled, 1);
+    wait_directed();
+    audit_units("after the fill");
+
+    // the middle /19 out: 0 to 31 and 64 to 95 keep the sibling result, 32 to 63 takes the cover
+    grow = route_command(OP_ROUTE_DELETE, VRF, target(32), 19);
+    issue(grow);
+    env.wait_cycles(HELD_CYCLES);
+    waited = !grow.done;
+    kl_tb_report::note($sformatf(
+                       "delete %s %s after %0d cycles",
+                       grow.show(),
+                       waited ? "still outstanding" : "completed",
+                       HELD_CYCLES
+                       ));
+    note_classes("while the grown delete is outstanding");
+
+    // a half back from a filler that becomes a quarter of two /19s
+    shrink = route_command(OP_ROUTE_DELETE, VRF, filler(donor, ROUTES - 1), 19);
+    issue(shrink);
+    env.commands.wait_done(grow);
+    env.commands.wait_done(shrink);
+    expect_status(grow, STATUS_OK);
+    expect_status(shrink, STATUS_OK);
+    kl_tb_report::note($sformatf(
+                       "grown delete completed at edge %0d, shrinking delete at edge %0d (pushed at %0d and %0d)",
+                       grow.completed,
+                       shrink.completed,
+                       grow.pushed,
+                       shrink.pushed
+                       ));
+
+    // every address of both clusters against the model
+    sweep(VRF, target(0), 1);
+    sweep(VRF, filler(donor, 0) & tb_mask(16), 1);
+    probe(VRF, target(0), 17, 4);
+    probe(VRF, target(0), 19, 4);
+    probe(VRF, target(32), 19, 4);
+    probe(VRF, target(64), 19, 4);
+    wait_directed();
+    stop_traffic();
+    audit_units("at the end");
+  endtask
+
+endclass
+
+// Single-route IPv6 stage 1 clusters fill stage 1's quarters until an add is refused. Absent
+// prefixes of several lengths are deleted while the class is full, every route is deleted, the
+// absent deletes are repeated with the deleted and refused prefixes, and some routes are added
+// back.
+class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
+
+  localparam int unsigned VRF = 930;
+  localparam bit [15:0] FIRST = 16'h2400;
+  localparam int unsigned LENGTH = 20;
+  localparam int unsigned QUARTER_CLASS = kl_tb_unit_audit::KIND_QUARTER;
+  localparam int unsigned MOST_ADDS = ROOT_MAX_RUNS - 2;
+  localparam int unsigned SPREAD = 8;
+  localparam int unsigned READDS = 40;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{
+        "cmd.ROUTE_ADD.OK",
+        "cmd.ROUTE_ADD.CAPACITY",
+        "cmd.ROUTE_DELETE.OK",
+        "cmd.ROUTE_DELETE.NOT_FOUND"
+    };
+  endfunction
+
+  // the /20 of the /16 numbered node, nibble 3 unless told
+  function bit [ADDR_W-1:0] slash20(int unsigned node, int unsigned nibble = 3);
+    return {FIRST + 16'(node), 4'(nibble), 108'd0};
+  endfunction
+
+  // a prefix of the given length under the /16 numbered node, other than the /20 added there
+  function bit [ADDR_W-1:0] absent(int unsigned node, int unsigned length);
+    bit [ADDR_W-1:0] address;
+    address = kl_tb_random::bits128();
+    address[127:112] = FIRST + 16'(node);
+    if (length == LENGTH && address[111:108] == 4'd3) address[108] = 0;
+    return address & tb_mask(length);
+  endfunction
+
+  function void absent_deletes(int unsigned nodes, int unsigned beyond, ref kl_tb_command list[$]);
+    int unsigned lengths[$] = '{17, 20, 24, 32, 48, 64, 100, 128};
+    int unsigned node;
+    for (int unsigned i = 0; i < SPREAD; i++) begin
+      node = (i * nodes) / SPREAD;
+      foreach (lengths[l])
+        list.push_back(route6_command(OP_ROUTE_DELETE, VRF, absent(node, lengths[l]), lengths[l]));
+    end
+    foreach (lengths[l])
+      list.push_back(route6_command(OP_ROUTE_DELETE, VRF, absent(beyond, lengths[l]), lengths[l]));
+  endfunction
+
+  virtual task body();
+    kl_tb_command adds[$];
+    kl_tb_command filled[$];
+    kl_tb_command added[$];
+    kl_tb_command list[$];
+    int unsigned first_capacity;
+    int unsigned free_before;
+    int unsigned deferred_before;
+    int unsigned free;
+    int unsigned deferred;
+    env.watchdog = 12000000;
+    configure_vrf(VRF, ACTION_PUNT, 0, 0, FAMILY_IPV6);
+    start_traffic('{VRF}, 100, 100);
+
+    // single-route stage 1 clusters under adjacent /16s until the first refusal
+    read_class(QUARTER_CLASS, free_before, deferred_before);
+    for (int unsigned i = 0; i < MOST_ADDS; i++)
+      adds.push_back(route6_command(OP_ROUTE_ADD, VRF, slash20(i), LENGTH, routes.result()));
+    fill_until_capacity(adds, 0, 100, filled, first_capacity);
+    env.model.commands.class_capacity_possible = 0;
+    read_class(QUARTER_CLASS, free, deferred);
+    foreach (filled[i]) if (filled[i].status == STATUS_OK) added.push_back(filled[i]);
+    kl_tb_report::note($sformatf(
+                       "first CAPACITY on add %0d, %0d of %0d adds pushed completed OK; stage 1 quarters free %0d, deferred %0d before the fill and %0d, %0d after it",
+                       first_capacity,
+                       added.size(),
+                       filled.size(),
+                       free_before,
+                       deferred_before,
+                       free,
+                       deferred
+                       ));
+    if (first_capacity == 0)
+      kl_tb_report::fail($sformatf(
+                         "%0d single-route clusters fitted, so stage 1 was not filled within the root's %0d runs",
+                         filled.size(),
+                         ROOT_MAX_RUNS
+                         ));
+    probe_all(filled, 2);
+    wait_directed6();
+    audit_units("after the fill");
+
+    // absent prefixes while the class is full, under filled /16s and one never used
+    list = {};
+    absent_deletes(added.size(), filled.size() + 1, list);
+    run_all("deletes of absent prefixes while full", list, STATUS_NOT_FOUND);
+
+    // every route added, deleted
+    list = {};
+    foreach (added[i])
+      list.push_back(route6_command(OP_ROUTE_DELETE, VRF, added[i].address, LENGTH));
+    run_all("deletes", list, STATUS_OK);
+
+    // the same again, the refused adds, and other absent prefixes
+    list = {};
+    foreach (filled[i])
+      list.push_back(route6_command(OP_ROUTE_DELETE, VRF, filled[i].address, LENGTH));
+    absent_deletes(added.size(), filled.size() + 1, list);
+    run_all("deletes of absent prefixes after the deletes", list, STATUS_NOT_FOUND);
+    audit_units("after the deletes");
+
+    // two /20s in each of some freed /16s
+    list = {};
+    for (int unsigned i = 0; i < READDS / 2; i++) begin
+      list.push_back(route6_command(OP_ROUTE_ADD, VRF, slash20(i), LENGTH, routes.result()));
+      list.push_back(route6_command(OP_ROUTE_ADD, VRF, slash20(i, 11), LENGTH, routes.result()));
     end
     run_all("adds after the deletes", list, STATUS_OK);
     stop_traffic();
