@@ -796,13 +796,15 @@ the most change contexts busy at once (read through the backdoor).
        again and 64 /17s never added are deleted with ``NOT_FOUND``, and 40 /17 adds must succeed,
        with unit audits after the fill, after the deletes and at the end.
    * - ``delete_grows_node_when_full``
-     - One compact VRF. A stage 1 quarter node of a /17 over three /19s with one result, which
-       share a run, and three-route clusters under adjacent /16s (half nodes of six entries) added
-       until the first refusal with ``CAPACITY`` and then one add at a time until ``FREE_COUNT``
-       of stage 1's half class reads zero. The middle /19 is deleted, which splits the run and
-       makes the node a half, and 8,000 cycles later one /19 of a complete filler, which shrinks
-       it to a quarter. Both deletes must complete with ``OK`` in either order within the command
-       watchdog, followed by sweeps of both clusters and unit audits after the fill and at the end.
+     - One compact VRF. Four stage 1 quarter nodes, each a /17 over three /19s with one result,
+       which share a run, and three-route clusters under adjacent /16s (half nodes of six entries)
+       added until the first refusal with ``CAPACITY`` and then one add at a time while
+       ``FREE_COUNT`` of stage 1's half class is above zero. The middle /19 of every quarter node
+       is deleted, which splits the run and makes the node a half. After 15,000 cycles one /19 of
+       a complete filler is deleted for every one of those deletes still outstanding (at least
+       one), which shrinks the filler to a quarter and gives a half back. Every delete must
+       complete with ``OK`` in any order within the command watchdog, followed by sweeps of the
+       changed clusters and unit audits after the fill and at the end.
    * - ``delete_absent_when_full_ipv6``
      - One compact VRF with IPv6 only. /20 adds under adjacent /16s, each a single-route stage 1
        cluster, until the first refusal with ``CAPACITY``. While the quarters are used up, 72

@@ -1077,24 +1077,28 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
 
 endclass
 
-// A stage 1 quarter node of a /17 over three /19s that share one run. Stage 1's halves are used up
-// by three-route clusters, and the middle /19 is then deleted, which splits the run and needs a
-// half. Another delete shrinks one of those clusters to a quarter and so frees a half, and both
-// deletes must complete with OK in either order.
+// Stage 1 quarter nodes of a /17 over three /19s with one result, which share a run. Stage 1's
+// halves are then used up by three-route clusters, and the middle /19 of every target is deleted,
+// which splits the run and needs a half. Deletes that shrink some of those clusters to quarters
+// give halves back, one for each grown delete still outstanding, and every delete must complete
+// with OK in any order.
 class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
 
   localparam int unsigned VRF = 920;
-  localparam int unsigned TARGET = 12 * 256;
+  localparam int unsigned FIRST = 12 * 256;
   localparam int unsigned HALF_CLASS = kl_tb_unit_audit::KIND_HALF;
   localparam int unsigned QUARTER_CLASS = kl_tb_unit_audit::KIND_QUARTER;
   localparam int unsigned ROUTES = 3;
   localparam int unsigned GROUP = 8;
 
-  // the target and the fillers lie in adjacent /16s, one root run each and one on either side
+  // more targets than the halves an add may leave free for deletes
+  localparam int unsigned TARGETS = 4;
+
+  // targets and fillers lie in adjacent /16s, one root run each and one on either side
   localparam int unsigned MOST_FILLERS = ROOT_MAX_RUNS - 12;
 
-  // below the command watchdog's limit, so the grown delete may still be waiting
-  localparam int unsigned HELD_CYCLES = 8000;
+  // below the command watchdog's limit, so grown deletes may still be waiting
+  localparam int unsigned HELD_CYCLES = 15000;
 
   localparam kl_tb_result_t COVER = RESULT_W'(301);
   localparam kl_tb_result_t SIBLING = RESULT_W'(302);
@@ -1104,13 +1108,15 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     required = '{"cmd.ROUTE_ADD.OK", "cmd.ROUTE_ADD.CAPACITY", "cmd.ROUTE_DELETE.OK"};
   endfunction
 
-  function bit [ADDR_W-1:0] target(int unsigned third);
-    return ipv4(TARGET / 256, TARGET % 256, third, 0);
+  function bit [ADDR_W-1:0] target(int unsigned j, int unsigned third);
+    return ipv4((FIRST + j) / 256, (FIRST + j) % 256, third, 0);
   endfunction
 
   // /19 number route of filler k, at 32, 96 or 160 with no match between them: six entries
   function bit [ADDR_W-1:0] filler(int unsigned k, int unsigned route);
-    return ipv4((TARGET + 1 + k) / 256, (TARGET + 1 + k) % 256, 32 + 64 * route, 0);
+    int unsigned node;
+    node = FIRST + TARGETS + k;
+    return ipv4(node / 256, node % 256, 32 + 64 * route, 0);
   endfunction
 
   function bit complete(int unsigned k);
@@ -1139,25 +1145,27 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     kl_tb_command adds[$];
     kl_tb_command filled[$];
     kl_tb_command command;
-    kl_tb_command grow;
-    kl_tb_command shrink;
+    kl_tb_command grown[$];
+    kl_tb_command shrinking[$];
+    int unsigned donors[$];
     int unsigned first_capacity;
     int unsigned free;
     int unsigned deferred;
-    int unsigned complete_count;
-    int unsigned donor;
     int unsigned fillers;
+    int unsigned waiting;
     bit refused;
-    bit waited;
     env.watchdog = 12000000;
     configure_vrf(VRF, ACTION_PUNT);
     start_traffic('{VRF}, 100, 100);
 
-    // the quarter: /19s at 0 to 95 in one run, the /17 cover from 96, no match from 128
-    add(VRF, target(0), 17, COVER);
-    for (int unsigned third = 0; third < 96; third += 32) add(VRF, target(third), 19, SIBLING);
+    // each target: /19s at 0 to 95 in one run, the /17 cover from 96, no match from 128
+    for (int unsigned j = 0; j < TARGETS; j++) begin
+      add(VRF, target(j, 0), 17, COVER);
+      for (int unsigned third = 0; third < 96; third += 32)
+        add(VRF, target(j, third), 19, SIBLING);
+    end
     env.commands.wait_idle();
-    note_classes("target built");
+    note_classes("targets built");
 
     // fillers built eight at a time, one route of each in turn, until the first refusal
     for (int unsigned g = 0; g < MOST_FILLERS; g += GROUP)
@@ -1172,6 +1180,7 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
                          ROOT_MAX_RUNS
                          ));
     fillers = (filled.size() + ROUTES * GROUP - 1) / (ROUTES * GROUP) * GROUP;
+    if (fillers > MOST_FILLERS) fillers = MOST_FILLERS;
     kl_tb_report::note($sformatf(
                        "first CAPACITY on filler add %0d of %0d pushed, edge %0d",
                        first_capacity,
@@ -1181,8 +1190,7 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     note_classes("after the fill");
 
     // Halves reserved by adds in flight can refuse an add while some are still free, so fillers
-    // are completed one add at a time until none is.
-    if (fillers > MOST_FILLERS) fillers = MOST_FILLERS;
+    // are completed one add at a time until none is free or a lone add is refused.
     read_class(HALF_CLASS, free, deferred);
     refused = 0;
     for (int unsigned k = 0; k < MOST_FILLERS && free + deferred > 0 && !refused; k++) begin
@@ -1199,60 +1207,71 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     if (refused)
       kl_tb_report::note($sformatf("a lone filler add was refused with %0d halves free", free));
     env.model.commands.class_capacity_possible = 0;
-    complete_count = 0;
-    donor = fillers;
-    for (int unsigned k = 0; k < fillers; k++) begin
-      if (!complete(k)) continue;
-      complete_count++;
-      if (donor == fillers) donor = k;
-    end
+    for (int unsigned k = 0; k < fillers; k++) if (complete(k)) donors.push_back(k);
     note_classes("before the deletes");
     kl_tb_report::note($sformatf(
-                       "%0d fillers, %0d of them complete half nodes; filler %0d gives a half back",
+                       "%0d fillers, %0d of them complete half nodes",
                        fillers,
-                       complete_count,
-                       donor
+                       donors.size()
                        ));
-    if (donor == fillers) kl_tb_report::fail("no filler holds all three routes");
+    if (donors.size() < TARGETS)
+      kl_tb_report::fail($sformatf("only %0d fillers hold all three routes", donors.size()));
     probe_all(filled, 1);
     wait_directed();
     audit_units("after the fill");
 
-    // the middle /19 out: 0 to 31 and 64 to 95 keep the sibling result, 32 to 63 takes the cover
-    grow = route_command(OP_ROUTE_DELETE, VRF, target(32), 19);
-    issue(grow);
+    // the middle /19s out: 0 to 31 and 64 to 95 keep the sibling result, 32 to 63 takes the cover
+    for (int unsigned j = 0; j < TARGETS; j++) begin
+      command = route_command(OP_ROUTE_DELETE, VRF, target(j, 32), 19);
+      issue(command);
+      grown.push_back(command);
+    end
     env.wait_cycles(HELD_CYCLES);
-    waited = !grow.done;
+    waiting = 0;
+    foreach (grown[j]) if (!grown[j].done) waiting++;
     kl_tb_report::note($sformatf(
-                       "delete %s %s after %0d cycles",
-                       grow.show(),
-                       waited ? "still outstanding" : "completed",
+                       "%0d of %0d grown deletes outstanding %0d cycles after the last push",
+                       waiting,
+                       TARGETS,
                        HELD_CYCLES
                        ));
-    note_classes("while the grown delete is outstanding");
+    note_classes("while grown deletes are outstanding");
 
-    // a half back from a filler that becomes a quarter of two /19s
-    shrink = route_command(OP_ROUTE_DELETE, VRF, filler(donor, ROUTES - 1), 19);
-    issue(shrink);
-    env.commands.wait_done(grow);
-    env.commands.wait_done(shrink);
-    expect_status(grow, STATUS_OK);
-    expect_status(shrink, STATUS_OK);
-    kl_tb_report::note($sformatf(
-                       "grown delete completed at edge %0d, shrinking delete at edge %0d (pushed at %0d and %0d)",
-                       grow.completed,
-                       shrink.completed,
-                       grow.pushed,
-                       shrink.pushed
-                       ));
+    // halves back from fillers that become quarters of two /19s, at least one
+    for (int unsigned i = 0; i < waiting || i == 0; i++) begin
+      command = route_command(OP_ROUTE_DELETE, VRF, filler(donors[i], ROUTES - 1), 19);
+      issue(command);
+      shrinking.push_back(command);
+    end
+    wait_all(grown);
+    wait_all(shrinking);
+    foreach (grown[j]) begin
+      expect_status(grown[j], STATUS_OK);
+      kl_tb_report::note($sformatf(
+                         "grown delete %0d pushed at edge %0d, completed at edge %0d",
+                         j,
+                         grown[j].pushed,
+                         grown[j].completed
+                         ));
+    end
+    foreach (shrinking[i]) begin
+      expect_status(shrinking[i], STATUS_OK);
+      kl_tb_report::note($sformatf(
+                         "shrinking delete %0d pushed at edge %0d, completed at edge %0d",
+                         i,
+                         shrinking[i].pushed,
+                         shrinking[i].completed
+                         ));
+    end
+    note_classes("after the deletes");
 
-    // every address of both clusters against the model
-    sweep(VRF, target(0), 1);
-    sweep(VRF, filler(donor, 0) & tb_mask(16), 1);
-    probe(VRF, target(0), 17, 4);
-    probe(VRF, target(0), 19, 4);
-    probe(VRF, target(32), 19, 4);
-    probe(VRF, target(64), 19, 4);
+    // every address of the changed clusters against the model
+    for (int unsigned j = 0; j < TARGETS; j++) begin
+      sweep(VRF, target(j, 0), 1);
+      probe(VRF, target(j, 0), 17, 2);
+      for (int unsigned third = 0; third < 96; third += 32) probe(VRF, target(j, third), 19, 2);
+    end
+    foreach (shrinking[i]) sweep(VRF, filler(donors[i], 0) & tb_mask(16), 1);
     wait_directed();
     stop_traffic();
     audit_units("at the end");
@@ -1322,6 +1341,7 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
     int unsigned deferred;
     env.watchdog = 12000000;
     configure_vrf(VRF, ACTION_PUNT, 0, 0, FAMILY_IPV6);
+    env.lookup.generator.ipv6_percent = 100;
     start_traffic('{VRF}, 100, 100);
 
     // single-route stage 1 clusters under adjacent /16s until the first refusal

@@ -666,6 +666,13 @@ CSR unit (41,244 cells) is already over it.
   from its other neighbour, so a node can cross from quarter to half, half to line or line to fence,
   and a delete's reservation must allow for one run more than its old node. The root publisher also
   ends a job with `CAPACITY` when its new root's units are not covered, deletes included.
+- `delete_grows_node_when_full` fails for the same reason. On seed 1 the fill leaves none of stage
+  1's 448 halves free (448 three-route clusters, first refusal on filler add 1,354), and the delete
+  of 12.0.32.0/19, which splits the run of its /19s and so turns its quarter node into a half,
+  completes with `CAPACITY` at edge 800,989. The later deletes that give halves back have not run.
+- `delete_absent_when_full_ipv6` fails in the same way with single-route IPv6 clusters. On seed 1
+  the 449th /20 add under its own /16 is refused, and the first delete of an absent prefix
+  (2400:8000::/17) completes with `CAPACITY` at edge 263,764 where `NOT_FOUND` is expected.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
