@@ -362,8 +362,9 @@ CSR unit (41,244 cells) is already over it.
 - Deletes never fail for lack of node units. A delete walks before it reserves, so a missing
   prefix answers `NOT_FOUND` with every class full, reserves its old nodes' classes after the walk,
   and parks a level that its budget does not cover until it has reserved the rest, while adds and
-  modifies leave a delete reserve in every walk class (`delete_after_fill`, `reserve_wait_alone`,
-  and the change engine's unit tests `full` and `delete_park`).
+  modifies leave a delete reserve in every walk class (`delete_after_fill`,
+  `delete_grows_node_when_full`, `delete_absent_when_full_ipv6`, `reserve_wait_alone`, the change
+  engine's unit tests `full` and `delete_park`, and the publisher's `root_publisher_retry`).
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
