@@ -268,30 +268,37 @@ module kl_change_level_rebuild
   assign o_start_header_valid = i_header_valid;
   assign o_start_header_result = i_header_result;
 
-  // Units the new node takes beyond the spares of its kinds, registered and checked against the
-  // budget in the two cycles after the result. A node that its budget does not cover is dropped
+  // Units the new node takes, less the spares of its kinds, are counted in the result cycle and
+  // checked against the budget in the next two. A node that its budget does not cover is dropped
   // and the builder released, and the rebuild starts again from the warm read once the change has
-  // reserved the rest.
-  stage_counts_t result_need;
+  // reserved the rest. Spares settle long before a result, so their count is registered.
+  stage_counts_t result_taken;
+  stage_counts_t result_taken_r;
+  stage_counts_t result_taken_nxt;
   stage_counts_t spare_count;
+  stage_counts_t spare_count_r;
 
   always_comb begin
-    stage_counts_t taken;
-    taken = '0;
-    spare_count = '0;
-    taken[format_kind(i_result_format)] = RESERVE_W'(1);
+    result_taken = '0;
+    result_taken[format_kind(i_result_format)] = RESERVE_W'(1);
     if (i_result_format == FORMAT_FENCE) begin
       for (int unsigned r = 0; r < ENTRIES_PER_LINE; r++) begin
         if (RUN_COUNT_W'(r) < i_result_run_lines) begin
-          if (i_result_leaf_lines[r]) taken[CLASS_LEAF_LINE] = taken[CLASS_LEAF_LINE] + 1'b1;
-          else taken[CLASS_LINE] = taken[CLASS_LINE] + 1'b1;
+          if (i_result_leaf_lines[r]) begin
+            result_taken[CLASS_LEAF_LINE] = result_taken[CLASS_LEAF_LINE] + 1'b1;
+          end else begin
+            result_taken[CLASS_LINE] = result_taken[CLASS_LINE] + 1'b1;
+          end
         end
       end
     end
+  end
+
+  always_comb begin
+    spare_count = '0;
     for (int unsigned p = 0; p < ITEMS; p++) begin
       if (spare_valid_r[p]) spare_count[spare_kind_r[p]] = spare_count[spare_kind_r[p]] + 1'b1;
     end
-    result_need = shortfall(taken, spare_count);
   end
 
   assign o_short = (state_r == ST_PARK) && (shortfall(park_need_r, i_budget) != '0);
@@ -330,6 +337,7 @@ module kl_change_level_rebuild
     spare_unit_nxt = spare_unit_r;
     park_need_nxt = park_need_r;
     park_nxt = park_r;
+    result_taken_nxt = result_taken_r;
 
     o_done = 1'b0;
     o_lines = 1'b0;
@@ -412,7 +420,7 @@ module kl_change_level_rebuild
           new_runs_nxt   = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
           new_leaf_nxt   = i_result_leaf_lines;
           if (!result_discard) begin
-            park_need_nxt = result_need;
+            result_taken_nxt = result_taken;
             state_nxt = ST_CHECK;
           end else if (i_emit_ready) begin
             o_hold_clear = 1'b1;
@@ -432,7 +440,8 @@ module kl_change_level_rebuild
         end
       end
       ST_CHECK: begin
-        park_nxt  = (shortfall(park_need_r, i_budget) != '0);
+        park_need_nxt = shortfall(result_taken_r, spare_count_r);
+        park_nxt = (shortfall(shortfall(result_taken_r, spare_count_r), i_budget) != '0);
         state_nxt = ST_DECIDE;
       end
       ST_DECIDE: begin
@@ -506,6 +515,8 @@ module kl_change_level_rebuild
     spare_unit_r <= spare_unit_nxt;
     park_need_r <= park_need_nxt;
     park_r <= park_nxt;
+    result_taken_r <= result_taken_nxt;
+    spare_count_r <= spare_count;
   end
 
   // assertions
