@@ -228,13 +228,23 @@ module kl_free_list
 
   // A checked request fits and is covered only with the reserve left over for unchecked ones. The
   // reserve is not charged for the budgets already granted, so their allocations can still reach
-  // into it.
-  logic [WIDE_W-1:0] request_need;
+  // into it. The reserve comes off the counts, not onto the request, to keep the adder off the
+  // request's path.
+  logic checked;
+  logic available_above;
+  logic unallocated_above;
+  logic [COMPARE_W-1:0] available_spare;
+  logic [COMPARE_W-1:0] unallocated_spare;
 
-  assign request_need = WIDE_W'(request_wide) +
-      ((i_check && (request_wide != '0)) ? WIDE_W'(RESERVE) : '0);
-  assign o_fits = WIDE_W'(available_wide) >= request_need;
-  assign o_covers = WIDE_W'(unallocated_wide) >= request_need;
+  assign checked = i_check && (request_wide != '0);
+  assign available_above = WIDE_W'(available_wide) >= WIDE_W'(RESERVE);
+  assign unallocated_above = WIDE_W'(unallocated_wide) >= WIDE_W'(RESERVE);
+  assign available_spare = available_wide - COMPARE_W'(RESERVE);
+  assign unallocated_spare = unallocated_wide - COMPARE_W'(RESERVE);
+  assign o_fits = checked ? (available_above && (available_spare >= request_wide)) :
+      (available_wide >= request_wide);
+  assign o_covers = checked ? (unallocated_above && (unallocated_spare >= request_wide)) :
+      (unallocated_wide >= request_wide);
 
   // a granted request is at most available_r and a return at most reserved_r, so both fit COUNT_W
   assign request_count = i_grant ? request_wide[COUNT_W-1:0] : '0;

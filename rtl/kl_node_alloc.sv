@@ -82,7 +82,9 @@ module kl_node_alloc
 
   assign free_accept = i_free_valid && o_free_ready;
   assign reserve_take = i_reserve_valid && o_reserve_ready;
-  assign grant = reserve_take && (&fits) && (&covers);
+  // a request that fits is covered, checked or not, because the units not held by reservations
+  // never outnumber the free and deferred ones
+  assign grant = reserve_take && (&fits);
 
   // classes
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -206,6 +208,9 @@ module kl_node_alloc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {granted_r, wait_r, capacity_r}
   ));
+
+  a_fits_covered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_take && (&fits) |-> (&covers));
 
   a_answer_follows_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
