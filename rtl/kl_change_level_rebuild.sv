@@ -271,11 +271,15 @@ module kl_change_level_rebuild
   // Units the new node takes, less the spares of its kinds, are counted in the result cycle and
   // checked against the budget in the next two. A node that its budget does not cover is dropped
   // and the builder released, and the rebuild starts again from the warm read once the change has
-  // reserved the rest. Spares settle long before a result, so their count is registered.
+  // reserved the rest. Spares settle long before a result, so they are counted over two cycles,
+  // in two halves first.
+  localparam int unsigned SPARE_HALF = ITEMS / 2;
+
   stage_counts_t result_taken;
   stage_counts_t result_taken_r;
   stage_counts_t result_taken_nxt;
-  stage_counts_t spare_count;
+  stage_counts_t [1:0] spare_half;
+  stage_counts_t [1:0] spare_half_r;
   stage_counts_t spare_count_r;
 
   always_comb begin
@@ -295,9 +299,12 @@ module kl_change_level_rebuild
   end
 
   always_comb begin
-    spare_count = '0;
+    spare_half = '0;
     for (int unsigned p = 0; p < ITEMS; p++) begin
-      if (spare_valid_r[p]) spare_count[spare_kind_r[p]] = spare_count[spare_kind_r[p]] + 1'b1;
+      if (spare_valid_r[p]) begin
+        spare_half[p >= SPARE_HALF][spare_kind_r[p]] =
+            spare_half[p >= SPARE_HALF][spare_kind_r[p]] + 1'b1;
+      end
     end
   end
 
@@ -516,7 +523,10 @@ module kl_change_level_rebuild
     park_need_r <= park_need_nxt;
     park_r <= park_nxt;
     result_taken_r <= result_taken_nxt;
-    spare_count_r <= spare_count;
+    spare_half_r <= spare_half;
+    for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
+      spare_count_r[k] <= spare_half_r[0][k] + spare_half_r[1][k];
+    end
   end
 
   // assertions
@@ -527,6 +537,11 @@ module kl_change_level_rebuild
   a_alloc_in_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_ALLOC) |-> (shortfall(park_need_r, i_budget) == '0) || (item_r != '0));
+
+  a_spare_count_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CHECK) |-> $stable(spare_valid_r) && $past($stable(spare_valid_r)) &&
+                              $past($stable(spare_valid_r), 2));
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
