@@ -420,7 +420,7 @@ CSR unit (41,244 cells) is already over it.
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +424.7 ps, its parts +263.0 ps; write-slot scheduler +731.7 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 62 rows: 54 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 65 rows: 57 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
 
 ## Known issues
 
