@@ -137,8 +137,8 @@ from those first runs, and their RTL has not changed since.
 | Scrubber (`scrubber`) | 8,880 | 0 | +1,202.2 ps | `i_rsp[1682]` to `phase_r[12]`, 15 (26) |
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 130,436 | 156 | +985.9 ps | `i_record_rsp_status[0]` to a `u_builder` list RAM macro, 12 (27) |
-| Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
-| Change context, one of eight (`change_context`) | 36,019 | 2 | +592.0 ps | `u_control.level_r[1]` to `o_start_header_result[15]`, 5 (43) |
+| Node allocator, 45 classes (`node_alloc`) | 167,791 | 819 | +186.1 ps (2,777.8 ps, present constraints) | `i_drain_valid` to `g_class[44].u_free_list.o_deferred[20]`, 27 (44) |
+| Change context, one of eight (`change_context`) | 41,921 | 2 | +446.7 ps (2,777.8 ps, present constraints) | `u_control.level_r[0]` to `o_alloc[27]`, 13 (41) |
 | Change engine as one run (`change_engine`) | 375,158 | 76 | +424.7 ps | `i_unit_valid[6]` to `o_alloc[37]`, 14 (27) |
 | Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
 | Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
@@ -418,7 +418,7 @@ CSR unit (41,244 cells) is already over it.
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: at least +152.8 ps (walk stage 4 to walk stage 5), +50.6 ps for the same delays at 2,777.8 ps with the setup uncertainty; walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
 | Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +424.7 ps, its parts +263.0 ps; write-slot scheduler +731.7 ps | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +446.7 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 65 rows: 57 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
 
@@ -772,11 +772,11 @@ CSR unit (41,244 cells) is already over it.
   and on one directed test (`host_staged_limit`), with no formal proof.
 - Synthesis misses: the write-slot scheduler's timing step takes 94 minutes on a loaded machine,
   close to the limit of 7,200 s, so `make synth-unit-slot_scheduler` can fail on time alone. The
-  node allocator's row is from a run with a record class of 520,192 units (`kl_lpm` now gives it
-  518,144). The rows of the walk, root and result stages are from the RTL
+  change engine's rows, as one run and without its contexts, are from before the delete change,
+  which added the budget check to every context. The rows of the walk, root and result stages are from the RTL
   before their ECC events were limited to the words a lookup uses, and the root publisher's from
   before the overlay drain ran beside its other jobs. The change engine
-  (375,158 cells, its rest 108,144), write-slot scheduler (204,993), root stage (199,668), node allocator (158,589),
+  (375,158 cells, its rest 108,144), write-slot scheduler (204,993), root stage (199,668), node allocator (167,791),
   root publisher (130,436), walk stage 1 (97,996), record agent (63,783), host-route table
   (62,125), command dispatcher (54,195) and CSR unit (41,244) are over the 40,000-cell layout limit
   at full size, and `make pnr` does not exist yet (see the layout plan above).
