@@ -283,19 +283,11 @@ module kl_change_level_rebuild
   stage_counts_t spare_count_r;
 
   always_comb begin
-    result_taken = '0;
-    result_taken[format_kind(i_result_format)] = RESERVE_W'(1);
-    if (i_result_format == FORMAT_FENCE) begin
-      for (int unsigned r = 0; r < ENTRIES_PER_LINE; r++) begin
-        if (RUN_COUNT_W'(r) < i_result_run_lines) begin
-          if (i_result_leaf_lines[r]) begin
-            result_taken[CLASS_LEAF_LINE] = result_taken[CLASS_LEAF_LINE] + 1'b1;
-          end else begin
-            result_taken[CLASS_LINE] = result_taken[CLASS_LINE] + 1'b1;
-          end
-        end
-      end
+    logic [ENTRIES_PER_LINE-1:0] runs;
+    for (int unsigned r = 0; r < ENTRIES_PER_LINE; r++) begin
+      runs[r] = (i_result_format == FORMAT_FENCE) && (RUN_COUNT_W'(r) < i_result_run_lines);
     end
+    result_taken = node_units(i_result_format, runs, i_result_leaf_lines);
   end
 
   always_comb begin

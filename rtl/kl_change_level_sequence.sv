@@ -253,17 +253,11 @@ module kl_change_level_sequence
   logic copy_short;
 
   always_comb begin
-    copy_need = '0;
-    copy_need[format_kind(i_old.node.format)] = RESERVE_W'(1);
+    logic [ENTRIES_PER_LINE-1:0] leaf;
     for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
-      if (old_run_valid_r[j]) begin
-        if (run_leaf_backed(i_bases, old_run_r[j])) begin
-          copy_need[CLASS_LEAF_LINE] = copy_need[CLASS_LEAF_LINE] + 1'b1;
-        end else begin
-          copy_need[CLASS_LINE] = copy_need[CLASS_LINE] + 1'b1;
-        end
-      end
+      leaf[j] = run_leaf_backed(i_bases, old_run_r[j]);
     end
+    copy_need = node_units(i_old.node.format, old_run_valid_r, leaf);
   end
 
   always_ff @(posedge i_clk) begin

@@ -218,6 +218,20 @@ package kl_change_pkg;
   // units of one stage's classes, by kind
   typedef logic [STAGE_CLASSES-1:0][RESERVE_W-1:0] stage_counts_t;
 
+  // units of a node: one of its format's class and a run line of each used run's kind
+  function automatic stage_counts_t node_units(node_format_e format,
+                                               logic [ENTRIES_PER_LINE-1:0] runs,
+                                               logic [ENTRIES_PER_LINE-1:0] leaf);
+    stage_counts_t counts;
+    counts = '0;
+    counts[format_kind(format)] = RESERVE_W'(1);
+    for (int unsigned r = 0; r < ENTRIES_PER_LINE; r++) begin
+      if (runs[r] && leaf[r]) counts[CLASS_LEAF_LINE] = counts[CLASS_LEAF_LINE] + 1'b1;
+      if (runs[r] && !leaf[r]) counts[CLASS_LINE] = counts[CLASS_LINE] + 1'b1;
+    end
+    return counts;
+  endfunction
+
   // what a node takes beyond its budget, zero when the budget covers it
   function automatic stage_counts_t shortfall(stage_counts_t need, stage_counts_t budget);
     stage_counts_t short_counts;

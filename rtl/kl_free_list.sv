@@ -237,8 +237,13 @@ module kl_free_list
   logic [COMPARE_W-1:0] unallocated_spare;
 
   assign checked = i_check && (request_wide != '0);
-  assign available_above = WIDE_W'(available_wide) >= WIDE_W'(RESERVE);
-  assign unallocated_above = WIDE_W'(unallocated_wide) >= WIDE_W'(RESERVE);
+  if (RESERVE == 0) begin : g_no_reserve
+    assign available_above   = 1'b1;
+    assign unallocated_above = 1'b1;
+  end else begin : g_reserve
+    assign available_above   = available_wide >= COMPARE_W'(RESERVE);
+    assign unallocated_above = unallocated_wide >= COMPARE_W'(RESERVE);
+  end
   assign available_spare = available_wide - COMPARE_W'(RESERVE);
   assign unallocated_spare = unallocated_wide - COMPARE_W'(RESERVE);
   assign o_fits = checked ? (available_above && (available_spare >= request_wide)) :
