@@ -138,7 +138,7 @@ from those first runs, and their RTL has not changed since.
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 130,436 | 156 | +985.9 ps | `i_record_rsp_status[0]` to a `u_builder` list RAM macro, 12 (27) |
 | Node allocator, 45 classes (`node_alloc`) | 167,791 | 819 | +186.1 ps (2,777.8 ps, present constraints) | `i_drain_valid` to `g_class[44].u_free_list.o_deferred[20]`, 27 (44) |
-| Change context, one of eight (`change_context`) | 41,921 | 2 | +446.7 ps (2,777.8 ps, present constraints) | `u_control.level_r[0]` to `o_alloc[27]`, 13 (41) |
+| Change context, one of eight (`change_context`) | 41,691 | 2 | +428.9 ps (2,777.8 ps, present constraints) | `u_control.level_r[0]` to `o_free_unit[19]`, 9 (43) |
 | Change engine as one run (`change_engine`) | 375,158 | 76 | +424.7 ps | `i_unit_valid[6]` to `o_alloc[37]`, 14 (27) |
 | Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
 | Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
@@ -418,7 +418,7 @@ CSR unit (41,244 cells) is already over it.
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: at least +152.8 ps (walk stage 4 to walk stage 5), +50.6 ps for the same delays at 2,777.8 ps with the setup uncertainty; walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
 | Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +446.7 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +428.9 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 65 rows: 57 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
 
