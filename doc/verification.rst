@@ -795,6 +795,23 @@ the most change contexts busy at once (read through the backdoor).
        the first refusal with ``CAPACITY``. Every added /17 is then deleted with ``OK``, deleted
        again and 64 /17s never added are deleted with ``NOT_FOUND``, and 40 /17 adds must succeed,
        with unit audits after the fill, after the deletes and at the end.
+   * - ``delete_grows_node_when_full``
+     - One compact VRF. Four stage 1 quarter nodes, each a /17 over three /19s with one result,
+       which share a run, and three-route clusters under adjacent /16s (half nodes of six entries)
+       added until the first refusal with ``CAPACITY`` and then one add at a time while
+       ``FREE_COUNT`` of stage 1's half class is above zero. The middle /19 of every quarter node
+       is deleted, which splits the run and makes the node a half. After 15,000 cycles one /19 of
+       a complete filler is deleted for every one of those deletes still outstanding (at least
+       one), which shrinks the filler to a quarter and gives a half back. Every delete must
+       complete with ``OK`` in any order within the command watchdog, followed by sweeps of the
+       changed clusters and unit audits after the fill and at the end.
+   * - ``delete_absent_when_full_ipv6``
+     - One compact VRF with IPv6 only. /20 adds under adjacent /16s, each a single-route stage 1
+       cluster, until the first refusal with ``CAPACITY``. While the quarters are used up, 72
+       absent prefixes of lengths 17, 20, 24, 32, 48, 64, 100 and 128 are deleted with
+       ``NOT_FOUND``. Every added /20 is then deleted with ``OK``, the deletes are repeated with the
+       refused adds and new absent prefixes (``NOT_FOUND``), and 40 /20 adds must succeed, with
+       unit audits after the fill, after the deletes and at the end.
    * - ``root_512_runs``
      - 510 adjacent /16s with distinct leaves in a compact VRF, 512 runs. One more adjacent /16
        must fail with ``CAPACITY``, a /24 under one of the /16s (no new run) must succeed, a /24
@@ -952,13 +969,14 @@ permanent and not removed.
        while a recirculated lookup is in flight must occur. Prints the shortest spacing of two
        flips.
    * - ``reserve_wait_alone``
-     - Two compact VRFs with one /20 under each of 447 /16s, so that the 448 stage-1 quarter units
-       of the testbench hold one free unit. A delete in the one /16 with two /20s replaces its
-       quarter node and frees the old quarter deferred, and an add under a new /16 is pushed at
-       once with no other command queued, so its reservation of one quarter can only wait for the
-       open epoch to drain. It must complete with ``OK`` within the command watchdog.
-       ``FREE_COUNT`` and ``DEFERRED_COUNT`` of the class are read at each step (1 and 0, 0 and 1,
-       then 0 and 0), and a further add under a new /16 must complete with ``CAPACITY``.
+     - Two compact VRFs with one /20 under each of 445 /16s, so that the 448 stage-1 quarter units
+       of the testbench hold one free unit beside the delete reserve of two. A delete in the one
+       /16 with two /20s replaces its quarter node and frees the old quarter deferred, and an add
+       under a new /16 is pushed at once with no other command queued, so its reservation of one
+       quarter can only wait for the open epoch to drain. It must complete with ``OK`` within the
+       command watchdog. ``FREE_COUNT`` and ``DEFERRED_COUNT`` of the class are read at each step
+       (adding up to 3, then 2 and 1, then adding up to 2), and a further add under a new /16 must
+       complete with ``CAPACITY``.
    * - ``ipv6_cmd_levels``
      - A compact VRF of both families with random IPv6 routes of every level. One IPv6 prefix of
        every length from 0 to 128 added, checked at its edges, just outside them and inside,

@@ -28,6 +28,9 @@ module kl_change_level_rebuild
     input  logic                             i_header_valid,
     input  result_t                          i_header_result,
     input  node_format_e                     i_format,
+    input  stage_counts_t                    i_budget,
+    output logic                             o_short,
+    output stage_counts_t                    o_shortfall,
     output logic                             o_done,
     output logic                             o_lines,
     output logic                             o_fail,
@@ -123,7 +126,10 @@ module kl_change_level_rebuild
     ST_START,
     ST_RESULT,
     ST_ALLOC,
-    ST_EMIT
+    ST_EMIT,
+    ST_CHECK,
+    ST_DECIDE,
+    ST_PARK
   } state_e;
 
   state_e state_r;
@@ -143,6 +149,10 @@ module kl_change_level_rebuild
   logic [ITEMS-1:0][UNIT_W-1:0] spare_unit_r;
   logic [ITEMS-1:0][UNIT_W-1:0] spare_unit_nxt;
   logic [3:0] item_run;
+  stage_counts_t park_need_r;
+  stage_counts_t park_need_nxt;
+  logic park_r;
+  logic park_nxt;
 
   assign item_run = 4'(item_r - 1'b1);
 
@@ -258,6 +268,41 @@ module kl_change_level_rebuild
   assign o_start_header_valid = i_header_valid;
   assign o_start_header_result = i_header_result;
 
+  // Units the new node takes, less the spares of its kinds, are counted in the result cycle and
+  // checked against the budget in the next two. A node that its budget does not cover is dropped
+  // and the builder released, and the rebuild starts again from the warm read once the change has
+  // reserved the rest. Spares settle long before a result, so they are counted over two cycles,
+  // in two halves first.
+  localparam int unsigned SPARE_HALF = ITEMS / 2;
+
+  stage_counts_t result_taken;
+  stage_counts_t result_taken_r;
+  stage_counts_t result_taken_nxt;
+  stage_counts_t [1:0] spare_half;
+  stage_counts_t [1:0] spare_half_r;
+  stage_counts_t spare_count_r;
+
+  always_comb begin
+    logic [ENTRIES_PER_LINE-1:0] runs;
+    for (int unsigned r = 0; r < ENTRIES_PER_LINE; r++) begin
+      runs[r] = (i_result_format == FORMAT_FENCE) && (RUN_COUNT_W'(r) < i_result_run_lines);
+    end
+    result_taken = node_units(i_result_format, runs, i_result_leaf_lines);
+  end
+
+  always_comb begin
+    spare_half = '0;
+    for (int unsigned p = 0; p < ITEMS; p++) begin
+      if (spare_valid_r[p]) begin
+        spare_half[p >= SPARE_HALF][spare_kind_r[p]] =
+            spare_half[p >= SPARE_HALF][spare_kind_r[p]] + 1'b1;
+      end
+    end
+  end
+
+  assign o_short = (state_r == ST_PARK) && (shortfall(park_need_r, i_budget) != '0);
+  assign o_shortfall = shortfall(park_need_r, i_budget);
+
   // result verdict
   logic result_discard;
   logic result_retry;
@@ -269,6 +314,10 @@ module kl_change_level_rebuild
     o_emit_valid   = 1'b0;
     o_emit_discard = 1'b0;
     if ((state_r == ST_RESULT) && i_result_valid && result_discard) begin
+      o_emit_valid   = 1'b1;
+      o_emit_discard = 1'b1;
+    end
+    if ((state_r == ST_DECIDE) && park_r) begin
       o_emit_valid   = 1'b1;
       o_emit_discard = 1'b1;
     end
@@ -285,6 +334,9 @@ module kl_change_level_rebuild
     spare_valid_nxt = spare_valid_r;
     spare_kind_nxt = spare_kind_r;
     spare_unit_nxt = spare_unit_r;
+    park_need_nxt = park_need_r;
+    park_nxt = park_r;
+    result_taken_nxt = result_taken_r;
 
     o_done = 1'b0;
     o_lines = 1'b0;
@@ -367,8 +419,8 @@ module kl_change_level_rebuild
           new_runs_nxt   = (i_result_format == FORMAT_FENCE) ? i_result_run_lines : '0;
           new_leaf_nxt   = i_result_leaf_lines;
           if (!result_discard) begin
-            item_nxt  = '0;
-            state_nxt = ST_ALLOC;
+            result_taken_nxt = result_taken;
+            state_nxt = ST_CHECK;
           end else if (i_emit_ready) begin
             o_hold_clear = 1'b1;
             if (result_retry) begin
@@ -384,6 +436,20 @@ module kl_change_level_rebuild
               state_nxt = ST_IDLE;
             end
           end
+        end
+      end
+      ST_CHECK: begin
+        park_need_nxt = shortfall(result_taken_r, spare_count_r);
+        park_nxt = (shortfall(shortfall(result_taken_r, spare_count_r), i_budget) != '0);
+        state_nxt = ST_DECIDE;
+      end
+      ST_DECIDE: begin
+        if (!park_r) begin
+          item_nxt  = '0;
+          state_nxt = ST_ALLOC;
+        end else if (i_emit_ready) begin
+          o_hold_clear = 1'b1;
+          state_nxt = ST_PARK;
         end
       end
       ST_ALLOC: begin
@@ -405,6 +471,9 @@ module kl_change_level_rebuild
           o_lines = 1'b1;
           state_nxt = ST_IDLE;
         end
+      end
+      ST_PARK: begin
+        if (!o_short) state_nxt = ST_WARM;
       end
       default: state_nxt = ST_IDLE;
     endcase
@@ -443,12 +512,32 @@ module kl_change_level_rebuild
     new_leaf_r <= new_leaf_nxt;
     spare_kind_r <= spare_kind_nxt;
     spare_unit_r <= spare_unit_nxt;
+    park_need_r <= park_need_nxt;
+    park_r <= park_nxt;
+    result_taken_r <= result_taken_nxt;
+    spare_half_r <= spare_half;
+    for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
+      spare_count_r[k] <= spare_half_r[0][k] + spare_half_r[1][k];
+    end
   end
 
   // assertions
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+
+  a_alloc_in_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_ALLOC) |-> (shortfall(park_need_r, i_budget) == '0) || (item_r != '0));
+
+  a_spare_count_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CHECK) |-> $stable(spare_valid_r) && $past($stable(spare_valid_r)) &&
+                              $past($stable(spare_valid_r), 2));
+
+  a_result_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_CHECK) || (state_r == ST_DECIDE) |-> i_result_valid);
 
   a_alloc_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

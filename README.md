@@ -137,8 +137,8 @@ from those first runs, and their RTL has not changed since.
 | Scrubber (`scrubber`) | 8,880 | 0 | +1,202.2 ps | `i_rsp[1682]` to `phase_r[12]`, 15 (26) |
 | Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
 | Root publisher with the root builder (`root_publisher`) | 130,436 | 156 | +985.9 ps | `i_record_rsp_status[0]` to a `u_builder` list RAM macro, 12 (27) |
-| Node allocator, 45 classes (`node_alloc`) | 158,589 | 753 | +250.5 ps | `i_reserve_count[36]` to `g_class[8].u_free_list.available_r[20]`, 28 (42) |
-| Change context, one of eight (`change_context`) | 36,019 | 2 | +592.0 ps | `u_control.level_r[1]` to `o_start_header_result[15]`, 5 (43) |
+| Node allocator, 45 classes (`node_alloc`) | 167,791 | 819 | +186.1 ps (2,777.8 ps, present constraints) | `i_drain_valid` to `g_class[44].u_free_list.o_deferred[20]`, 27 (44) |
+| Change context, one of eight (`change_context`) | 41,691 | 2 | +428.9 ps (2,777.8 ps, present constraints) | `u_control.level_r[0]` to `o_free_unit[19]`, 9 (43) |
 | Change engine as one run (`change_engine`) | 375,158 | 76 | +424.7 ps | `i_unit_valid[6]` to `o_alloc[37]`, 14 (27) |
 | Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
 | Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
@@ -359,6 +359,12 @@ CSR unit (41,244 cells) is already over it.
   the result writer (`kl_result_writer`) for next-hop and ECMP writes. The top-level tests add,
   modify and delete IPv4 routes of every length under full-rate lookups and check every response
   against the versioned reference model.
+- Deletes never fail for lack of node units. A delete walks before it reserves, so a missing
+  prefix answers `NOT_FOUND` with every class full, reserves its old nodes' classes after the walk,
+  and parks a level that its budget does not cover until it has reserved the rest, while adds and
+  modifies leave a delete reserve in every walk class (`delete_after_fill`,
+  `delete_grows_node_when_full`, `delete_absent_when_full_ipv6`, `reserve_wait_alone`, the change
+  engine's unit tests `full` and `delete_park`, and the publisher's `root_publisher_retry`).
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -412,9 +418,9 @@ CSR unit (41,244 cells) is already over it.
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: at least +152.8 ps (walk stage 4 to walk stage 5), +50.6 ps for the same delays at 2,777.8 ps with the setup uncertainty; walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
 | Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: +250.5 ps (node allocator, from a run with a record class of 520,192 units), worst of the update-side units and build B's own runs; change engine as one run +424.7 ps, its parts +263.0 ps; write-slot scheduler +731.7 ps | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +428.9 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 62 rows: 54 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 65 rows: 57 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
 
 ## Known issues
 
@@ -428,8 +434,13 @@ CSR unit (41,244 cells) is already over it.
   each run alone by its `make build/model/<run>` target, not as one `make model`) and
   `make model-variants` fails as expected for each old rule (first lock then reserve, a place held
   while waiting, no owner, no reserve, the root outside the reservation). The RTL still has fixed
-  classes, the old check (a reservation fails with `CAPACITY` unless deferred units cover it) and
-  reservations of a quarter, a half, 16 lines and 16 leaf-backed lines per level. The model found
+  classes, the old check (an add's or modify's reservation fails with `CAPACITY` unless free and
+  deferred units cover it) and, for adds and modifies, reservations of a quarter, a half, 16 lines
+  and 16 leaf-backed lines per level. In place of the reserve of eight worst-case reservations, an
+  add or modify must leave a delete reserve in every walk class it asks for (two quarters, halves
+  and fence lines and 32 lines and leaf-backed lines per stage), not charged for the budgets already
+  granted, and deletes reserve after their walk (see the subsection on deletes in the
+  microarchitecture). The model found
   three open faults in the rule as stated (design review rows 56 to 58): units that a change in
   flight has taken and not yet published are missing from the supply while its growth is still
   charged, so the check can refuse a change whose growth fits; a waiting reservation that is not
@@ -486,7 +497,7 @@ CSR unit (41,244 cells) is already over it.
   waited up to 615,822 cycles (an add of a /128 at edge 3,580,368). `ipv6_cmd_flip_every_slot` with
   `+CMD_PROGRESS_LIMIT=400000` completed every command within that limit, but with gaps of at least
   38,961 cycles between completions and single commands outstanding for more than 1,284,000 cycles
-  (an add of a /56 queued at edge 67,966). It then failed at edge 3,871,417 on a delete of a /128
+  (an add of a /56 queued at edge 67,966). It then failed, before deletes reserved after their walk, at edge 3,871,417 on a delete of a /128
   that completed with `CAPACITY` while 441 of the 448 stage-4 quarters were in use (`+STATUS_EVERY`)
   and about 692 of its 1,056 commands had completed. `ipv6_cmd_levels` stopped at edge 1,070,529 on
   the scoreboard's limit and not on a wrong response. A random lookup of VRF 500 at
@@ -546,7 +557,9 @@ CSR unit (41,244 cells) is already over it.
   the bound, and the job reserves the exact units after the edit, holding the record's cache slot,
   the builder and its job slot while it waits as before. So near a full root class an edit can
   still wait while holding them. The unit testbench answers wait and refuses bounds at random; no
-  top-level test fills a root class.
+  top-level test fills a root class. The exact reservation is refused only in the unit tests
+  `root_publisher_retry_1` and `_2`, so a delete's `RETRY` from the publisher is not reached at the
+  top level.
 - The top-level scoreboard decides ECC punts from a walk that reads each memory at the sampling
   edge of the pipeline table in the microarchitecture, so it rests on those offsets and on which
   words a lookup uses. The interface specification lists, per memory, the words whose errors a
@@ -650,22 +663,21 @@ CSR unit (41,244 cells) is already over it.
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- `delete_after_fill` fails: a delete still reserves the same worst case as an add before its walk
-  (a quarter, a half, 16 lines, 16 leaf-backed lines and a fence line per level), and a reservation
-  that free and deferred units do not cover completes the change with `CAPACITY`, deletes included.
-  On seed 1 the 449th /17 add under its own /16 is refused once stage 1's 448 quarters are in use,
-  and the first delete (10.0.0.0/17) then completes with `CAPACITY` at edge 263,813, although it
-  needs no quarter because it empties its cluster. Deletes of absent prefixes are refused the same
-  way before the walk that would answer `NOT_FOUND`. Two mends were tried and are not in the RTL. A
-  per-class reserve that adds may not enter made `reserve_wait_alone` (seeds 1 and 2) and
-  `cmd_failed_add_subrecord` fail. A delete that walks first and then reserves only what its old
-  nodes' formats need fired the change engine's `a_alloc_reserved` assertion in the unit test
-  `change_engine_tight_7`: a delete of a /24 allocated a stage-1 fence line for its level-1 node,
-  which its reservation did not hold because the old node was not a fence. A delete can add a run
-  when the deleted prefix shared a run with a neighbour of the same result and its cover differs
-  from its other neighbour, so a node can cross from quarter to half, half to line or line to fence,
-  and a delete's reservation must allow for one run more than its old node. The root publisher also
-  ends a job with `CAPACITY` when its new root's units are not covered, deletes included.
+- A delete waits for the units it needs for as long as they stay taken, and nothing bounds that
+  wait. The delete reserve keeps units against adds only: deletes that park together can use up a
+  class's reserve with the levels they have built and then wait for each other, and eight parked
+  deletes hold every context, so a change that would free a unit cannot issue. A staged delete
+  that needs units that only its own transaction's commit frees waits forever, because the commit
+  waits for it. The root classes have no delete reserve, so a delete whose root edit is answered
+  `RETRY` sends it again for as long as the root classes stay full. A delete answered `CAPACITY`
+  takes no waiter status, so changes granted before its next ask can take every unit freed
+  meanwhile. A delete that merges runs needs a unit of the smaller class, because the builder
+  always picks the smallest format, and waits while that class has none although its old class
+  would do. A parked delete holds its /16 lock, so later changes of that /16 wait in the waiting
+  set behind it. None of these cases has a test (design review rows 65 to 69).
+- An add or modify whose root edit is in a job whose exact root reservation is refused fails with
+  `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
+  same job sends its edit again.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
   `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
@@ -760,11 +772,11 @@ CSR unit (41,244 cells) is already over it.
   and on one directed test (`host_staged_limit`), with no formal proof.
 - Synthesis misses: the write-slot scheduler's timing step takes 94 minutes on a loaded machine,
   close to the limit of 7,200 s, so `make synth-unit-slot_scheduler` can fail on time alone. The
-  node allocator's row is from a run with a record class of 520,192 units (`kl_lpm` now gives it
-  518,144). The rows of the walk, root and result stages are from the RTL
+  change engine's rows, as one run and without its contexts, are from before the delete change,
+  which added the budget check to every context. The rows of the walk, root and result stages are from the RTL
   before their ECC events were limited to the words a lookup uses, and the root publisher's from
   before the overlay drain ran beside its other jobs. The change engine
-  (375,158 cells, its rest 108,144), write-slot scheduler (204,993), root stage (199,668), node allocator (158,589),
+  (375,158 cells, its rest 108,144), write-slot scheduler (204,993), root stage (199,668), node allocator (167,791),
   root publisher (130,436), walk stage 1 (97,996), record agent (63,783), host-route table
   (62,125), command dispatcher (54,195) and CSR unit (41,244) are over the 40,000-cell layout limit
   at full size, and `make pnr` does not exist yet (see the layout plan above).
