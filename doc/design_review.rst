@@ -767,8 +767,8 @@ before the merge, and the subsection was rewritten to match.
        units that only its own commit frees, and a delete refused at the root retries while the
        root classes stay full.
      - High
-     - Adds and modifies leave a delete reserve in every walk class at issue (two units of the
-       quarter, half and fence classes and 32 of the line and leaf-backed classes per stage). The
+     - Adds and modifies leave a delete reserve in every walk class at issue (one unit of the
+       quarter, half and fence classes and 16 of the line and leaf-backed classes per stage). The
        root classes have no reserve, and deletes alone can still use up a walk class's reserve.
        Those cases are in the README's known issues.
      - Written: ``delete_after_fill``, ``reserve_wait_alone``, ``change_engine_full_3``, and for the

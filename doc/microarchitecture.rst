@@ -1571,12 +1571,12 @@ The RTL keeps one free list per class and answers a reservation ``GRANT`` when t
 held by other reservations cover it, ``WAIT`` when free and deferred units cover it, and otherwise
 ``CAPACITY`` (see the README's known issues for the gap to the rule under Reservation checks). An
 add or modify reserves its worst case at issue with the check input high, and then every walk
-class it asks for must keep its delete reserve as well: two units of the quarter, half and fence
-classes and 32 of the line and leaf-backed line classes of each stage (``delete_reserve`` in
-``kl_update_pkg``), two levels' worth because IPv6 levels k and k + 8 share stage k. The check
-counts free and deferred units against the request plus the reserve, and does not charge the
-budgets already granted, so adds in flight can still reach into the reserve by what they really
-take. A delete asks without the check and is never failed for lack of units.
+class it asks for must keep its delete reserve as well: one unit of the quarter, half and fence
+classes and 16 of the line and leaf-backed line classes of each stage (``delete_reserve`` in
+``kl_update_pkg``), one level's worth. The check requires both the free units not held by
+reservations and the free and deferred units to cover the request plus the reserve. It does not
+charge the budgets already granted, so adds in flight can still reach into the reserve by what
+they really take. A delete asks without the check and is never failed for lack of units.
 
 A delete reserves nothing before its walk, so a delete of a missing prefix ends with ``NOT_FOUND``
 whatever the allocator holds. After the walk it asks once, for every present level on its path,

@@ -969,13 +969,13 @@ permanent and not removed.
        while a recirculated lookup is in flight must occur. Prints the shortest spacing of two
        flips.
    * - ``reserve_wait_alone``
-     - Two compact VRFs with one /20 under each of 445 /16s, so that the 448 stage-1 quarter units
-       of the testbench hold one free unit beside the delete reserve of two. A delete in the one
+     - Two compact VRFs with one /20 under each of 446 /16s, so that the 448 stage-1 quarter units
+       of the testbench hold one free unit beside the delete reserve of one. A delete in the one
        /16 with two /20s replaces its quarter node and frees the old quarter deferred, and an add
        under a new /16 is pushed at once with no other command queued, so its reservation of one
        quarter can only wait for the open epoch to drain. It must complete with ``OK`` within the
        command watchdog. ``FREE_COUNT`` and ``DEFERRED_COUNT`` of the class are read at each step
-       (adding up to 3, then 2 and 1, then adding up to 2), and a further add under a new /16 must
+       (adding up to 2, then 1 and 1, then adding up to 1), and a further add under a new /16 must
        complete with ``CAPACITY``.
    * - ``ipv6_cmd_levels``
      - A compact VRF of both families with random IPv6 routes of every level. One IPv6 prefix of

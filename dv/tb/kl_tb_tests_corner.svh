@@ -151,7 +151,7 @@ class kl_tb_test_reserve_wait_alone extends kl_tb_command_test;
   localparam int unsigned QUARTER_CLASS = 0;
   localparam int unsigned QUARTER_UNITS = (TB_STAGE_RUN_LINES - TB_STAGE_LEAF_LINES) / 8 * 4;
   // quarters that adds leave to deletes
-  localparam int unsigned QUARTER_RESERVE = 2;
+  localparam int unsigned QUARTER_RESERVE = 1;
   localparam int unsigned ADD_UNITS = QUARTER_UNITS - QUARTER_RESERVE;
 
   function new(kl_tb_env env);

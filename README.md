@@ -437,8 +437,8 @@ CSR unit (41,244 cells) is already over it.
   classes, the old check (an add's or modify's reservation fails with `CAPACITY` unless free and
   deferred units cover it) and, for adds and modifies, reservations of a quarter, a half, 16 lines
   and 16 leaf-backed lines per level. In place of the reserve of eight worst-case reservations, an
-  add or modify must leave a delete reserve in every walk class it asks for (two quarters, halves
-  and fence lines and 32 lines and leaf-backed lines per stage), not charged for the budgets already
+  add or modify must leave a delete reserve in every walk class it asks for (one quarter, half and
+  fence line and 16 lines and 16 leaf-backed lines per stage), not charged for the budgets already
   granted, and deletes reserve after their walk (see the subsection on deletes in the
   microarchitecture). The model found
   three open faults in the rule as stated (design review rows 56 to 58): units that a change in
@@ -664,7 +664,8 @@ CSR unit (41,244 cells) is already over it.
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
 - A delete waits for the units it needs for as long as they stay taken, and nothing bounds that
-  wait. The delete reserve keeps units against adds only: deletes that park together can use up a
+  wait. The delete reserve keeps one level's units against adds only: an IPv6 delete whose levels k
+  and k + 8 both need units of stage k can need more, deletes that park together can use up a
   class's reserve with the levels they have built and then wait for each other, and eight parked
   deletes hold every context, so a change that would free a unit cannot issue. A staged delete
   that needs units that only its own transaction's commit frees waits forever, because the commit
