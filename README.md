@@ -676,6 +676,15 @@ CSR unit (41,244 cells) is already over it.
   always picks the smallest format, and waits while that class has none although its old class
   would do. A parked delete holds its /16 lock, so later changes of that /16 wait in the waiting
   set behind it. None of these cases has a test (design review rows 65 to 69).
+- `ipv6_cmd_churn` seeds 1 and 2 are listed as known since the delete reserve. In the run of `make
+  test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle watchdog at
+  4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a /111 where the
+  model expected `OK`. With the reserve of one level's worth, seed 1 failed at edge 3,290,877 with
+  `CAPACITY` on a modify of a /41: four changes were refused at issue in one burst while stage 4's
+  quarter class had one free and no deferred unit, so the tables reached the reserve. Before the
+  reserve the test passed with adds taking that last quarter. The test now lets the model accept
+  `CAPACITY` for adds and modifies above /16, as the specification allows near a reserve, but it
+  has not been run to its end since, so both seeds stay listed until they pass in `make test`.
 - An add or modify whose root edit is in a job whose exact root reservation is refused fails with
   `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
   same job sends its edit again.
