@@ -437,8 +437,8 @@ CSR unit (41,244 cells) is already over it.
   classes, the old check (an add's or modify's reservation fails with `CAPACITY` unless free and
   deferred units cover it) and, for adds and modifies, reservations of a quarter, a half, 16 lines
   and 16 leaf-backed lines per level. In place of the reserve of eight worst-case reservations, an
-  add or modify must leave a delete reserve in every walk class it asks for (two quarters, halves
-  and fence lines and 32 lines and leaf-backed lines per stage), not charged for the budgets already
+  add or modify must leave a delete reserve in every walk class it asks for (one quarter, half and
+  fence line and 16 lines and 16 leaf-backed lines per stage), not charged for the budgets already
   granted, and deletes reserve after their walk (see the subsection on deletes in the
   microarchitecture). The model found
   three open faults in the rule as stated (design review rows 56 to 58): units that a change in
@@ -664,7 +664,8 @@ CSR unit (41,244 cells) is already over it.
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
 - A delete waits for the units it needs for as long as they stay taken, and nothing bounds that
-  wait. The delete reserve keeps units against adds only: deletes that park together can use up a
+  wait. The delete reserve keeps one level's units against adds only: an IPv6 delete whose levels k
+  and k + 8 both need units of stage k can need more, deletes that park together can use up a
   class's reserve with the levels they have built and then wait for each other, and eight parked
   deletes hold every context, so a change that would free a unit cannot issue. A staged delete
   that needs units that only its own transaction's commit frees waits forever, because the commit
@@ -675,6 +676,15 @@ CSR unit (41,244 cells) is already over it.
   always picks the smallest format, and waits while that class has none although its old class
   would do. A parked delete holds its /16 lock, so later changes of that /16 wait in the waiting
   set behind it. None of these cases has a test (design review rows 65 to 69).
+- `ipv6_cmd_churn` seeds 1 and 2 are listed as known since the delete reserve. In the run of `make
+  test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle watchdog at
+  4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a /111 where the
+  model expected `OK`. With the reserve of one level's worth, seed 1 failed at edge 3,290,877 with
+  `CAPACITY` on a modify of a /41: four changes were refused at issue in one burst while stage 4's
+  quarter class had one free and no deferred unit, so the tables reached the reserve. Before the
+  reserve the test passed with adds taking that last quarter. The test now lets the model accept
+  `CAPACITY` for adds and modifies above /16, as the specification allows near a reserve, but it
+  has not been run to its end since, so both seeds stay listed until they pass in `make test`.
 - An add or modify whose root edit is in a job whose exact root reservation is refused fails with
   `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
   same job sends its edit again.
