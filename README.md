@@ -579,7 +579,7 @@ CSR unit (41,244 cells) is already over it.
   sent three times among the lookups alone, so its punt cover point is reached by construction.
   On the merged design `csr_map`, `ecc_punt`, `ecc_random` (seeds 1 to 3) and `ecc_random_deep`
   seed 1 pass on build A, and `ecc_punt` and `ecc_random_deep` (seeds 1 and 2) on build B.
-- `ecc_host_churn` (build B) fails on seed 2. On the design before lookups counted only the words
+- `ecc_host_churn` (build B) fails on seeds 1 and 2. On the design before lookups counted only the words
   they use, a host route whose slot word was made uncorrectable was added again with `OK`, and a
   later modify of it completed with `NOT_FOUND` (cycles 128,317 and 86,030), where the interface
   specification has the add place a new copy that later changes find. Seed 2 stops at edge 105,786
@@ -587,8 +587,11 @@ CSR unit (41,244 cells) is already over it.
   not been traced, so whether it is a misforward or a departure of the model from the
   specification is not known. Seed 1 stopped on an add of a /32 host route that completed with
   `EXISTS` where the model expected `OK` (edge 128,116) until host routes whose node is busy waited
-  aside in the dispatcher, and passes since (`make test`, 26 s). That failure was not traced
-  either, so whether the dispatcher change mended it or only moved the timing is not known.
+  aside in the dispatcher, and then passed once in `make test`. With the delete mend it fails at
+  edge 82,833 on a lookup of a /32 host route of VRF 370 answered with a drop where the model
+  expects that route (next hop 1,597), in the `make test` of the merge. Neither failure was traced,
+  and the delete mend changes no part of build B's host-route path, so the seed's outcome is
+  likely to depend on timing; it is listed again.
 - `ecc_random_deep` seed 2 fails on build A on the merged design: every counter check passes
   (lookup reads and counters equal in both phases), but the cover point
   `ecc.punt.TB_WALK_RUN.pass2` is not reached, because no random double-bit word of this run lay on
@@ -676,15 +679,17 @@ CSR unit (41,244 cells) is already over it.
   always picks the smallest format, and waits while that class has none although its old class
   would do. A parked delete holds its /16 lock, so later changes of that /16 wait in the waiting
   set behind it. None of these cases has a test (design review rows 65 to 69).
-- `ipv6_cmd_churn` seeds 1 and 2 are listed as known since the delete reserve. In the run of `make
-  test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle watchdog at
-  4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a /111 where the
-  model expected `OK`. With the reserve of one level's worth, seed 1 failed at edge 3,290,877 with
-  `CAPACITY` on a modify of a /41: four changes were refused at issue in one burst while stage 4's
-  quarter class had one free and no deferred unit, so the tables reached the reserve. Before the
-  reserve the test passed with adds taking that last quarter. The test now lets the model accept
-  `CAPACITY` for adds and modifies above /16, as the specification allows near a reserve, but it
-  has not been run to its end since, so both seeds stay listed until they pass in `make test`.
+- `ipv6_cmd_churn` seed 1 fails since the delete reserve, and seed 2 stays listed beside it. In the
+  run of `make test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle
+  watchdog at 4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a
+  /111 where the model expected `OK`. With the reserve of one level's worth, seed 1 failed at edge
+  3,290,877 with `CAPACITY` on a modify of a /41: four changes were refused at issue in one burst
+  while stage 4's quarter class had one free and no deferred unit, so the tables reached the
+  reserve. Before the reserve the test passed with adds taking that last quarter. The test now lets
+  the model accept `CAPACITY` for adds and modifies above /16, as the specification allows near a
+  reserve. Seed 2 then passes (run alone), and seed 1 fails at the same edge because a later change
+  of the same prefix was already queued behind the refused modify, which the command model cannot
+  follow.
 - An add or modify whose root edit is in a job whose exact root reservation is refused fails with
   `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
   same job sends its edit again.
