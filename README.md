@@ -690,6 +690,10 @@ CSR unit (41,244 cells) is already over it.
   reserve. Seed 2 then passes (run alone), and seed 1 fails at the same edge because a later change
   of the same prefix was already queued behind the refused modify, which the command model cannot
   follow.
+- The unit audit of the top-level testbench prints records in use from a fixed record count
+  (`RECORD_UNITS` in `kl_tb_unit_audit.svh`) that no longer matches the design's, so the printed
+  note wraps around. Tests that compare record counts take differences of two readings, which
+  the wrong constant does not change, and no check uses the printed figure.
 - An add or modify whose root edit is in a job whose exact root reservation is refused fails with
   `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
   same job sends its edit again.
