@@ -408,7 +408,7 @@ CSR unit (41,244 cells) is already over it.
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 955 (938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,469 beside a loaded table with deletes reserving after their walk and the delete reserve (fails the target; the other mixes not run to their figures since). Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With deletes reserving after their walk and the delete reserve: 1,469 beside a loaded table and 1,474 over both families (both fail the target), 1,439 under one /16. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
@@ -704,7 +704,8 @@ CSR unit (41,244 cells) is already over it.
   same job sends its edit again.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
-  `cmd_burst_mixed` fails: seed 1 takes 1,453 cycles per change over 2,000 IPv4 and IPv6 changes
+  `cmd_burst_mixed` fails: seed 1 takes 1,474 cycles per change with the delete mend (`make test` of
+  the merge), and took 1,453 before it, over 2,000 IPv4 and IPv6 changes
   (2,906,479 cycles), above the target of 1,440, with no lookup slot lost beyond the write slot.
   It took 1,878 before ancestor copies had a path of their own, and 1,434 with that path before
   fences of several VRFs at the publisher and the overlay drain beside its other jobs were merged.
