@@ -79,8 +79,8 @@ package kl_update_pkg;
   endfunction
 
   // Units of each walk class that adds and modifies leave to deletes: one level's worth, a node and
-  // a fence's run lines of either kind. At the testbench's sizes more would refuse adds that the
-  // IPv6 churn tests need.
+  // a fence's run lines of either kind. An IPv6 delete whose levels k and k + 8 both need units of
+  // stage k can need more, and then waits for another change to free them.
   function automatic int unsigned delete_reserve(int unsigned kind);
     case (kind)
       CLASS_LINE, CLASS_LEAF_LINE: return ENTRIES_PER_LINE;
