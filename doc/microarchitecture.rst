@@ -1564,59 +1564,91 @@ granted round robin. A rebuild holds the builder and a copy the copy path until 
 has left, and either holds the allocator only while it takes the node's units. The node port is
 granted for one line at a time among the holders of the builder and the copy path.
 
-Deletes in the fixed-class allocator
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Reservations in the pool allocator
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The RTL keeps one free list per class and answers a reservation ``GRANT`` when the free units not
-held by other reservations cover it, ``WAIT`` when free and deferred units cover it, and otherwise
-``CAPACITY`` (see the README's known issues for the gap to the rule under Reservation checks). An
-add or modify reserves its worst case at issue with the check input high, and then every walk
-class it asks for must keep its delete reserve as well: one unit of the quarter, half and fence
-classes and 16 of the line and leaf-backed line classes of each stage (``delete_reserve`` in
-``kl_update_pkg``), one level's worth. The check requires both the free units not held by
-reservations and the free and deferred units to cover the request plus the reserve. It does not
-charge the budgets already granted, so adds in flight can still reach into the reserve by what
-they really take. A delete asks without the check and is never failed for lack of units.
+The RTL builds the pools of Node memory allocation and a reservation rule that differs from the one
+under Reservation checks. A change asks for a budget per class, and the allocator adds a pool's
+quarter, half and line slots into one plain line budget and keeps its leaf-backed slot apart. It
+answers ``GRANT`` when every pool and list fits the request, ``WAIT`` when every one covers it, and
+otherwise ``CAPACITY``. For a pool with held plain and leaf-backed budgets H_P and H_L, pieces U_P
+and U_L in its offered buffers, whole free lines W_F and W_L, deferred whole lines D_F and D_L, and
+a request of N_P plain and N_L leaf-backed lines:
 
-A delete reserves nothing before its walk, so a delete of a missing prefix ends with ``NOT_FOUND``
-whatever the allocator holds. After the walk it asks once, for every present level on its path,
-for one unit of the old node's class, and for a fence node also 16 plain and 16 leaf-backed run
-lines. A ``WAIT`` answer is retried as for an add. A grant becomes the change's budget. After a
-``CAPACITY`` answer the delete goes on with no budget, which is enough for every level that it
-empties.
+.. list-table:: Pool answer
+   :header-rows: 1
 
-Every level compares what it is about to take with the budget left in its stage's classes. A copy
-does so before it asks for the copy path, from the old node's format and the run lines of its old
-fence line. A rebuild does so once the builder has given the new node's format and run lines, less
-the units that an undone copy handed over. A level that needs more parks: a parked rebuild drops
-its result and releases the builder, and a parked copy has not yet asked for the copy path. The
-context then gives back the budget it has left, so that a parked change holds no budget that
-another one waits for, and asks for exactly what the level needs. ``WAIT`` and ``CAPACITY`` both
-make it ask again after a pause, and only a ``WAIT`` makes it the engine's waiter. A grant becomes
-the budget and the level goes on. A rebuild starts again from its warm read and builds the same
-node, because the change still holds its /16 lock and no other change writes its records. An
-add's worst case always covers its levels, so only a delete parks.
+   * - Term
+     - Condition
+   * - Fits
+     - (H_L - U_L) + N_L <= W_L and (H_P - U_P) + (H_L - U_L) + N_P + N_L <= W_F + W_L
+   * - Covers
+     - N_L <= W_L + D_L and N_P + N_L <= W_F + W_L + D_F + D_L
+   * - Checked
+     - The pool's leaf-backed reserve is added on the left of the first inequality of each row, and
+       its line reserve on the left of the second
 
-A delete can need more than its old node. When the deleted prefix shared a run with a neighbour of
-the same result and length, its range takes its cover's result and splits the run, so a level can
-gain two runs and move up one format step (a line node can become a fence). A delete can also
-need a smaller class than its old node, because the builder always picks the smallest format. The
-first ask is therefore only the likely need, and the check at every level makes it exact.
+A list fits when its free units not held by budgets cover the request and covers when its free and
+deferred units do, with its reserve added when checked. A buffered piece already took its line,
+and a plain request lends category L only when F has no fitting piece, so every granted budget
+finds its units.
 
-At the root, the publisher reserves the exact units of a job's new root once its edits are applied,
-when the bound of the Reserve step was refused. When that exact reservation is refused for
-capacity, the job ends without effect, its delete members are answered with the internal status
-``RETRY`` and the other members fail with ``CAPACITY``. The answer comes before the context writes
-any record, and the context keeps the nodes it built and its lock and sends the same edit again
-after a pause, so other jobs go on meanwhile. ``RETRY`` is never posted as a completion. The root
-classes keep no delete reserve.
+An add or modify asks at issue with the check and its worst budget: per level on its path one
+quarter, one half, 16 lines, 16 leaf-backed lines and one fence line of the level's stage, and its
+record numbers. A ``CAPACITY`` answer fails it. A delete reserves nothing before its walk, so a
+delete of a missing prefix ends with ``NOT_FOUND`` whatever the allocator holds. After the walk it
+asks once, without the check, for the same worst budget of every present level on its path and no
+record number. Because the run lines of a stage are one pool, that budget covers any node a level
+can build, including a node that a split run moves up one format step and a merge into a smaller
+format. A delete's level therefore never needs more than its budget. A ``WAIT`` is retried after a
+pause and makes the delete the engine's waiter, as for an add.
 
-A parked delete holds its /16 lock while it waits, which is safe only because locks are per /16: no
-granted change waits for that lock. A delete waits for as long as the units it needs stay taken.
-The reserve keeps units for deletes against adds, but not against other deletes: several deletes
-that park at once can use up a class's reserve with the levels they have already built and then
-wait for each other. A staged delete that parks waits for units that only its transaction's commit
-would free, and a delete refused at the root waits while the root classes stay full.
+Every pool and fence list keeps a reserve that only unchecked requests draw on, one worst delete
+budget of that memory. Stages 1 to 6 count two levels, because an IPv6 path has a level of each
+pass there, and stages 7 and 8 one.
+
+.. list-table:: Reserves
+   :header-rows: 1
+
+   * - Memory
+     - Line reserve
+     - Leaf-backed reserve
+     - Fence reserve
+   * - Stages 1 to 6
+     - 68
+     - 32
+     - 2
+   * - Stages 7 and 8
+     - 34
+     - 16
+     - 1
+   * - Root
+     - 102
+     - none
+     - 3
+   * - Record numbers
+     - none
+     - none
+     - none
+
+A checked request fits only when the whole free lines not held by budgets stay at or above the
+reserve, so adds never bring them below it. Once the budgets of granted changes have come back and
+deferred lines have drained, a memory therefore has at least its reserve in whole free lines, and a
+delete's budget is granted. Granted changes never wait for units, and the per-/16 lock of a waiting
+delete is not one that a granted change waits for, so the wait ends.
+
+At the root the publisher asks with the check for an edit job whose folded members are all adds or
+modifies, and without it for a job that holds a delete. The root reserve is three rebuilds of at
+most 32 run lines, a quarter and a half (the job being built and two flips that wait), and a root
+fence line each. An exact root reservation refused for capacity fails only a job without a delete,
+whose members complete with ``CAPACITY``. A delete's edit that is answered ``RETRY`` (its job's
+exact reservation not covered) sends the edit again after a pause, holding its lock and nodes.
+
+The reserve is kept against adds, not against deletes. A delete that splits a run grows its node,
+and a staged delete keeps its new nodes until the commit frees the old ones. Deletes that, since
+the last add was granted, have grown a memory's nodes by more than its reserve less one delete's
+budget wait for other deletes to shrink the tables, and the staged deletes of one transaction can
+take no more than that before its commit.
 
 Root publisher
 ~~~~~~~~~~~~~~
