@@ -1567,13 +1567,14 @@ granted for one line at a time among the holders of the builder and the copy pat
 Reservations in the pool allocator
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The RTL builds the pools of Node memory allocation and a reservation rule that differs from the one
-under Reservation checks. A change asks for a budget per class, and the allocator adds a pool's
-quarter, half and line slots into one plain line budget and keeps its leaf-backed slot apart. It
-answers ``GRANT`` when every pool and list fits the request, ``WAIT`` when every one covers it, and
-otherwise ``CAPACITY``. For a pool with held plain and leaf-backed budgets H_P and H_L, pieces U_P
-and U_L in its offered buffers, whole free lines W_F and W_L, deferred whole lines D_F and D_L, and
-a request of N_P plain and N_L leaf-backed lines:
+The RTL builds the pools of Node memory allocation with a reservation rule that differs from the one
+under Reservation checks. A change asks for a budget per class, and the allocator holds it per
+class, so each class's offered buffer is filled against that class's own held budget. A pool's
+quarter, half and line budgets share its plain lines and its leaf-backed budget needs lines of
+category L. The allocator answers ``GRANT`` when every pool and list fits the request, ``WAIT`` when
+every one covers it, and otherwise ``CAPACITY``. For a pool with held plain and leaf-backed budgets
+H_P and H_L, pieces U_P and U_L in its offered buffers, whole free lines W_F and W_L, deferred whole
+lines D_F and D_L, and a request of N_P plain and N_L leaf-backed units:
 
 .. list-table:: Pool answer
    :header-rows: 1
@@ -1588,23 +1589,27 @@ a request of N_P plain and N_L leaf-backed lines:
      - The pool's leaf-backed reserve is added on the left of the first inequality of each row, and
        its line reserve on the left of the second
 
-A list fits when its free units not held by budgets cover the request and covers when its free and
-deferred units do, with its reserve added when checked. A buffered piece already took its line,
-and a plain request lends category L only when F has no fitting piece, so every granted budget
-finds its units.
+Every unit of a budget counts as a whole line, however small the piece. A list fits when its free
+units not held by budgets cover the request and covers when its free and deferred units do, with its
+reserve added when checked. A buffered piece has already taken its line, and a plain class lends
+category L only when F has no fitting piece, so every granted budget finds its units.
 
 An add or modify asks at issue with the check and its worst budget: per level on its path one
 quarter, one half, 16 lines, 16 leaf-backed lines and one fence line of the level's stage, and its
 record numbers. A ``CAPACITY`` answer fails it. A delete reserves nothing before its walk, so a
 delete of a missing prefix ends with ``NOT_FOUND`` whatever the allocator holds. After the walk it
-asks once, without the check, for the same worst budget of every present level on its path and no
-record number. Because the run lines of a stage are one pool, that budget covers any node a level
-can build, including a node that a split run moves up one format step and a merge into a smaller
-format. A delete's level therefore never needs more than its budget. A ``WAIT`` is retried after a
-pause and makes the delete the engine's waiter, as for an add.
+asks once, without the check, for one unit of each old node's class on its path, and for a fence
+node also 16 lines and 16 leaf-backed lines. Every level compares what it is about to take with the
+budget left in its classes, a copy before it asks for the copy path and a rebuild once the builder
+has given the new node's format and run lines. A level that needs more parks holding no shared
+unit, the context gives back the budget it has left and asks for exactly the level's need, and a
+grant lets the level go on (a parked rebuild starts again from its warm read). ``WAIT`` and
+``CAPACITY`` answers to a delete are retried after a pause. Because the run lines of a stage are one
+pool, a level whose node moves up a format step, or merges into a smaller one, asks for a piece that
+any whole free line of the stage can give.
 
-Every pool and fence list keeps a reserve that only unchecked requests draw on, one worst delete
-budget of that memory. Stages 1 to 6 count two levels, because an IPv6 path has a level of each
+Every pool and fence list keeps a reserve that only unchecked requests draw on, one worst budget of
+a delete in that memory. Stages 1 to 6 count two levels, because an IPv6 path has a level of each
 pass there, and stages 7 and 8 one.
 
 .. list-table:: Reserves
@@ -1633,22 +1638,23 @@ pass there, and stages 7 and 8 one.
 
 A checked request fits only when the whole free lines not held by budgets stay at or above the
 reserve, so adds never bring them below it. Once the budgets of granted changes have come back and
-deferred lines have drained, a memory therefore has at least its reserve in whole free lines, and a
-delete's budget is granted. Granted changes never wait for units, and the per-/16 lock of a waiting
-delete is not one that a granted change waits for, so the wait ends.
+deferred lines have drained, a memory therefore has at least its reserve in whole free lines, and
+a delete's ask is granted.
 
-At the root the publisher asks with the check for an edit job whose folded members are all adds or
-modifies, and without it for a job that holds a delete. The root reserve is three rebuilds of at
-most 32 run lines, a quarter and a half (the job being built and two flips that wait), and a root
-fence line each. An exact root reservation refused for capacity fails only a job without a delete,
-whose members complete with ``CAPACITY``. A delete's edit that is answered ``RETRY`` (its job's
-exact reservation not covered) sends the edit again after a pause, holding its lock and nodes.
+At the root the publisher asks with the check for an edit job that holds an add or a modify, and
+without it for a job whose members are all deletes. The root reserve is three rebuilds of at most
+32 run lines, a quarter and a half (the job being built and two flips that wait), and a root fence
+line each. When the exact root reservation of a checked job is refused, its deletes are answered
+``RETRY`` and its other members fail with ``CAPACITY``, and a delete answered ``RETRY`` sends the
+same edit again after a pause, holding its lock and nodes, in a job of its own or with other
+deletes.
 
 The reserve is kept against adds, not against deletes. A delete that splits a run grows its node,
-and a staged delete keeps its new nodes until the commit frees the old ones. Deletes that, since
-the last add was granted, have grown a memory's nodes by more than its reserve less one delete's
-budget wait for other deletes to shrink the tables, and the staged deletes of one transaction can
-take no more than that before its commit.
+and a staged delete keeps its new nodes until the commit frees the old ones. Deletes that together
+take more than a memory's reserve (growing nodes, turning line nodes into fence nodes, or staged in
+one transaction) wait until other changes give units back, which need not happen, and a parked
+delete keeps the new nodes of the levels it has built. These limits are in the README's known
+issues and the design review.
 
 Root publisher
 ~~~~~~~~~~~~~~
