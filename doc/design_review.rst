@@ -808,3 +808,84 @@ before the merge, and the subsection was rewritten to match.
      - The subsection says a delete is never failed for lack of units. The folded add is in the
        README's known issues.
      - None.
+
+Rows 72 to 79 come from the review of the pool allocator's reservation rule as built (the
+microarchitecture's subsection Reservations in the pool allocator). It worked cases through the
+first text of that subsection with the interface specification's completions and ordering, without
+reading the RTL. That text had every delete ask the worst budget of its levels and summed a pool's
+plain budgets. The subsection was rewritten before the RTL was merged: deletes ask their old
+classes and park a level that needs more, budgets are held per class, and the publisher checks
+every job that holds an add or a modify.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 72
+     - Deletes can use up a reserve by themselves. Adds that create stage-1 fence nodes stop with
+       the fence list at its reserve of 2, then two deletes that split a run in full line nodes turn
+       them into fence nodes and leave it at 0. With the worst budget every later delete with a
+       stage-1 level waited for a fence line that nothing frees.
+     - High
+     - Deletes ask their old classes, so only a delete whose level is or becomes a fence node waits
+       for a fence line, until another delete turns a fence node back into a line. Open: choosing
+       formats and counting capacity from unmerged entries, so that a delete never grows a node, is
+       a candidate.
+     - Open. ``delete_split_when_full`` covers a growth that the reserve holds.
+   * - 73
+     - Staged deletes keep both versions of every node they change until the commit, so a
+       transaction of deletes at a full memory takes more than any fixed reserve, and its commit
+       waits for the delete that waits for units. A staged change short of chain room fails with
+       ``CAPACITY``.
+     - High
+     - Open. A transaction budget taken at the begin and sized with the chain, with the limit
+       stated in the interface, is a candidate, and needs the customer's view of a transaction
+       limit.
+     - ``txn_delete_when_full`` and ``txn_delete_many_when_full`` cover transactions within the
+       reserve. The unbounded case is open.
+   * - 74
+     - An unchecked request can be answered ``CAPACITY`` while units held by changes in flight would
+       cover it later, and a delete so answered is not the engine's waiter.
+     - Medium
+     - A delete retries ``CAPACITY`` after a pause (row 69). Answering ``WAIT`` with ownership is
+       the candidate fix.
+     - Open, as row 69.
+   * - 75
+     - An add folded with a delete into one root job skipped the root check, so mixed jobs could
+       take the root reserve that deletes need.
+     - High
+     - The publisher checks every edit job that holds an add or a modify. A refused job answers its
+       deletes ``RETRY``, and they send their edits again.
+     - ``root_publisher_retry_1`` and ``_2``; ``root_delete_when_full``.
+   * - 76
+     - A delete that splits a run of a compact root at 511 or 512 runs fails with ``CAPACITY``, and
+       an overlay's deletes add override runs up to the limit during a long drain or a
+       transaction.
+     - High
+     - Open. Limiting adds on the unmerged run count, and letting an overlay delete wait for its
+       drain, are candidates.
+     - Open.
+   * - 77
+     - With one summed plain budget per pool, pieces buffered in the quarter and half buffers can
+       equal the held budget, so a granted copy that needs a line never gets one.
+     - Medium
+     - Budgets are held per class and each class's buffer is filled against its own held budget.
+     - ``pool_1``, ``pool_2``, ``node_alloc_1``, ``node_alloc_2``.
+   * - 78
+     - A delete that waits for units while holding its lock deadlocks against granted changes once
+       ancestor locks exist.
+     - Medium
+     - Not a fault with locks per /16, as row 68. Node-name locks need a waiting delete to release
+       its locks.
+     - Open, with node-name locks.
+   * - 79
+     - The interface's ``CAPACITY`` rows gave the target rule of charged growth, not the rule built.
+     - Low
+     - The rows give the built rule: the worst budget against a reserve at issue, and for the root
+       at publication.
+     - None.

@@ -825,9 +825,10 @@ Every command taken from the FIFO posts exactly one completion of two words.
      - Modify or delete of a missing prefix.
    * - 0x4
      - ``CAPACITY``
-     - No room: an add or modify whose worst growth, with the growth of the changes in flight,
-       would enter the reserve that a node memory (or the leaf-backed lines of a stage) keeps for
-       reservations, decided when the change is issued; a compact root or overlay that would need
+     - No room: an add or modify whose worst budget, with the budgets that changes in flight
+       hold, would leave fewer free lines than the reserve that a node memory (or the leaf-backed
+       lines of a stage) keeps for deletes, decided when the change is issued, or in the root node
+       memory when its publication job reserves; a compact root or overlay that would need
        more than 512 runs; a staged change that finds too little room on its transaction's chain;
        or in build B a host route's modify that finds no place for its new copy. A delete never
        fails for lack of node units.
@@ -909,8 +910,8 @@ Every rule below holds while lookups run at full rate.
    * - A lookup during a next-hop or ECMP write
      - Reads the whole entry either before or after the write.
    * - Two adds that meet near a node memory's reserve
-     - An add completes with ``CAPACITY`` when its worst growth, together with the growth still
-       charged to the changes in flight, would enter the memory's reserve at its issue. Which of the
+     - An add completes with ``CAPACITY`` when its worst budget, together with the budgets that
+       the changes in flight hold, would enter the memory's reserve at its issue. Which of the
        two succeeds, or whether both do, depends on timing. A delete waits for units instead and
        never completes with ``CAPACITY`` for them.
    * - A command pushed during initialization
