@@ -167,6 +167,7 @@ package kl_tb_pkg;
   `include "kl_tb_tests_corner.svh"
   `include "kl_tb_tests_update_errors.svh"
   `include "kl_tb_tests_nodes.svh"
+  `include "kl_tb_tests_full.svh"
   `include "kl_tb_tests_bursts.svh"
   `include "kl_tb_tests_control.svh"
 

@@ -773,6 +773,26 @@ class kl_tb_tests;
         kl_tb_test_cmd_burst_one16 test = new(env);
         return test;
       end
+      "delete_split_when_full": begin
+        kl_tb_test_delete_split_when_full test = new(env);
+        return test;
+      end
+      "txn_delete_when_full": begin
+        kl_tb_test_txn_delete_when_full test = new(env);
+        return test;
+      end
+      "txn_delete_many_when_full": begin
+        kl_tb_test_txn_delete_many_when_full test = new(env);
+        return test;
+      end
+      "ipv6_delete_two_levels_when_full": begin
+        kl_tb_test_ipv6_delete_two_levels_when_full test = new(env);
+        return test;
+      end
+      "root_delete_when_full": begin
+        kl_tb_test_root_delete_when_full test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction
