@@ -269,18 +269,25 @@ Unit audit
 
 Command tests can audit the node allocator at a point where no command is outstanding, no change
 context is busy and the publisher is idle for eight cycles in a row. The audit reads ``FREE_COUNT``
-and ``DEFERRED_COUNT`` of classes 0 to 44 and takes capacity minus free minus deferred as the units
-in use, with the capacities computed from the class split of the microarchitecture at the
-testbench's sizes. It then reads the node memories through the backdoor, check bits dropped, and
-counts every unit reachable from the descriptors of both banks: root nodes, the children of root
-runs with child mode replace, the direct entries of every direct root that a descriptor names, and
-walk nodes down to level 2 (IPv4) or 14 (IPv6), each unit once. Units on the open transaction
-chains are added from the chain RAM. A unit that a staged change replaced is reachable from the
-active bank and on a chain, and is counted once.
+and ``DEFERRED_COUNT`` of classes 0 to 44. It then reads the node memories through the backdoor,
+check bits dropped, and counts every unit reachable from the descriptors of both banks: root nodes,
+the children of root runs with child mode replace, the direct entries of every direct root that a
+descriptor names, and walk nodes down to level 2 (IPv4) or 14 (IPv6), each unit once. Units on the
+open transaction chains are added from the chain RAM, each a class and a node pointer. A unit that a
+staged change replaced is reachable from the active bank and on a chain, and is counted once.
 
-Every class must show as many units in use as are held. A difference is read again after 2,000
-cycles, and one that remains fails the test, as does a pointer outside its class's lines. Record
-numbers live in host memory and are not audited, and their count in use is only printed.
+A pool (the run lines of a walk stage, or the root run lines) is counted in quarters: a quarter node
+holds one, a half node two, and a line node or a run line under a fence node four. Its quarters in
+use are four per run line less the free and deferred quarters that its quarter class reads, and they
+must equal the quarters held. Where the pool has nothing deferred, its half class must read the free
+aligned halves of the partial lines that the held nodes leave, its line class the whole lines at or
+above ``STAGE_LEAF_LINES`` and its leaf-backed class the whole lines below, and the deferred counts
+of these three classes must always read zero. Walk and root fence lines are compared in units,
+capacity less free less deferred against the units held. Two nodes that cover the same quarter of a
+line, or a pointer past its memory, fail the test. A difference is read again after 2,000 cycles,
+and one that remains fails the test. Record numbers live in host memory and are not audited, and
+their count in use (``RECORD_COUNT`` less the 6,144 fixed records, less free and deferred) is only
+printed.
 ``cmd_burst``, ``cmd_txn``, ``ipv6_cmd_neighbours`` and ``ipv6_cmd_burst`` audit at their end,
 ``cmd_txn`` also with a transaction open, and ``ipv6_cmd_burst`` every 250 changes
 (``+AUDIT_EVERY``), with the idle time left out of its cycles per change. Beside each audit,
@@ -703,8 +710,11 @@ written since the last reset (or since the start) fails the test.
        changes, completions left in the FIFO (the test stops popping them and waits until
        ``CPL_COUNT`` is not zero) and the response port held with the completion buffer full. In the first cycle after each reset a lookup, a CSR read and a CSR write are presented
        and the host memory is ready on both address channels. After the reset ``STATUS`` reads 0,
-       the write is kept, the FIFOs are empty, ``FLIPS`` is 0, every allocation class reads its
-       free count after the first initialization with nothing deferred, a commit of the old
+       the write is kept, the FIFOs are empty, ``FLIPS`` is 0, every ``FREE_SELECT`` value from 0
+       to 47 reads its free count after the first initialization with nothing deferred, and that
+       first reading must be the table's count of an empty allocator (four quarters per run line,
+       no half, the run lines at and above ``STAGE_LEAF_LINES`` and those below, every fence line,
+       the records past the 6,144 fixed ones, zero past 44), a commit of the old
        transaction fails with ``TXN_ORDER``, the old VRFs miss, and new VRFs take 120 changes. The
        host-memory check of reads before writes is on for the whole run.
    * - ``reset_master_valids``
@@ -787,31 +797,34 @@ the most change contexts busy at once (read through the backdoor).
      - Eight compact VRFs. Single-route stage-2 clusters (quarter nodes, 14 per /16) added until
        the first refusal. Every request up to four quarters for each run line that is not
        leaf-backed (3,584 at the testbench's sizes) must succeed, and one must be refused before
-       four per run line (4,096). Then three quarters are deleted, four half nodes grown by one
-       route to a line node must be refused with ``CAPACITY``, and a quarter node rebuilt must
-       succeed.
+       four per run line (4,096). Quarters are then added one at a time until one is refused alone.
+       Three quarters are deleted, which must raise stage 2's free and deferred quarters by three.
+       While the stage has no more whole free lines than at the lone refusal, four half nodes
+       grown by one route to a line node and a quarter node grown to a half must all be refused
+       with ``CAPACITY``, because the capacity check counts whole lines only.
    * - ``delete_after_fill``
-     - One compact VRF. /17 adds under adjacent /16s, each a single-route stage 1 cluster, until
-       the first refusal with ``CAPACITY``. Every added /17 is then deleted with ``OK``, deleted
-       again and 64 /17s never added are deleted with ``NOT_FOUND``, and 40 /17 adds must succeed,
-       with unit audits after the fill, after the deletes and at the end.
+     - Compact VRFs enough for a quarter node in every stage 1 run line. /17 adds under adjacent
+       /16s, each a single-route stage 1 cluster, until the first refusal with ``CAPACITY``. Every
+       added /17 is then deleted with ``OK``, deleted again and 64 /17s never added are deleted
+       with ``NOT_FOUND``, and 40 /17 adds must succeed, with unit audits after the fill, after the
+       deletes and at the end.
    * - ``delete_grows_node_when_full``
-     - One compact VRF. Four stage 1 quarter nodes, each a /17 over three /19s with one result,
-       which share a run, and three-route clusters under adjacent /16s (half nodes of six entries)
-       added until the first refusal with ``CAPACITY`` and then one add at a time while
-       ``FREE_COUNT`` of stage 1's half class is above zero. The middle /19 of every quarter node
-       is deleted, which splits the run and makes the node a half. After 15,000 cycles one /19 of
-       a complete filler is deleted for every one of those deletes still outstanding (at least
-       one), which shrinks the filler to a quarter and gives a half back. Every delete must
-       complete with ``OK`` in any order within the command watchdog, followed by sweeps of the
-       changed clusters and unit audits after the fill and at the end.
+     - One compact VRF with four stage 1 quarter nodes, each a /17 over three /19s with one result,
+       which share a run, and three-route clusters under adjacent /16s (half nodes of six entries).
+       Single-route clusters of further VRFs then fill stage 1's pool until the first refusal with
+       ``CAPACITY``, and adds go on one at a time until one is refused alone. The middle /19 of
+       every quarter node is deleted, which splits the run and makes the node a half. After 15,000
+       cycles one /19 of a complete three-route cluster is deleted for every one of those deletes
+       still outstanding (at least one), which shrinks it to a quarter and gives a half back.
+       Every delete must complete with ``OK`` in any order within the command watchdog, followed
+       by sweeps of the changed clusters and unit audits after the fill and at the end.
    * - ``delete_absent_when_full_ipv6``
-     - One compact VRF with IPv6 only. /20 adds under adjacent /16s, each a single-route stage 1
-       cluster, until the first refusal with ``CAPACITY``. While the quarters are used up, 72
-       absent prefixes of lengths 17, 20, 24, 32, 48, 64, 100 and 128 are deleted with
-       ``NOT_FOUND``. Every added /20 is then deleted with ``OK``, the deletes are repeated with the
-       refused adds and new absent prefixes (``NOT_FOUND``), and 40 /20 adds must succeed, with
-       unit audits after the fill, after the deletes and at the end.
+     - Compact VRFs with IPv6 only, enough for a quarter node in every stage 1 run line. /20 adds
+       under adjacent /16s, each a single-route stage 1 cluster, until the first refusal with
+       ``CAPACITY``. While the pool is full, 72 absent prefixes of lengths 17, 20, 24, 32, 48, 64,
+       100 and 128 are deleted with ``NOT_FOUND``. Every added /20 is then deleted with ``OK``, the
+       deletes are repeated with the refused adds and new absent prefixes (``NOT_FOUND``), and 40
+       /20 adds must succeed, with unit audits after the fill, after the deletes and at the end.
    * - ``root_512_runs``
      - 510 adjacent /16s with distinct leaves in a compact VRF, 512 runs. One more adjacent /16
        must fail with ``CAPACITY``, a /24 under one of the /16s (no new run) must succeed, a /24

@@ -7,6 +7,7 @@ package kl_tb_pkg;
   localparam int unsigned TB_STAGE_FENCE_LINES = 256;
   localparam int unsigned TB_STAGE_RUN_LINES = 1024;
   localparam int unsigned TB_STAGE_LEAF_LINES = 128;
+  localparam int unsigned TB_RECORD_COUNT = 655360;
   localparam int unsigned TB_INIT_CYCLES = DIRECT_ENTRIES;
 
   // build B's host-route table: 256 IPv4 slots, so that tests fill it, and four generation bits,

@@ -50,7 +50,8 @@ virtual class kl_tb_command_test extends kl_tb_test;
   endtask
 
   // Update-side state at a fixed interval, for a run that stalls: the agent's oldest outstanding
-  // command and the CSR counts. Classes are listed as in use, free and deferred where not all free.
+  // command and the CSR counts. Classes are listed with their free and deferred counts where these
+  // differ from the counts after initialization.
   task watch_status(longint every);
     localparam int unsigned CLASSES = kl_tb_unit_audit::CLASSES;
     bit [31:0] status;
@@ -76,20 +77,16 @@ virtual class kl_tb_command_test extends kl_tb_test;
         env.write_ok(REG_FREE_SELECT, 32'(c));
         env.read_ok(REG_FREE_COUNT, free);
         env.read_ok(REG_DEFERRED_COUNT, deferred);
-        if (c < kl_tb_unit_audit::RECORD_CLASS && free == kl_tb_unit_audit::capacity(c)
-            && deferred == 0)
-          continue;
-        classes = {classes, $sformatf(" [%0d %s] %0d %0d %0d", c, kl_tb_unit_audit::class_name(c),
-                                      c < kl_tb_unit_audit::RECORD_CLASS ?
-                                      kl_tb_unit_audit::capacity(c) - free - deferred : 0, free,
-                                      deferred)};
+        if (free == kl_tb_unit_audit::initial_free(c) && deferred == 0) continue;
+        classes = {classes, $sformatf(" [%0d %s] %0d %0d", c, kl_tb_unit_audit::class_name(c),
+                                      free, deferred)};
       end
       oldest = "none";
       if (env.commands.outstanding.size() > 0)
         oldest = $sformatf("%s queued at %0d", env.commands.outstanding[0].show(),
                            env.commands.outstanding[0].queued);
       kl_tb_report::note($sformatf(
-                         "status: pushed=%0d completed=%0d outstanding=%0d last completion at %0d, oldest %s; STATUS=%08h CPL_COUNT=%0d CMD_FREE=%0d CMD_ACCEPTED=%0d CMD_FAILED=%0d FLIPS=%0d; classes in use, free, deferred:%s",
+                         "status: pushed=%0d completed=%0d outstanding=%0d last completion at %0d, oldest %s; STATUS=%08h CPL_COUNT=%0d CMD_FREE=%0d CMD_ACCEPTED=%0d CMD_FAILED=%0d FLIPS=%0d; classes free, deferred:%s",
                          env.commands.pushed,
                          env.commands.completed,
                          env.commands.outstanding.size(),
@@ -138,22 +135,41 @@ virtual class kl_tb_command_test extends kl_tb_test;
       kl_tb_report::fail($sformatf("HOST_ERRORS reads %0d with no error injected", value));
   endtask
 
-  // Units held by the tables against capacity minus free minus deferred, with no command
-  // outstanding and the update side at rest. Counts are read again after a grace period before a
-  // difference is called a leak. Record numbers are not counted, and units in leaked_units are
+  // Units held by the tables against the allocator's counts, with no command outstanding and the
+  // update side at rest. A pool is compared in quarters: four per run line less the free and
+  // deferred quarters that its quarter class reads. Where nothing of a pool is deferred or leaked,
+  // its half, line and leaf-backed classes must read the halves and whole lines that the quarters
+  // not held leave. A list is compared in units. Counts are read again after a grace period before
+  // a difference is called a leak. Record numbers are not counted, and units in leaked_units are
   // expected in use.
   task audit_units(string point);
     localparam int unsigned CLASSES = kl_tb_unit_audit::CLASSES;
+    localparam int unsigned POOLS = kl_tb_unit_audit::POOLS;
     localparam int unsigned GRACE = 2000;
     kl_tb_unit_audit audit;
     bit [31:0] free[CLASSES];
     bit [31:0] deferred[CLASSES];
+    int unsigned leaked[POOLS];
     int unsigned used;
     int unsigned total;
+    int unsigned quarters;
+    int unsigned whole;
+    int unsigned whole_leaf;
+    int unsigned halves;
+    int quarter_class;
+    int half_class;
+    int line_class;
+    int leaf_class;
+    int pool;
     string differences;
     string usage;
     env.commands.wait_idle();
     audit = new(env.image.backdoor);
+    foreach (leaked[p]) leaked[p] = 0;
+    foreach (leaked_units[c]) begin
+      pool = kl_tb_unit_audit::pool_of(c);
+      if (pool >= 0) leaked[pool] += leaked_units[c] * kl_tb_unit_audit::kind_quarters(c);
+    end
     for (int unsigned attempt = 0; attempt < 2; attempt++) begin
       if (attempt > 0) env.wait_cycles(GRACE);
       wait_update_idle();
@@ -166,23 +182,62 @@ virtual class kl_tb_command_test extends kl_tb_test;
       differences = "";
       usage = "";
       total = 0;
+
+      // pools in quarters
+      for (int unsigned p = 0; p < POOLS; p++) begin
+        quarter_class = kl_tb_unit_audit::pool_class(p, kl_tb_unit_audit::KIND_QUARTER);
+        half_class = kl_tb_unit_audit::pool_class(p, kl_tb_unit_audit::KIND_HALF);
+        line_class = kl_tb_unit_audit::pool_class(p, kl_tb_unit_audit::KIND_LINE);
+        leaf_class = kl_tb_unit_audit::pool_class(p, kl_tb_unit_audit::KIND_LEAF_LINE);
+        used = 4 * kl_tb_unit_audit::pool_lines(p) - free[quarter_class] - deferred[quarter_class]
+            - leaked[p];
+        total += audit.held_quarters[p];
+        if (used != 0 || audit.held_quarters[p] != 0)
+          usage = {usage, $sformatf(
+                   " [%s] %0d quarters (%0d quarter, %0d half, %0d line, %0d leaf-backed line nodes)",
+                   kl_tb_unit_audit::pool_name(p), used, audit.held[quarter_class],
+                   audit.held[half_class], audit.held[line_class],
+                   leaf_class < 0 ? 0 : audit.held[leaf_class])};
+        if (used != audit.held_quarters[p])
+          differences = {differences, $sformatf(
+                         " %s: %0d quarters in use, %0d held (free %0d, deferred %0d, %0d run lines);",
+                         kl_tb_unit_audit::pool_name(p), used, audit.held_quarters[p],
+                         free[quarter_class], deferred[quarter_class],
+                         kl_tb_unit_audit::pool_lines(p))};
+        if (deferred[half_class] != 0 || deferred[line_class] != 0
+            || (leaf_class >= 0 && deferred[leaf_class] != 0))
+          differences = {differences, $sformatf(
+                         " %s: DEFERRED_COUNT of the half, line or leaf-backed class is not 0;",
+                         kl_tb_unit_audit::pool_name(p))};
+        if (used != audit.held_quarters[p] || deferred[quarter_class] != 0 || leaked[p] != 0)
+          continue;
+        audit.free_shape(p, quarters, whole, whole_leaf, halves);
+        if (free[half_class] != halves || free[line_class] != whole
+            || (leaf_class >= 0 && free[leaf_class] != whole_leaf))
+          differences = {differences, $sformatf(
+                         " %s: %0d free halves, %0d whole lines, %0d whole leaf-backed lines, the held nodes leave %0d, %0d and %0d;",
+                         kl_tb_unit_audit::pool_name(p), free[half_class], free[line_class],
+                         leaf_class < 0 ? 0 : free[leaf_class], halves, whole, whole_leaf)};
+      end
+
+      // lists in units
       for (int unsigned c = 0; c < kl_tb_unit_audit::RECORD_CLASS; c++) begin
-        used = kl_tb_unit_audit::capacity(c) - free[c] - deferred[c];
+        if (kl_tb_unit_audit::pool_of(c) >= 0) continue;
+        used = kl_tb_unit_audit::list_units(c) - free[c] - deferred[c];
         if (leaked_units.exists(c)) used -= leaked_units[c];
-        total += audit.held[c];
         if (used != 0 || audit.held[c] != 0)
           usage = {usage, $sformatf(" [%0d %s] %0d", c, kl_tb_unit_audit::class_name(c), used)};
         if (used != audit.held[c])
           differences = {differences, $sformatf(
-                         " class %0d (%s): %0d in use, %0d held (free %0d, deferred %0d, capacity %0d);",
+                         " class %0d (%s): %0d in use, %0d held (free %0d, deferred %0d, units %0d);",
                          c, kl_tb_unit_audit::class_name(c), used, audit.held[c], free[c],
-                         deferred[c], kl_tb_unit_audit::capacity(c))};
+                         deferred[c], kl_tb_unit_audit::list_units(c))};
       end
       if (differences == "" && audit.faults.size() == 0) break;
     end
     audits++;
     kl_tb_report::note($sformatf(
-                       "unit audit %s: %0d units held, %0d on transaction chains, records in use %0d; in use by class:%s",
+                       "unit audit %s: %0d pool quarters held, %0d units on transaction chains, records in use %0d; in use:%s",
                        point,
                        total,
                        audit.on_chains,
@@ -194,8 +249,8 @@ virtual class kl_tb_command_test extends kl_tb_test;
       if (i < 8) kl_tb_report::note($sformatf("unit audit %s: %s", point, audit.faults[i]));
     end
     if (audit.faults.size() > 0)
-      kl_tb_report::fail($sformatf("unit audit %s: %0d unreadable node pointers", point,
-                                   audit.faults.size()));
+      kl_tb_report::fail($sformatf("unit audit %s: %0d unreadable or overlapping node pointers",
+                                   point, audit.faults.size()));
     if (differences != "")
       kl_tb_report::fail($sformatf("unit audit %s, after the grace period:%s", point, differences));
   endtask

@@ -551,9 +551,6 @@ class kl_tb_test_ipv6_cmd_churn extends kl_tb_ipv6_command_test;
 
   virtual task body();
     int unsigned vrfs[$];
-    // At the testbench's sizes these tables can use all but the last of stage 4's quarters, where
-    // an add or modify may be refused for the delete reserve.
-    env.model.commands.class_capacity_possible = 1;
     build_tables(640, 4, 60, 150, 30);
     vrfs = '{640, 641, 642, 643};
     env.lookup.generator.ipv6_percent = 60;

@@ -105,6 +105,37 @@ virtual class kl_tb_node_test extends kl_tb_ipv6_command_test;
     end
   endtask
 
+  // Adds pushed one at a time after a fill, until one is refused alone, so that no change in
+  // flight held growth when it was refused. Gives the adds pushed.
+  task adds_until_lone_refusal(kl_tb_command adds[$], output kl_tb_command pushed[$],
+                               output bit refused);
+    pushed  = {};
+    refused = 0;
+    foreach (adds[k]) begin
+      issue(adds[k], 1);
+      pushed.push_back(adds[k]);
+      if (adds[k].status == STATUS_CAPACITY) begin
+        refused = 1;
+        break;
+      end
+    end
+  endtask
+
+  // whole free lines of a stage's pool (categories F and L) and its free and deferred quarters
+  task read_pool(int unsigned stage, output int unsigned whole, output int unsigned quarters,
+                 output int unsigned deferred);
+    int unsigned lines;
+    int unsigned leaf_lines;
+    int unsigned ignored;
+    read_class(kl_tb_unit_audit::STAGE_CLASSES * (stage - 1) + kl_tb_unit_audit::KIND_LINE, lines,
+               ignored);
+    read_class(kl_tb_unit_audit::STAGE_CLASSES * (stage - 1) + kl_tb_unit_audit::KIND_LEAF_LINE,
+               leaf_lines, ignored);
+    whole = lines + leaf_lines;
+    read_class(kl_tb_unit_audit::STAGE_CLASSES * (stage - 1) + kl_tb_unit_audit::KIND_QUARTER,
+               quarters, deferred);
+  endtask
+
   // the most change contexts busy at once while watching is set
   task watch_contexts();
     int unsigned busy;
@@ -889,8 +920,9 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
   localparam int unsigned PER_CLUSTER = 14;
   localparam int unsigned GROWING = 4;
 
-  // every quarter node fits while the stage has run lines that are not leaf-backed, and none
-  // fits once every run line is carved
+  // Quarter nodes pack four to a run line, so every one fits while the lines that are not
+  // leaf-backed last, as long as the leaf-backed lines cover the stage's reserve and the growth
+  // of the changes in flight. None fits once every run line is carved.
   localparam int unsigned SURE_QUARTERS = 4 * (TB_STAGE_RUN_LINES - TB_STAGE_LEAF_LINES);
   localparam int unsigned MOST_QUARTERS = 4 * TB_STAGE_RUN_LINES;
 
@@ -918,8 +950,17 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
     kl_tb_command adds[$];
     kl_tb_command fill[$];
     kl_tb_command command;
+    kl_tb_command lone[$];
     int unsigned vrfs[$];
     int unsigned first_capacity;
+    int unsigned whole_refused;
+    int unsigned quarters_before;
+    int unsigned deferred_before;
+    int unsigned whole;
+    int unsigned quarters;
+    int unsigned deferred;
+    bit refused;
+    bit decided;
     env.watchdog = 40000000;
     for (int unsigned v = 0; v < VRFS; v++) begin
       configure_vrf(FIRST_VRF + v, ACTION_DROP);
@@ -947,22 +988,56 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
           $sformatf(
           "%0d quarter nodes fitted in a stage of %0d run lines", fill.size(), TB_STAGE_RUN_LINES));
 
-    // three quarters back: free pieces, but no whole line
+    // Growth charged by adds in flight can refuse an add while the pool has room, so quarters go
+    // on one at a time until one is refused alone.
     env.model.commands.class_capacity_possible = 1;
+    for (int unsigned i = 0; i < fill.size(); i++) void'(adds.pop_front());
+    adds_until_lone_refusal(adds, lone, refused);
+    foreach (lone[i]) fill.push_back(lone[i]);
+    if (!refused)
+      kl_tb_report::fail($sformatf("no quarter node was refused alone in a stage of %0d run lines",
+                                   TB_STAGE_RUN_LINES));
+    env.wait_cycles(2000);
+    read_pool(2, whole_refused, quarters_before, deferred_before);
+
+    // Three quarters back: free pieces. The capacity check counts whole lines only, so while the
+    // deletes leave no more whole lines than the lone refusal saw, a line node grown from a half
+    // and a quarter node grown to a half are refused as well.
     for (int unsigned i = 0; i < 3; i++) begin
       command = quarter(i, OP_ROUTE_DELETE);
       issue(command, 1);
     end
     env.wait_cycles(2000);
+    read_pool(2, whole, quarters, deferred);
+    kl_tb_report::note($sformatf(
+                       "stage 2: %0d whole lines, %0d quarters free and %0d deferred at the lone refusal; %0d, %0d and %0d after three quarter nodes were deleted",
+                       whole_refused,
+                       quarters_before,
+                       deferred_before,
+                       whole,
+                       quarters,
+                       deferred
+                       ));
+    if (quarters + deferred != quarters_before + deferred_before + 3)
+      kl_tb_report::fail($sformatf(
+                         "stage 2 reads %0d free and deferred quarters after three quarter nodes were deleted, expected %0d",
+                         quarters + deferred,
+                         quarters_before + deferred_before + 3
+                         ));
+    decided = whole <= whole_refused;
+    if (!decided)
+      kl_tb_report::note("the deletes left a whole line, so the adds below may fit");
     for (int unsigned g = 0; g < GROWING; g++) begin
       command =
           route_command(OP_ROUTE_ADD, FIRST_VRF, ipv4(12, g, 1, 8), 32, RESULT_W'(100 * g + 8));
       issue(command, 1);
-      expect_status(command, STATUS_CAPACITY);
+      if (decided) expect_status(command, STATUS_CAPACITY);
+      fill.push_back(command);
     end
     command = quarter(8, OP_ROUTE_ADD, 9);
     issue(command, 1);
-    expect_status(command, STATUS_OK);
+    if (decided) expect_status(command, STATUS_CAPACITY);
+    fill.push_back(command);
     probe_all(fill, 1);
     wait_directed();
     stop_traffic();
@@ -970,16 +1045,19 @@ class kl_tb_test_pool_quarters_then_lines extends kl_tb_node_test;
 
 endclass
 
-// Single-route clusters fill stage 1's quarters until an add is refused. Every route is then
-// deleted, deleted once more with prefixes never added, and some are added back.
+// Single-route clusters fill stage 1's pool until an add is refused. Every route is then deleted,
+// deleted once more with prefixes never added, and some are added back.
 class kl_tb_test_delete_after_fill extends kl_tb_node_test;
 
   localparam int unsigned VRF = 910;
   localparam bit [15:0] FIRST = 16'h0a00;
   localparam int unsigned QUARTER_CLASS = kl_tb_unit_audit::KIND_QUARTER;
 
-  // one root run for each /16 with a child and one on either side
-  localparam int unsigned MOST_ADDS = ROOT_MAX_RUNS - 2;
+  // one root run for each /16 with a child and one on either side, and enough VRFs for a quarter
+  // node in every run line of stage 1
+  localparam int unsigned PER_VRF = ROOT_MAX_RUNS - 2;
+  localparam int unsigned VRFS = (4 * TB_STAGE_RUN_LINES + PER_VRF - 1) / PER_VRF;
+  localparam int unsigned MOST_ADDS = VRFS * PER_VRF;
   localparam int unsigned ABSENT = 32;
   localparam int unsigned READDS = 40;
 
@@ -993,57 +1071,62 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
     };
   endfunction
 
-  // the lower or upper /17 of the /16 numbered node
-  function bit [ADDR_W-1:0] slash17(int unsigned node, bit upper = 0);
-    return {16'(FIRST + node), upper, 111'd0};
+  function int unsigned vrf_of(int unsigned node);
+    return VRF + (node % MOST_ADDS) / PER_VRF;
   endfunction
 
-  task read_quarters(output int unsigned free, output int unsigned deferred);
-    bit [31:0] value;
-    env.write_ok(REG_FREE_SELECT, QUARTER_CLASS);
-    env.read_ok(REG_FREE_COUNT, value);
-    free = value;
-    env.read_ok(REG_DEFERRED_COUNT, value);
-    deferred = value;
-  endtask
+  // the lower or upper /17 of the /16 numbered node
+  function bit [ADDR_W-1:0] slash17(int unsigned node, bit upper = 0);
+    return {16'(FIRST + node % MOST_ADDS % PER_VRF), upper, 111'd0};
+  endfunction
+
+  function kl_tb_command node_command(opcode_e opcode, int unsigned node, bit upper = 0);
+    return route_command(opcode, vrf_of(node), slash17(node, upper), 17,
+                         opcode == OP_ROUTE_ADD ? routes.result() : 0);
+  endfunction
 
   virtual task body();
     kl_tb_command adds[$];
     kl_tb_command filled[$];
     kl_tb_command added[$];
     kl_tb_command list[$];
+    int unsigned vrfs[$];
     int unsigned first_capacity;
     int unsigned free_before;
     int unsigned deferred_before;
     int unsigned free;
     int unsigned deferred;
-    env.watchdog = 12000000;
-    configure_vrf(VRF, ACTION_PUNT);
-    start_traffic('{VRF}, 100, 100);
+    int unsigned whole;
+    env.watchdog = 80000000;
+    for (int unsigned v = 0; v < VRFS; v++) begin
+      configure_vrf(VRF + v, ACTION_PUNT);
+      vrfs.push_back(VRF + v);
+    end
+    start_traffic(vrfs, 100, 100);
 
     // single-route stage 1 clusters under adjacent /16s until the first refusal
-    read_quarters(free_before, deferred_before);
-    for (int unsigned i = 0; i < MOST_ADDS; i++)
-      adds.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i), 17, routes.result()));
-    fill_until_capacity(adds, 0, 100, filled, first_capacity);
+    read_class(QUARTER_CLASS, free_before, deferred_before);
+    for (int unsigned i = 0; i < MOST_ADDS; i++) adds.push_back(node_command(OP_ROUTE_ADD, i));
+    fill_until_capacity(adds, 0, 200, filled, first_capacity);
     env.model.commands.class_capacity_possible = 0;
-    read_quarters(free, deferred);
+    read_pool(1, whole, free, deferred);
     foreach (filled[i]) if (filled[i].status == STATUS_OK) added.push_back(filled[i]);
     kl_tb_report::note($sformatf(
-                       "first CAPACITY on add %0d, %0d of %0d adds pushed completed OK; stage 1 quarters free %0d, deferred %0d before the fill and %0d, %0d after it",
+                       "first CAPACITY on add %0d, %0d of %0d adds pushed completed OK; stage 1 quarters free %0d, deferred %0d before the fill and %0d, %0d after it, %0d whole lines free",
                        first_capacity,
                        added.size(),
                        filled.size(),
                        free_before,
                        deferred_before,
                        free,
-                       deferred
+                       deferred,
+                       whole
                        ));
     if (first_capacity == 0)
       kl_tb_report::fail($sformatf(
-                         "%0d single-route clusters fitted, so stage 1 was not filled within the root's %0d runs",
+                         "%0d single-route clusters fitted, so stage 1 was not filled within %0d VRFs",
                          filled.size(),
-                         ROOT_MAX_RUNS
+                         VRFS
                          ));
     probe_all(filled, 2);
     wait_directed();
@@ -1051,15 +1134,17 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
 
     // every route added, deleted
     list = {};
-    foreach (added[i]) list.push_back(route_command(OP_ROUTE_DELETE, VRF, added[i].address, 17));
+    foreach (added[i])
+      list.push_back(route_command(OP_ROUTE_DELETE, added[i].vrf, added[i].address, 17));
     run_all("deletes", list, STATUS_OK);
 
     // the same again, the refused adds, and /17s never added
     list = {};
-    foreach (filled[i]) list.push_back(route_command(OP_ROUTE_DELETE, VRF, filled[i].address, 17));
+    foreach (filled[i])
+      list.push_back(route_command(OP_ROUTE_DELETE, filled[i].vrf, filled[i].address, 17));
     for (int unsigned i = 0; i < ABSENT; i++) begin
-      list.push_back(route_command(OP_ROUTE_DELETE, VRF, slash17(i, 1), 17));
-      list.push_back(route_command(OP_ROUTE_DELETE, VRF, slash17(filled.size() + i), 17));
+      list.push_back(node_command(OP_ROUTE_DELETE, i, 1));
+      list.push_back(node_command(OP_ROUTE_DELETE, filled.size() + i));
     end
     run_all("deletes of absent prefixes", list, STATUS_NOT_FOUND);
     audit_units("after the deletes");
@@ -1067,8 +1152,8 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
     // both halves of some freed /16s
     list = {};
     for (int unsigned i = 0; i < READDS / 2; i++) begin
-      list.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i), 17, routes.result()));
-      list.push_back(route_command(OP_ROUTE_ADD, VRF, slash17(i, 1), 17, routes.result()));
+      list.push_back(node_command(OP_ROUTE_ADD, i));
+      list.push_back(node_command(OP_ROUTE_ADD, i, 1));
     end
     run_all("adds after the deletes", list, STATUS_OK);
     stop_traffic();
@@ -1077,11 +1162,11 @@ class kl_tb_test_delete_after_fill extends kl_tb_node_test;
 
 endclass
 
-// Stage 1 quarter nodes of a /17 over three /19s with one result, which share a run. Stage 1's
-// halves are then used up by three-route clusters, and the middle /19 of every target is deleted,
-// which splits the run and needs a half. Deletes that shrink some of those clusters to quarters
-// give halves back, one for each grown delete still outstanding, and every delete must complete
-// with OK in any order.
+// Stage 1 quarter nodes of a /17 over three /19s with one result, which share a run. Three-route
+// clusters (half nodes) and then single-route clusters of other VRFs fill stage 1's pool until an
+// add is refused alone, and the middle /19 of every target is deleted, which splits the run and
+// needs a half. Deletes that shrink some three-route clusters to quarters give halves back, one
+// for each grown delete still outstanding, and every delete must complete with OK in any order.
 class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
 
   localparam int unsigned VRF = 920;
@@ -1091,11 +1176,17 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
   localparam int unsigned ROUTES = 3;
   localparam int unsigned GROUP = 8;
 
-  // more targets than the halves an add may leave free for deletes
+  // more targets than one grown delete
   localparam int unsigned TARGETS = 4;
 
   // targets and fillers lie in adjacent /16s, one root run each and one on either side
   localparam int unsigned MOST_FILLERS = ROOT_MAX_RUNS - 12;
+
+  // single-route clusters of other VRFs, enough for a quarter node in every run line of stage 1
+  localparam int unsigned BULK_VRF = VRF + 1;
+  localparam int unsigned PER_BULK_VRF = ROOT_MAX_RUNS - 2;
+  localparam int unsigned BULK_VRFS = (4 * TB_STAGE_RUN_LINES + PER_BULK_VRF - 1) / PER_BULK_VRF;
+  localparam int unsigned MOST_BULK = BULK_VRFS * PER_BULK_VRF;
 
   // below the command watchdog's limit, so grown deletes may still be waiting
   localparam int unsigned HELD_CYCLES = 15000;
@@ -1117,6 +1208,15 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     int unsigned node;
     node = FIRST + TARGETS + k;
     return ipv4(node / 256, node % 256, 32 + 64 * route, 0);
+  endfunction
+
+  function int unsigned bulk_vrf(int unsigned i);
+    return BULK_VRF + i / PER_BULK_VRF;
+  endfunction
+
+  // the lower /17 of the /16 numbered i in its VRF
+  function bit [ADDR_W-1:0] bulk(int unsigned i);
+    return ipv4(16 + (i % PER_BULK_VRF) / 256, (i % PER_BULK_VRF) % 256, 0, 0);
   endfunction
 
   function bit complete(int unsigned k);
@@ -1144,6 +1244,8 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
   virtual task body();
     kl_tb_command adds[$];
     kl_tb_command filled[$];
+    kl_tb_command bulk_filled[$];
+    kl_tb_command lone[$];
     kl_tb_command command;
     kl_tb_command grown[$];
     kl_tb_command shrinking[$];
@@ -1154,8 +1256,9 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     int unsigned fillers;
     int unsigned waiting;
     bit refused;
-    env.watchdog = 12000000;
+    env.watchdog = 60000000;
     configure_vrf(VRF, ACTION_PUNT);
+    for (int unsigned v = 0; v < BULK_VRFS; v++) configure_vrf(BULK_VRF + v, ACTION_PUNT);
     start_traffic('{VRF}, 100, 100);
 
     // each target: /19s at 0 to 95 in one run, the /17 cover from 96, no match from 128
@@ -1167,45 +1270,45 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
     env.commands.wait_idle();
     note_classes("targets built");
 
-    // fillers built eight at a time, one route of each in turn, until the first refusal
+    // fillers built eight at a time, one route of each in turn, then single-route clusters of
+    // other VRFs until the first refusal
     for (int unsigned g = 0; g < MOST_FILLERS; g += GROUP)
       for (int unsigned r = 0; r < ROUTES; r++)
         for (int unsigned k = g; k < g + GROUP && k < MOST_FILLERS; k++)
           adds.push_back(route_command(OP_ROUTE_ADD, VRF, filler(k, r), 19, routes.result()));
     fill_until_capacity(adds, 0, 300, filled, first_capacity);
-    if (first_capacity == 0)
-      kl_tb_report::fail($sformatf(
-                         "%0d filler adds fitted, so stage 1's halves were not used up within the root's %0d runs",
-                         filled.size(),
-                         ROOT_MAX_RUNS
-                         ));
     fillers = (filled.size() + ROUTES * GROUP - 1) / (ROUTES * GROUP) * GROUP;
     if (fillers > MOST_FILLERS) fillers = MOST_FILLERS;
+    adds = {};
+    for (int unsigned i = 0; i < MOST_BULK; i++)
+      adds.push_back(route_command(OP_ROUTE_ADD, bulk_vrf(i), bulk(i), 17, routes.result()));
+    if (first_capacity == 0) begin
+      fill_until_capacity(adds, 0, 300, bulk_filled, first_capacity);
+      for (int unsigned i = 0; i < bulk_filled.size(); i++) void'(adds.pop_front());
+    end
+    if (first_capacity == 0)
+      kl_tb_report::fail($sformatf(
+                         "%0d filler and %0d single-route adds fitted, so stage 1 was not filled within %0d VRFs",
+                         filled.size(),
+                         bulk_filled.size(),
+                         BULK_VRFS + 1
+                         ));
     kl_tb_report::note($sformatf(
-                       "first CAPACITY on filler add %0d of %0d pushed, edge %0d",
+                       "first CAPACITY on add %0d of %0d filler and %0d single-route adds pushed, edge %0d",
                        first_capacity,
                        filled.size(),
+                       bulk_filled.size(),
                        env.cycle
                        ));
     note_classes("after the fill");
 
-    // Halves reserved by adds in flight can refuse an add while some are still free, so fillers
-    // are completed one add at a time until none is free or a lone add is refused.
-    read_class(HALF_CLASS, free, deferred);
-    refused = 0;
-    for (int unsigned k = 0; k < MOST_FILLERS && free + deferred > 0 && !refused; k++) begin
-      for (int unsigned r = 0; r < ROUTES && !refused; r++) begin
-        if (present(VRF, filler(k, r), 19)) continue;
-        command = route_command(OP_ROUTE_ADD, VRF, filler(k, r), 19, routes.result());
-        issue(command, 1);
-        filled.push_back(command);
-        refused = command.status == STATUS_CAPACITY;
-        if (k >= fillers) fillers = k + 1;
-      end
-      read_class(HALF_CLASS, free, deferred);
-    end
-    if (refused)
-      kl_tb_report::note($sformatf("a lone filler add was refused with %0d halves free", free));
+    // Growth charged by adds in flight can refuse an add while the pool has room, so adds go on
+    // one at a time until one is refused alone.
+    adds_until_lone_refusal(adds, lone, refused);
+    foreach (lone[i]) bulk_filled.push_back(lone[i]);
+    if (!refused)
+      kl_tb_report::fail($sformatf("no single-route add was refused alone within %0d VRFs",
+                                   BULK_VRFS + 1));
     env.model.commands.class_capacity_possible = 0;
     for (int unsigned k = 0; k < fillers; k++) if (complete(k)) donors.push_back(k);
     note_classes("before the deletes");
@@ -1279,17 +1382,19 @@ class kl_tb_test_delete_grows_node_when_full extends kl_tb_node_test;
 
 endclass
 
-// Single-route IPv6 stage 1 clusters fill stage 1's quarters until an add is refused. Absent
-// prefixes of several lengths are deleted while the class is full, every route is deleted, the
-// absent deletes are repeated with the deleted and refused prefixes, and some routes are added
-// back.
+// Single-route IPv6 stage 1 clusters fill stage 1's pool until an add is refused. Absent prefixes
+// of several lengths are deleted while the pool is full, every route is deleted, the absent
+// deletes are repeated with the deleted and refused prefixes, and some routes are added back.
 class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
 
   localparam int unsigned VRF = 930;
   localparam bit [15:0] FIRST = 16'h2400;
   localparam int unsigned LENGTH = 20;
   localparam int unsigned QUARTER_CLASS = kl_tb_unit_audit::KIND_QUARTER;
-  localparam int unsigned MOST_ADDS = ROOT_MAX_RUNS - 2;
+  // enough VRFs for a quarter node in every run line of stage 1
+  localparam int unsigned PER_VRF = ROOT_MAX_RUNS - 2;
+  localparam int unsigned VRFS = (4 * TB_STAGE_RUN_LINES + PER_VRF - 1) / PER_VRF;
+  localparam int unsigned MOST_ADDS = VRFS * PER_VRF;
   localparam int unsigned SPREAD = 8;
   localparam int unsigned READDS = 40;
 
@@ -1303,16 +1408,24 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
     };
   endfunction
 
+  function int unsigned vrf_of(int unsigned node);
+    return VRF + (node % MOST_ADDS) / PER_VRF;
+  endfunction
+
+  function bit [15:0] slash16(int unsigned node);
+    return FIRST + 16'(node % MOST_ADDS % PER_VRF);
+  endfunction
+
   // the /20 of the /16 numbered node, nibble 3 unless told
   function bit [ADDR_W-1:0] slash20(int unsigned node, int unsigned nibble = 3);
-    return {FIRST + 16'(node), 4'(nibble), 108'd0};
+    return {slash16(node), 4'(nibble), 108'd0};
   endfunction
 
   // a prefix of the given length under the /16 numbered node, other than the /20 added there
   function bit [ADDR_W-1:0] absent(int unsigned node, int unsigned length);
     bit [ADDR_W-1:0] address;
     address = kl_tb_random::bits128();
-    address[127:112] = FIRST + 16'(node);
+    address[127:112] = slash16(node);
     if (length == LENGTH && address[111:108] == 4'd3) address[108] = 0;
     return address & tb_mask(length);
   endfunction
@@ -1323,10 +1436,12 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
     for (int unsigned i = 0; i < SPREAD; i++) begin
       node = (i * nodes) / SPREAD;
       foreach (lengths[l])
-        list.push_back(route6_command(OP_ROUTE_DELETE, VRF, absent(node, lengths[l]), lengths[l]));
+        list.push_back(route6_command(OP_ROUTE_DELETE, vrf_of(node), absent(node, lengths[l]),
+                                      lengths[l]));
     end
     foreach (lengths[l])
-      list.push_back(route6_command(OP_ROUTE_DELETE, VRF, absent(beyond, lengths[l]), lengths[l]));
+      list.push_back(route6_command(OP_ROUTE_DELETE, vrf_of(beyond), absent(beyond, lengths[l]),
+                                    lengths[l]));
   endfunction
 
   virtual task body();
@@ -1334,21 +1449,25 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
     kl_tb_command filled[$];
     kl_tb_command added[$];
     kl_tb_command list[$];
+    int unsigned vrfs[$];
     int unsigned first_capacity;
     int unsigned free_before;
     int unsigned deferred_before;
     int unsigned free;
     int unsigned deferred;
-    env.watchdog = 12000000;
-    configure_vrf(VRF, ACTION_PUNT, 0, 0, FAMILY_IPV6);
+    env.watchdog = 80000000;
+    for (int unsigned v = 0; v < VRFS; v++) begin
+      configure_vrf(VRF + v, ACTION_PUNT, 0, 0, FAMILY_IPV6);
+      vrfs.push_back(VRF + v);
+    end
     env.lookup.generator.ipv6_percent = 100;
-    start_traffic('{VRF}, 100, 100);
+    start_traffic(vrfs, 100, 100);
 
     // single-route stage 1 clusters under adjacent /16s until the first refusal
     read_class(QUARTER_CLASS, free_before, deferred_before);
     for (int unsigned i = 0; i < MOST_ADDS; i++)
-      adds.push_back(route6_command(OP_ROUTE_ADD, VRF, slash20(i), LENGTH, routes.result()));
-    fill_until_capacity(adds, 0, 100, filled, first_capacity);
+      adds.push_back(route6_command(OP_ROUTE_ADD, vrf_of(i), slash20(i), LENGTH, routes.result()));
+    fill_until_capacity(adds, 0, 200, filled, first_capacity);
     env.model.commands.class_capacity_possible = 0;
     read_class(QUARTER_CLASS, free, deferred);
     foreach (filled[i]) if (filled[i].status == STATUS_OK) added.push_back(filled[i]);
@@ -1364,15 +1483,15 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
                        ));
     if (first_capacity == 0)
       kl_tb_report::fail($sformatf(
-                         "%0d single-route clusters fitted, so stage 1 was not filled within the root's %0d runs",
+                         "%0d single-route clusters fitted, so stage 1 was not filled within %0d VRFs",
                          filled.size(),
-                         ROOT_MAX_RUNS
+                         VRFS
                          ));
     probe_all(filled, 2);
     wait_directed6();
     audit_units("after the fill");
 
-    // absent prefixes while the class is full, under filled /16s and one never used
+    // absent prefixes while the pool is full, under filled /16s and one never used
     list = {};
     absent_deletes(added.size(), filled.size() + 1, list);
     run_all("deletes of absent prefixes while full", list, STATUS_NOT_FOUND);
@@ -1380,13 +1499,13 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
     // every route added, deleted
     list = {};
     foreach (added[i])
-      list.push_back(route6_command(OP_ROUTE_DELETE, VRF, added[i].address, LENGTH));
+      list.push_back(route6_command(OP_ROUTE_DELETE, added[i].vrf, added[i].address, LENGTH));
     run_all("deletes", list, STATUS_OK);
 
     // the same again, the refused adds, and other absent prefixes
     list = {};
     foreach (filled[i])
-      list.push_back(route6_command(OP_ROUTE_DELETE, VRF, filled[i].address, LENGTH));
+      list.push_back(route6_command(OP_ROUTE_DELETE, filled[i].vrf, filled[i].address, LENGTH));
     absent_deletes(added.size(), filled.size() + 1, list);
     run_all("deletes of absent prefixes after the deletes", list, STATUS_NOT_FOUND);
     audit_units("after the deletes");
@@ -1394,8 +1513,9 @@ class kl_tb_test_delete_absent_when_full_ipv6 extends kl_tb_node_test;
     // two /20s in each of some freed /16s
     list = {};
     for (int unsigned i = 0; i < READDS / 2; i++) begin
-      list.push_back(route6_command(OP_ROUTE_ADD, VRF, slash20(i), LENGTH, routes.result()));
-      list.push_back(route6_command(OP_ROUTE_ADD, VRF, slash20(i, 11), LENGTH, routes.result()));
+      list.push_back(route6_command(OP_ROUTE_ADD, vrf_of(i), slash20(i), LENGTH, routes.result()));
+      list.push_back(route6_command(OP_ROUTE_ADD, vrf_of(i), slash20(i, 11), LENGTH,
+                                    routes.result()));
     end
     run_all("adds after the deletes", list, STATUS_OK);
     stop_traffic();

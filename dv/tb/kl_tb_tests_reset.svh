@@ -5,7 +5,7 @@
 // reset.
 class kl_tb_test_reset_churn extends kl_tb_command_test;
 
-  localparam int unsigned CLASSES = 45;
+  localparam int unsigned CLASSES = kl_tb_unit_audit::CLASSES + 3;
 
   bit [31:0] free_after_init[CLASSES];
   int unsigned resets;
@@ -33,7 +33,10 @@ class kl_tb_test_reset_churn extends kl_tb_command_test;
     finish();
   endtask
 
-  // every allocation class back at its capacity, nothing deferred
+  // Every FREE_SELECT value as after initialization, nothing deferred: a pool's quarter class
+  // reads four quarters a run line, its half class none, its line and leaf-backed classes the run
+  // lines of categories F and L, and a list its units. The first reading is kept, and later
+  // readings must equal it.
   local task read_free_counts(bit baseline);
     bit [31:0] free;
     bit [31:0] deferred;
@@ -43,6 +46,11 @@ class kl_tb_test_reset_churn extends kl_tb_command_test;
       env.read_ok(REG_DEFERRED_COUNT, deferred);
       if (baseline) begin
         free_after_init[c] = free;
+        if (free != kl_tb_unit_audit::initial_free(c) || deferred != 0)
+          kl_tb_report::fail($sformatf(
+                             "class %0d (%s) after the first initialization: FREE_COUNT %0d and DEFERRED_COUNT %0d, expected %0d and 0",
+                             c, kl_tb_unit_audit::class_name(c), free, deferred,
+                             kl_tb_unit_audit::initial_free(c)));
       end else if (free != free_after_init[c] || deferred != 0) begin
         kl_tb_report::fail($sformatf(
                            "class %0d after reset %0d: FREE_COUNT %0d and DEFERRED_COUNT %0d, after the first initialization %0d and 0",

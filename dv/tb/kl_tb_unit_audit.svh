@@ -1,29 +1,37 @@
 // Units held by the tables, counted from the node memories: every unit reachable from a
 // descriptor of either bank, through root nodes, direct entries and walk nodes, and every unit on
-// an open transaction chain. Record numbers live in host memory and are not counted.
+// an open transaction chain. The run lines of a walk stage, and the root run lines, form one pool
+// counted in quarters. Record numbers live in host memory and are not counted.
 class kl_tb_unit_audit;
 
   localparam int unsigned CLASSES = 45;
   localparam int unsigned STAGE_CLASSES = 5;
   localparam int unsigned ROOT_CLASS = STAGE_CLASSES * NUM_WALK_STAGES;
+  localparam int unsigned ROOT_FENCE_CLASS = ROOT_CLASS + 3;
   localparam int unsigned RECORD_CLASS = ROOT_CLASS + 4;
   localparam int unsigned KIND_QUARTER = 0;
   localparam int unsigned KIND_HALF = 1;
   localparam int unsigned KIND_LINE = 2;
   localparam int unsigned KIND_LEAF_LINE = 3;
   localparam int unsigned KIND_FENCE = 4;
+  localparam int unsigned POOLS = NUM_WALK_STAGES + 1;
+  localparam int unsigned ROOT_POOL = NUM_WALK_STAGES;
   localparam int unsigned CHAINS = 4;
   localparam int unsigned CHAIN_DEPTH = 256;
   localparam int unsigned UNIT_W = kl_update_pkg::UNIT_W;
 
-  // record numbers below 6,144 are fixed, the rest of the 524,288 are allocated
-  localparam int unsigned RECORD_UNITS = 524288 - 6144;
+  // record numbers below 6,144 are the fixed top and run-list records
+  localparam int unsigned FIXED_RECORDS = 6144;
+  localparam int unsigned RECORD_UNITS = TB_RECORD_COUNT - FIXED_RECORDS;
 
   virtual kl_tb_backdoor_if backdoor;
 
+  // nodes by class (quarter, half and line nodes, fence run lines as lines), list units by class
   int unsigned held[CLASSES];
+  int unsigned held_quarters[POOLS];
   int unsigned on_chains;
   bit seen[longint unsigned];
+  bit [3:0] occupied[longint unsigned];
   bit direct_used[NUM_DIRECT_ROOTS];
   bit direct_family[NUM_DIRECT_ROOTS];
   string faults[$];
@@ -32,40 +40,69 @@ class kl_tb_unit_audit;
     this.backdoor = backdoor;
   endfunction
 
-  // run lines split as leaf-backed, an eighth of the rest quarters, a quarter halves, then lines
-  static function int unsigned quarter_lines(int unsigned run_lines, int unsigned leaf_lines);
-    return (run_lines - leaf_lines) / 8;
+  // pool of a quarter, half, line or leaf-backed line class, -1 for a list class
+  static function int pool_of(int unsigned unit_class);
+    if (unit_class < ROOT_CLASS)
+      return unit_class % STAGE_CLASSES == KIND_FENCE ? -1 : int'(unit_class / STAGE_CLASSES);
+    if (unit_class < ROOT_FENCE_CLASS) return int'(ROOT_POOL);
+    return -1;
   endfunction
 
-  static function int unsigned half_lines(int unsigned run_lines, int unsigned leaf_lines);
-    return (run_lines - leaf_lines) / 4;
+  static function int unsigned kind_of(int unsigned unit_class);
+    if (unit_class < ROOT_CLASS) return unit_class % STAGE_CLASSES;
+    if (unit_class < ROOT_FENCE_CLASS) return unit_class - ROOT_CLASS;
+    return KIND_FENCE;
   endfunction
 
-  static function int unsigned split_capacity(int unsigned run_lines, int unsigned leaf_lines,
-                                              int unsigned fence_lines, int unsigned kind);
-    int unsigned quarters;
-    int unsigned halves;
-    quarters = quarter_lines(run_lines, leaf_lines);
-    halves = half_lines(run_lines, leaf_lines);
-    case (kind)
-      KIND_QUARTER: return 4 * quarters;
-      KIND_HALF: return 2 * halves;
-      KIND_LINE: return run_lines - leaf_lines - quarters - halves;
-      KIND_LEAF_LINE: return leaf_lines;
-      default: return fence_lines;
+  // quarters that one unit of a pool class takes
+  static function int unsigned kind_quarters(int unsigned unit_class);
+    case (kind_of(unit_class))
+      KIND_QUARTER: return 1;
+      KIND_HALF: return 2;
+      KIND_LINE, KIND_LEAF_LINE: return 4;
+      default: return 0;
     endcase
   endfunction
 
-  static function int unsigned capacity(int unsigned unit_class);
+  // FREE_SELECT values of a pool, -1 where the pool has none
+  static function int pool_class(int unsigned pool, int unsigned kind);
+    if (pool < ROOT_POOL) return int'(STAGE_CLASSES * pool + kind);
+    if (kind < KIND_LEAF_LINE) return int'(ROOT_CLASS + kind);
+    return -1;
+  endfunction
+
+  static function int unsigned pool_lines(int unsigned pool);
+    return pool < ROOT_POOL ? TB_STAGE_RUN_LINES : TB_ROOT_RUN_LINES;
+  endfunction
+
+  static function int unsigned pool_leaf_lines(int unsigned pool);
+    return pool < ROOT_POOL ? TB_STAGE_LEAF_LINES : 0;
+  endfunction
+
+  static function string pool_name(int unsigned pool);
+    if (pool < ROOT_POOL) return $sformatf("stage %0d pool", pool + 1);
+    return "root pool";
+  endfunction
+
+  // units of a list class
+  static function int unsigned list_units(int unsigned unit_class);
     if (unit_class < ROOT_CLASS)
-      return split_capacity(TB_STAGE_RUN_LINES, TB_STAGE_LEAF_LINES, TB_STAGE_FENCE_LINES,
-                            unit_class % STAGE_CLASSES);
-    case (unit_class - ROOT_CLASS)
-      0: return split_capacity(TB_ROOT_RUN_LINES, 0, TB_ROOT_FENCE_LINES, KIND_QUARTER);
-      1: return split_capacity(TB_ROOT_RUN_LINES, 0, TB_ROOT_FENCE_LINES, KIND_HALF);
-      2: return split_capacity(TB_ROOT_RUN_LINES, 0, TB_ROOT_FENCE_LINES, KIND_LINE);
-      3: return TB_ROOT_FENCE_LINES;
-      default: return 0;
+      return unit_class % STAGE_CLASSES == KIND_FENCE ? TB_STAGE_FENCE_LINES : 0;
+    if (unit_class == ROOT_FENCE_CLASS) return TB_ROOT_FENCE_LINES;
+    if (unit_class == RECORD_CLASS) return RECORD_UNITS;
+    return 0;
+  endfunction
+
+  // FREE_COUNT after initialization: every pool line whole and free, every list unit free
+  static function int unsigned initial_free(int unsigned unit_class);
+    int pool;
+    pool = pool_of(unit_class);
+    if (pool < 0) return list_units(unit_class);
+    case (kind_of(unit_class))
+      KIND_QUARTER: return 4 * pool_lines(pool);
+      KIND_HALF: return 0;
+      KIND_LINE: return pool_lines(pool) - pool_leaf_lines(pool);
+      default: return pool_leaf_lines(pool);
     endcase
   endfunction
 
@@ -74,10 +111,11 @@ class kl_tb_unit_audit;
     if (unit_class < ROOT_CLASS)
       return $sformatf("stage %0d %s", unit_class / STAGE_CLASSES + 1,
                        kinds[unit_class%STAGE_CLASSES]);
-    if (unit_class == ROOT_CLASS + 3) return "root fence";
+    if (unit_class == ROOT_FENCE_CLASS) return "root fence";
     if (unit_class < RECORD_CLASS)
       return $sformatf("root %s", kinds[unit_class-ROOT_CLASS]);
-    return "record";
+    if (unit_class == RECORD_CLASS) return "record";
+    return "none";
   endfunction
 
   // data bits of a line, check bits dropped
@@ -96,94 +134,118 @@ class kl_tb_unit_audit;
     return data;
   endfunction
 
-  // count a unit once; returns 1 the first time
-  local function bit take(int unsigned unit_class, int unsigned unit, string where);
+  // count a list unit once; returns 1 the first time
+  local function bit take_unit(int unsigned unit_class, int unsigned unit, string where);
     longint unsigned key;
-    if (unit >= capacity(unit_class)) begin
+    if (unit >= list_units(unit_class)) begin
       faults.push_back($sformatf("%s: unit %0d beyond the %0d of class %0d (%s)", where, unit,
-                                 capacity(unit_class), unit_class, class_name(unit_class)));
+                                 list_units(unit_class), unit_class, class_name(unit_class)));
       return 0;
     end
-    key = (longint'(unit_class) << 32) | longint'(unit);
+    key = (longint'(1) << 62) | (longint'(unit_class) << 32) | longint'(unit);
     if (seen.exists(key)) return 0;
     seen[key] = 1;
     held[unit_class]++;
     return 1;
   endfunction
 
-  // a whole run line of a walk stage, leaf-backed or from the line class
-  local function bit take_stage_line(int unsigned stage, int unsigned line, string where);
-    int unsigned first_line;
-    int unsigned base;
-    base = STAGE_CLASSES * (stage - 1);
-    if (line < TB_STAGE_LEAF_LINES) return take(base + KIND_LEAF_LINE, line, where);
-    first_line = TB_STAGE_LEAF_LINES + quarter_lines(TB_STAGE_RUN_LINES, TB_STAGE_LEAF_LINES) +
-        half_lines(TB_STAGE_RUN_LINES, TB_STAGE_LEAF_LINES);
-    if (line < first_line) begin
-      faults.push_back($sformatf("%s: whole run line %0d of stage %0d lies in the quarter or half lines",
-                                 where, line, stage));
+  // Count a node's quarters of a pool line once; returns 1 the first time. A node reached again
+  // (shared by both banks) is not counted again, and one that covers a quarter of another node
+  // is a fault.
+  local function bit take_piece(int unsigned pool, int unsigned line, int unsigned first,
+                                int unsigned quarters, int unsigned unit_class, string where);
+    longint unsigned key;
+    longint unsigned line_key;
+    bit [3:0] bits;
+    bit [3:0] mask;
+    if (line >= pool_lines(pool)) begin
+      faults.push_back($sformatf("%s: line %0d beyond the %0d lines of the %s", where, line,
+                                 pool_lines(pool), pool_name(pool)));
       return 0;
     end
-    return take(base + KIND_LINE, line - first_line, where);
+    bits = 4'(((1 << quarters) - 1) << first);
+    key = (longint'(pool) << 40) | (longint'(line) << 8) | longint'(bits);
+    if (seen.exists(key)) return 0;
+    line_key = (longint'(pool) << 32) | longint'(line);
+    mask = occupied.exists(line_key) ? occupied[line_key] : 4'b0000;
+    if ((mask & bits) != 0) begin
+      faults.push_back($sformatf("%s: quarters %04b of line %0d of the %s overlap quarters %04b of another node",
+                                 where, bits, line, pool_name(pool), mask));
+      return 0;
+    end
+    seen[key] = 1;
+    occupied[line_key] = mask | bits;
+    held_quarters[pool] += quarters;
+    held[unit_class]++;
+    return 1;
+  endfunction
+
+  // a whole run line of a pool, as a line node or under a fence node
+  local function bit take_line(int unsigned pool, int unsigned line, string where);
+    int unsigned kind;
+    kind = line < pool_leaf_lines(pool) ? KIND_LEAF_LINE : KIND_LINE;
+    return take_piece(pool, line, 0, 4, pool_class(pool, kind), where);
+  endfunction
+
+  // Free quarters, whole free lines of categories F and L and free aligned halves of partial
+  // lines that the pool would show if every quarter not held here were free.
+  function void free_shape(int unsigned pool, output int unsigned quarters,
+                           output int unsigned whole, output int unsigned whole_leaf,
+                           output int unsigned halves);
+    bit [3:0] free;
+    longint unsigned line_key;
+    quarters = 0;
+    whole = 0;
+    whole_leaf = 0;
+    halves = 0;
+    for (int unsigned line = 0; line < pool_lines(pool); line++) begin
+      line_key = (longint'(pool) << 32) | longint'(line);
+      free = occupied.exists(line_key) ? ~occupied[line_key] : 4'b1111;
+      quarters += $countones(free);
+      if (free == 4'b1111) begin
+        if (line < pool_leaf_lines(pool)) whole_leaf++;
+        else whole++;
+      end else begin
+        halves += int'(free[1:0] == 2'b11) + int'(free[3:2] == 2'b11);
+      end
+    end
   endfunction
 
   local function void walk_node(int unsigned level, node_ptr_t node, bit family, string where);
     int unsigned stage;
+    int unsigned pool;
     int unsigned base;
-    int unsigned leaf;
-    int unsigned quarters;
-    int unsigned halves;
-    int unsigned first;
-    int unsigned count;
     int unsigned line;
     walk_fence_line_t fence;
     string here;
     stage = tb_level_stage(level);
-    base = STAGE_CLASSES * (stage - 1);
-    leaf = TB_STAGE_LEAF_LINES;
-    quarters = quarter_lines(TB_STAGE_RUN_LINES, leaf);
-    halves = half_lines(TB_STAGE_RUN_LINES, leaf);
+    pool = stage - 1;
+    base = STAGE_CLASSES * pool;
     line = node.line;
     here = $sformatf("%s > level %0d line %0d", where, level, line);
-    if (line >= TB_STAGE_RUN_LINES && node.format != FORMAT_FENCE) begin
-      faults.push_back($sformatf("%s: run line beyond the memory", here));
-      return;
-    end
     case (node.format)
       FORMAT_QUARTER: begin
-        if (line < leaf || line >= leaf + quarters) begin
-          faults.push_back($sformatf("%s: quarter node outside the quarter lines", here));
-          return;
-        end
-        if (!take(base + KIND_QUARTER, 4 * (line - leaf) + node.quarter, here)) return;
+        if (!take_piece(pool, line, node.quarter, 1, base + KIND_QUARTER, here)) return;
         scan_run(level, line, 4 * node.quarter, 4, family, here);
       end
       FORMAT_HALF: begin
-        if (line < leaf + quarters || line >= leaf + quarters + halves || node.quarter[0]) begin
-          faults.push_back($sformatf("%s: half node outside the half lines", here));
+        if (node.quarter[0]) begin
+          faults.push_back($sformatf("%s: half node at odd quarter %0d", here, node.quarter));
           return;
         end
-        if (!take(base + KIND_HALF, 2 * (line - leaf - quarters) + node.quarter[1], here)) return;
+        if (!take_piece(pool, line, node.quarter, 2, base + KIND_HALF, here)) return;
         scan_run(level, line, 4 * node.quarter, 8, family, here);
       end
       FORMAT_LINE: begin
-        if (!take_stage_line(stage, line, here)) return;
+        if (!take_line(pool, line, here)) return;
         scan_run(level, line, 0, ENTRIES_PER_LINE, family, here);
       end
       default: begin
-        if (line >= TB_STAGE_FENCE_LINES) begin
-          faults.push_back($sformatf("%s: fence line beyond the memory", here));
-          return;
-        end
-        if (!take(base + KIND_FENCE, line, here)) return;
+        if (!take_unit(base + KIND_FENCE, line, here)) return;
         fence = walk_fence_line_t'(line_data(TB_WALK_FENCE, stage, line));
         for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
           if (!fence.entry[j].valid) continue;
-          if (fence.entry[j].line >= TB_STAGE_RUN_LINES) begin
-            faults.push_back($sformatf("%s: fence entry %0d beyond the run lines", here, j));
-            continue;
-          end
-          if (take_stage_line(stage, fence.entry[j].line, here))
+          if (take_line(pool, fence.entry[j].line, $sformatf("%s fence entry %0d", here, j)))
             scan_run(level, fence.entry[j].line, 0, ENTRIES_PER_LINE, family, here);
         end
       end
@@ -206,58 +268,35 @@ class kl_tb_unit_audit;
     end
   endfunction
 
-  // a whole run line of the root node memory
-  local function bit take_root_line(int unsigned line, string where);
-    int unsigned first_line;
-    first_line = quarter_lines(TB_ROOT_RUN_LINES, 0) + half_lines(TB_ROOT_RUN_LINES, 0);
-    if (line < first_line || line >= TB_ROOT_RUN_LINES) begin
-      faults.push_back($sformatf("%s: root run line %0d outside the whole lines", where, line));
-      return 0;
-    end
-    return take(ROOT_CLASS + KIND_LINE, line - first_line, where);
-  endfunction
-
   local function void walk_root(node_ptr_t node, bit family, string where);
-    int unsigned quarters;
-    int unsigned halves;
     int unsigned line;
     root_fence_line_t fence;
     string here;
-    quarters = quarter_lines(TB_ROOT_RUN_LINES, 0);
-    halves = half_lines(TB_ROOT_RUN_LINES, 0);
     line = node.line;
     here = $sformatf("%s > root line %0d", where, line);
     case (node.format)
       FORMAT_QUARTER: begin
-        if (line >= quarters) begin
-          faults.push_back($sformatf("%s: quarter root outside the quarter lines", here));
-          return;
-        end
-        if (!take(ROOT_CLASS + KIND_QUARTER, 4 * line + node.quarter, here)) return;
+        if (!take_piece(ROOT_POOL, line, node.quarter, 1, ROOT_CLASS + KIND_QUARTER, here)) return;
         scan_root_run(line, 4 * node.quarter, 4, family, here);
       end
       FORMAT_HALF: begin
-        if (line < quarters || line >= quarters + halves || node.quarter[0]) begin
-          faults.push_back($sformatf("%s: half root outside the half lines", here));
+        if (node.quarter[0]) begin
+          faults.push_back($sformatf("%s: half root at odd quarter %0d", here, node.quarter));
           return;
         end
-        if (!take(ROOT_CLASS + KIND_HALF, 2 * (line - quarters) + node.quarter[1], here)) return;
+        if (!take_piece(ROOT_POOL, line, node.quarter, 2, ROOT_CLASS + KIND_HALF, here)) return;
         scan_root_run(line, 4 * node.quarter, 8, family, here);
       end
       FORMAT_LINE: begin
-        if (!take_root_line(line, here)) return;
+        if (!take_line(ROOT_POOL, line, here)) return;
         scan_root_run(line, 0, ENTRIES_PER_LINE, family, here);
       end
       default: begin
-        if (line >= TB_ROOT_FENCE_LINES) begin
-          faults.push_back($sformatf("%s: root fence line beyond the memory", here));
-          return;
-        end
-        if (!take(ROOT_CLASS + 3, line, here)) return;
+        if (!take_unit(ROOT_FENCE_CLASS, line, here)) return;
         fence = root_fence_line_t'(line_data(TB_ROOT_FENCE, 0, line));
         for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
           if (!fence.entry[j].valid) continue;
-          if (take_root_line(fence.entry[j].line, here))
+          if (take_line(ROOT_POOL, fence.entry[j].line, $sformatf("%s fence entry %0d", here, j)))
             scan_root_run(fence.entry[j].line, 0, ENTRIES_PER_LINE, family, here);
         end
       end
@@ -276,6 +315,33 @@ class kl_tb_unit_audit;
     end
   endfunction
 
+  // A chain entry is a class and an alloc_unit_t: the node pointer of a piece, line or fence
+  // line. A run line is counted by itself. Record numbers never go on a chain.
+  local function void take_chain_unit(int unsigned unit_class, int unsigned unit, string where);
+    node_ptr_t pointer;
+    int pool;
+    pointer = node_ptr_t'(unit[$bits(node_ptr_t)-1:0]);
+    pool = pool_of(unit_class);
+    if (unit_class >= RECORD_CLASS) begin
+      faults.push_back($sformatf("%s: class %0d on a chain", where, unit_class));
+      return;
+    end
+    if (pool < 0) begin
+      void'(take_unit(unit_class, pointer.line, where));
+      return;
+    end
+    case (kind_of(unit_class))
+      KIND_QUARTER:
+      void'(take_piece(pool, pointer.line, pointer.quarter, 1, unit_class, where));
+      KIND_HALF: begin
+        if (pointer.quarter[0])
+          faults.push_back($sformatf("%s: half at odd quarter %0d", where, pointer.quarter));
+        else void'(take_piece(pool, pointer.line, pointer.quarter, 2, unit_class, where));
+      end
+      default: void'(take_line(pool, pointer.line, where));
+    endcase
+  endfunction
+
   // count every unit held now
   function void count();
     descriptor_t descriptor;
@@ -285,7 +351,9 @@ class kl_tb_unit_audit;
     int unsigned level;
     string where;
     foreach (held[c]) held[c] = 0;
+    foreach (held_quarters[p]) held_quarters[p] = 0;
     seen.delete();
+    occupied.delete();
     faults.delete();
     on_chains = 0;
     foreach (direct_used[i]) direct_used[i] = 0;
@@ -320,8 +388,8 @@ class kl_tb_unit_audit;
       for (int unsigned i = 0; i < level; i++) begin
         link = 32'(backdoor.chain_entry(int'(chain * CHAIN_DEPTH + (head + i) % CHAIN_DEPTH)));
         on_chains++;
-        void'(take(int'(link >> UNIT_W), int'(link) & ((1 << UNIT_W) - 1),
-                   $sformatf("chain %0d entry %0d", chain, i)));
+        take_chain_unit(int'(link >> UNIT_W), int'(link) & ((1 << UNIT_W) - 1),
+                        $sformatf("chain %0d entry %0d", chain, i));
       end
     end
   endfunction

@@ -685,15 +685,9 @@ CSR unit (41,244 cells) is already over it.
   /111 where the model expected `OK`. With the reserve of one level's worth, seed 1 failed at edge
   3,290,877 with `CAPACITY` on a modify of a /41: four changes were refused at issue in one burst
   while stage 4's quarter class had one free and no deferred unit, so the tables reached the
-  reserve. Before the reserve the test passed with adds taking that last quarter. The test now lets
-  the model accept `CAPACITY` for adds and modifies above /16, as the specification allows near a
-  reserve. Seed 2 then passes (run alone), and seed 1 fails at the same edge because a later change
-  of the same prefix was already queued behind the refused modify, which the command model cannot
-  follow.
-- The unit audit of the top-level testbench prints records in use from a fixed record count
-  (`RECORD_UNITS` in `kl_tb_unit_audit.svh`) that no longer matches the design's, so the printed
-  note wraps around. Tests that compare record counts take differences of two readings, which
-  the wrong constant does not change, and no check uses the printed figure.
+  reserve. Before the reserve the test passed with adds taking that last quarter. With the
+  run-line pools these tables stay far from stage 4's reserve, so the test no longer lets the model
+  accept `CAPACITY`, and on the fixed-class allocator both seeds fail.
 - `cmd_burst_loaded` fails since deletes reserve after their walk: seed 1 takes 1,469 cycles per
   change beside a loaded table, above the target of 1,440, against 1,367 before (`make test` of the
   merge). Where the cycles go has not been probed. Candidates are the reservation that a delete
