@@ -688,6 +688,12 @@ CSR unit (41,244 cells) is already over it.
   reserve. Before the reserve the test passed with adds taking that last quarter. With the
   run-line pools these tables stay far from stage 4's reserve, so the test no longer lets the model
   accept `CAPACITY`, and on the fixed-class allocator both seeds fail.
+- `reserve_wait_alone` still counts stage 1's quarters as a fixed class of 448 units with a
+  delete reserve of one, so on the run-line pool it fails at its first reading of `FREE_COUNT`.
+  With a pool, an add alone waits for the open epoch only when fewer whole leaf-backed lines are
+  free than one level's budget of 16 while the capacity check, which counts deferred whole lines,
+  still passes. That needs more than 16 whole leaf-backed lines deferred at once in a full stage,
+  and the test has no such setup yet.
 - `cmd_burst_loaded` fails since deletes reserve after their walk: seed 1 takes 1,469 cycles per
   change beside a loaded table, above the target of 1,440, against 1,367 before (`make test` of the
   merge). Where the cycles go has not been probed. Candidates are the reservation that a delete
