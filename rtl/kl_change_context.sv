@@ -5,7 +5,6 @@ module kl_change_context
   import kl_update_pkg::*;
   import kl_change_pkg::*;
 #(
-    parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{default: 8192},
     parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{default: 1024},
     parameter int unsigned INDEX = 0,
     localparam int unsigned QUARTERS = 4,
@@ -226,7 +225,7 @@ module kl_change_context
   // level in progress
   logic level_start;
   logic [LEVEL_W-1:0] level_stage;
-  stage_bases_t level_bases;
+  logic [LINE_W-1:0] level_leaf_lines;
   logic [STRIDE_BITS-1:0] level_address;
   node_word_t level_old;
   logic level_new;
@@ -285,7 +284,6 @@ module kl_change_context
   logic [VRF_W-1:0] vrf;
 
   kl_change_control #(
-      .STAGE_RUN_LINES (STAGE_RUN_LINES),
       .STAGE_LEAF_LINES(STAGE_LEAF_LINES),
       .INDEX           (INDEX)
   ) u_control (
@@ -330,7 +328,7 @@ module kl_change_context
       .i_window_busy           (i_window_busy),
       .o_level_start           (level_start),
       .o_level_stage           (level_stage),
-      .o_level_bases           (level_bases),
+      .o_level_leaf_lines      (level_leaf_lines),
       .o_level_address         (level_address),
       .o_level_old             (level_old),
       .o_level_new             (level_new),
@@ -439,7 +437,7 @@ module kl_change_context
       .i_rst_n              (i_rst_n),
       .i_start              (level_start),
       .i_stage              (level_stage),
-      .i_bases              (level_bases),
+      .i_leaf_lines         (level_leaf_lines),
       .i_address            (level_address),
       .i_old                (level_old),
       .i_record_new         (level_new),

@@ -5,7 +5,6 @@ module kl_change_control
   import kl_update_pkg::*;
   import kl_change_pkg::*;
 #(
-    parameter int unsigned STAGE_RUN_LINES[NUM_WALK_STAGES] = '{default: 8192},
     parameter int unsigned STAGE_LEAF_LINES[NUM_WALK_STAGES] = '{default: 1024},
     parameter int unsigned INDEX = 0
 ) (
@@ -62,7 +61,7 @@ module kl_change_control
     // node builder of the current level
     output logic                             o_level_start,
     output logic           [    LEVEL_W-1:0] o_level_stage,
-    output stage_bases_t                     o_level_bases,
+    output logic           [     LINE_W-1:0] o_level_leaf_lines,
     output logic           [STRIDE_BITS-1:0] o_level_address,
     output node_word_t                       o_level_old,
     output logic                             o_level_new,
@@ -225,7 +224,7 @@ module kl_change_control
 
   // current level
   logic [LEVEL_W-1:0] stage;
-  stage_bases_t bases;
+  logic [LINE_W-1:0] leaf_lines;
   logic [STRIDE_BITS-1:0] byte_here;
   logic [LEVEL_W-1:0] level_up;
   logic header_case;
@@ -233,9 +232,9 @@ module kl_change_control
   assign stage = stage_of(level_r);
 
   always_comb begin
-    bases = '{leaf: '0, half: '0, line: '0};
+    leaf_lines = '0;
     for (int unsigned k = 0; k < NUM_WALK_STAGES; k++) begin
-      if (32'(stage) == k + 1) bases = stage_bases(STAGE_RUN_LINES[k], STAGE_LEAF_LINES[k]);
+      if (32'(stage) == k + 1) leaf_lines = LINE_W'(STAGE_LEAF_LINES[k]);
     end
   end
   assign byte_here = level_byte(change_r.address, level_r);
@@ -350,7 +349,7 @@ module kl_change_control
   // one node at a time, from the deepest level up
   assign o_level_start = (state_r == ST_LV_START);
   assign o_level_stage = stage;
-  assign o_level_bases = bases;
+  assign o_level_leaf_lines = leaf_lines;
   assign o_level_address = byte_here;
   assign o_level_old = walk_old[level_r];
   assign o_level_new = walk_record_new[level_r];

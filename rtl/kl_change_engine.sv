@@ -479,7 +479,6 @@ module kl_change_engine
   // contexts
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_context
     kl_change_context #(
-        .STAGE_RUN_LINES (STAGE_RUN_LINES),
         .STAGE_LEAF_LINES(STAGE_LEAF_LINES),
         .INDEX           (c)
     ) u_context (
@@ -765,11 +764,11 @@ module kl_change_engine
   logic [CONTEXT_W-1:0] list_ecc_index;
 
   always_comb begin
-    list_ecc_any = 1'b0;
+    list_ecc_any   = 1'b0;
     list_ecc_index = '0;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
       if (list_ecc_valid[c]) begin
-        list_ecc_any = 1'b1;
+        list_ecc_any   = 1'b1;
         list_ecc_index = CONTEXT_W'(c);
       end
     end
@@ -878,8 +877,7 @@ module kl_change_engine
     reserve_answer && waiter_valid_r |-> (reserve_context_r == waiter_r));
 
   a_waiter_reserving :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    waiter_valid_r |-> busy[waiter_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiter_valid_r |-> busy[waiter_r]);
 
   a_mutex_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mutex_owned |-> mutex_grant[mutex_owner]);

@@ -17,7 +17,6 @@ module kl_change_level_rebuild
     input  logic                             i_start,
     input  logic                             i_record_new,
     input  logic           [    LEVEL_W-1:0] i_stage,
-    input  stage_bases_t                     i_bases,
     input  logic           [STRIDE_BITS-1:0] i_address,
     input  logic                             i_child_replace,
     input  logic                             i_child_present,
@@ -489,9 +488,9 @@ module kl_change_level_rebuild
 
   assign o_alloc_request = (state_r == ST_ALLOC);
   assign o_format = i_result_format;
-  assign o_node = unit_pointer(i_bases, i_format, take_unit);
+  assign o_node = unit_node(i_format, take_unit);
   assign o_run_index = item_run;
-  assign o_run_line = run_line(i_bases, new_leaf_r[item_run], take_unit);
+  assign o_run_line = unit_line(take_unit);
   assign o_run_leaf = new_leaf_r[item_run];
 
   always_ff @(posedge i_clk) begin
@@ -527,13 +526,18 @@ module kl_change_level_rebuild
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
 
   a_alloc_in_budget :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_ALLOC) |-> (shortfall(park_need_r, i_budget) == '0) || (item_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_ALLOC) |-> (shortfall(
+      park_need_r, i_budget
+  ) == '0) || (item_r != '0));
 
   a_spare_count_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_CHECK) |-> $stable(spare_valid_r) && $past($stable(spare_valid_r)) &&
-                              $past($stable(spare_valid_r), 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_CHECK) |-> $stable(
+      spare_valid_r
+  ) && $past(
+      $stable(spare_valid_r)
+  ) && $past(
+      $stable(spare_valid_r), 2
+  ));
 
   a_result_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

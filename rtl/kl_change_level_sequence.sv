@@ -15,22 +15,22 @@ module kl_change_level_sequence
     input logic i_rst_n,
 
     // one node of the change, from its context
-    input  logic                                            i_start,
-    input  logic         [         LEVEL_W-1:0]             i_stage,
-    input  stage_bases_t                                    i_bases,
-    input  logic         [     STRIDE_BITS-1:0]             i_address,
-    input  node_word_t                                      i_old,
-    input  logic                                            i_force_rebuild,
-    input  stage_counts_t                                   i_budget,
-    output logic                                            o_short,
-    output stage_counts_t                                   o_shortfall,
-    input  node_ptr_t                                       i_child,
-    output logic                                            o_done,
-    output status_e                                         o_status,
-    output logic                                            o_empty,
-    output node_ptr_t                                       o_node,
-    output logic         [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_new_run,
-    output logic         [     RUN_COUNT_W-1:0]             o_leak_count,
+    input  logic                                             i_start,
+    input  logic          [         LEVEL_W-1:0]             i_stage,
+    input  logic          [          LINE_W-1:0]             i_leaf_lines,
+    input  logic          [     STRIDE_BITS-1:0]             i_address,
+    input  node_word_t                                       i_old,
+    input  logic                                             i_force_rebuild,
+    input  stage_counts_t                                    i_budget,
+    output logic                                             o_short,
+    output stage_counts_t                                    o_shortfall,
+    input  node_ptr_t                                        i_child,
+    output logic                                             o_done,
+    output status_e                                          o_status,
+    output logic                                             o_empty,
+    output node_ptr_t                                        o_node,
+    output logic          [ENTRIES_PER_LINE-1:0][LINE_W-1:0] o_new_run,
+    output logic          [     RUN_COUNT_W-1:0]             o_leak_count,
 
     // rebuild from the record
     output logic                      o_rebuild_start,
@@ -194,7 +194,7 @@ module kl_change_level_sequence
   assign item_run_valid = (item_r != '0) && old_run_valid_r[item_run];
   assign later_runs = old_run_valid_r >> item_r;
   assign run_more = (later_runs != '0);
-  assign old_run_leaf = run_leaf_backed(i_bases, old_run_r[item_run]);
+  assign old_run_leaf = run_leaf_backed(i_leaf_lines, old_run_r[item_run]);
   assign response_fence = walk_fence_line_t'(i_ancestor_rsp_data);
 
   // the spare bits of a fence line
@@ -255,7 +255,7 @@ module kl_change_level_sequence
   always_comb begin
     logic [ENTRIES_PER_LINE-1:0] leaf;
     for (int unsigned j = 0; j < ENTRIES_PER_LINE; j++) begin
-      leaf[j] = run_leaf_backed(i_bases, old_run_r[j]);
+      leaf[j] = run_leaf_backed(i_leaf_lines, old_run_r[j]);
     end
     copy_need = node_units(i_old.node.format, old_run_valid_r, leaf);
   end
@@ -278,11 +278,11 @@ module kl_change_level_sequence
   always_comb begin
     if (item_r == '0) begin
       item_kind = KIND_W'(format_kind(new_format_r));
-      item_unit = pointer_unit(i_bases, node_r);
+      item_unit = node_unit(node_r);
       item_present = new_held_r;
     end else begin
       item_kind = KIND_W'(new_run_leaf_r[item_run] ? CLASS_LEAF_LINE : CLASS_LINE);
-      item_unit = run_unit(i_bases, new_run_r[item_run]);
+      item_unit = line_unit(new_run_r[item_run]);
       item_present = new_run_valid_r[item_run];
     end
   end
@@ -399,7 +399,7 @@ module kl_change_level_sequence
     created_push = 1'b0;
     unlinked_push = 1'b0;
     unlinked_push_class = stage_class(i_stage, format_kind(i_old.node.format));
-    unlinked_push_unit = pointer_unit(i_bases, i_old.node);
+    unlinked_push_unit = node_unit(i_old.node);
 
     // lines leaving the builder
     if (line_take && i_line_last) begin
@@ -447,9 +447,12 @@ module kl_change_level_sequence
           unlinked_push = 1'b1;
         end else if (item_run_valid) begin
           unlinked_push = 1'b1;
-          unlinked_push_class = stage_class(i_stage, run_leaf_backed(i_bases, old_run_r[item_run]) ?
-                                            CLASS_LEAF_LINE : CLASS_LINE);
-          unlinked_push_unit = run_unit(i_bases, old_run_r[item_run]);
+          unlinked_push_class = stage_class(
+            i_stage,
+            run_leaf_backed(
+              i_leaf_lines, old_run_r[item_run]) ? CLASS_LEAF_LINE : CLASS_LINE
+          );
+          unlinked_push_unit = line_unit(old_run_r[item_run]);
         end
         item_nxt = item_r + 1'b1;
         if (!old_fence || (item_r == ITEM_W'(ENTRIES_PER_LINE))) begin
@@ -513,14 +516,14 @@ module kl_change_level_sequence
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
             new_held_nxt = 1'b1;
-            node_nxt = unit_pointer(i_bases, new_format_r, i_unit[alloc_class]);
+            node_nxt = unit_node(new_format_r, i_unit[alloc_class]);
             item_nxt = item_r + 1'b1;
           end
         end else if (item_run_valid) begin
           alloc_class = stage_class(i_stage, old_run_leaf ? CLASS_LEAF_LINE : CLASS_LINE);
           if (i_unit_valid[alloc_class]) begin
             alloc_now = 1'b1;
-            new_run_nxt[item_run] = run_line(i_bases, old_run_leaf, i_unit[alloc_class]);
+            new_run_nxt[item_run] = unit_line(i_unit[alloc_class]);
             new_run_valid_nxt[item_run] = 1'b1;
             new_run_leaf_nxt[item_run] = old_run_leaf;
             item_nxt = item_r + 1'b1;

@@ -33,22 +33,6 @@ package kl_change_pkg;
   // the helpers take whole words and structs and use some of their fields
   // verilator lint_off UNUSEDSIGNAL
 
-  // first run line of the quarter, half and line regions of one stage
-  typedef struct packed {
-    logic [LINE_W-1:0] leaf;
-    logic [LINE_W-1:0] half;
-    logic [LINE_W-1:0] line;
-  } stage_bases_t;
-
-  function automatic stage_bases_t stage_bases(int unsigned run_lines, int unsigned leaf_lines);
-    stage_bases_t bases;
-    bases.leaf = LINE_W'(leaf_lines);
-    bases.half = LINE_W'(leaf_lines + quarter_lines(run_lines, leaf_lines));
-    bases.line = LINE_W
-        '(leaf_lines + quarter_lines(run_lines, leaf_lines) + half_lines(run_lines, leaf_lines));
-    return bases;
-  endfunction
-
   function automatic logic [LEVEL_W-1:0] stage_of(logic [LEVEL_W-1:0] level);
     return (level > LEVEL_W'(PASS_LEVELS)) ? level - LEVEL_W'(PASS_LEVELS) : level;
   endfunction
@@ -66,55 +50,9 @@ package kl_change_pkg;
     endcase
   endfunction
 
-  // node pointer of an allocated unit, and back
-  function automatic node_ptr_t unit_pointer(stage_bases_t bases, node_format_e format,
-                                             logic [UNIT_W-1:0] unit);
-    node_ptr_t node;
-    node = '0;
-    node.format = format;
-    case (format)
-      FORMAT_QUARTER: begin
-        node.line = bases.leaf + LINE_W'(unit >> 2);
-        node.quarter = unit[1:0];
-      end
-      FORMAT_HALF: begin
-        node.line = bases.half + LINE_W'(unit >> 1);
-        node.quarter = {unit[0], 1'b0};
-      end
-      FORMAT_LINE: node.line = bases.line + LINE_W'(unit);
-      default: node.line = LINE_W'(unit);
-    endcase
-    return node;
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] pointer_unit(stage_bases_t bases, node_ptr_t node);
-    logic [LINE_W-1:0] offset;
-    case (node.format)
-      FORMAT_QUARTER: begin
-        offset = node.line - bases.leaf;
-        return UNIT_W'({offset, node.quarter});
-      end
-      FORMAT_HALF: begin
-        offset = node.line - bases.half;
-        return UNIT_W'({offset, node.quarter[1]});
-      end
-      FORMAT_LINE: return UNIT_W'(node.line - bases.line);
-      default: return UNIT_W'(node.line);
-    endcase
-  endfunction
-
-  // run lines of fence nodes come from the leaf-backed or the whole-line class
-  function automatic logic run_leaf_backed(stage_bases_t bases, logic [LINE_W-1:0] line);
-    return line < bases.leaf;
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] run_unit(stage_bases_t bases, logic [LINE_W-1:0] line);
-    return run_leaf_backed(bases, line) ? UNIT_W'(line) : UNIT_W'(line - bases.line);
-  endfunction
-
-  function automatic logic [LINE_W-1:0] run_line(stage_bases_t bases, logic leaf,
-                                                 logic [UNIT_W-1:0] unit);
-    return leaf ? LINE_W'(unit) : bases.line + LINE_W'(unit);
+  // run lines below the stage's leaf-backed count have a leaf line
+  function automatic logic run_leaf_backed(logic [LINE_W-1:0] leaf_lines, logic [LINE_W-1:0] line);
+    return line < leaf_lines;
   endfunction
 
   function automatic logic [RESERVE_W-1:0] add_saturate(logic [RESERVE_W-1:0] count,
@@ -200,7 +138,7 @@ package kl_change_pkg;
     counts = '0;
     for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
       if ((LEVEL_W'(level) <= deepest) && old[level].present) begin
-        stage  = stage_of(LEVEL_W'(level));
+        stage = stage_of(LEVEL_W'(level));
         format = old[level].node.format;
         counts[stage_class(stage, format_kind(format))] =
             add_saturate(counts[stage_class(stage, format_kind(format))], 1);
@@ -219,9 +157,8 @@ package kl_change_pkg;
   typedef logic [STAGE_CLASSES-1:0][RESERVE_W-1:0] stage_counts_t;
 
   // units of a node: one of its format's class and a run line of each used run's kind
-  function automatic stage_counts_t node_units(node_format_e format,
-                                               logic [ENTRIES_PER_LINE-1:0] runs,
-                                               logic [ENTRIES_PER_LINE-1:0] leaf);
+  function automatic stage_counts_t node_units(
+      node_format_e format, logic [ENTRIES_PER_LINE-1:0] runs, logic [ENTRIES_PER_LINE-1:0] leaf);
     stage_counts_t counts;
     counts = '0;
     counts[format_kind(format)] = RESERVE_W'(1);

@@ -56,9 +56,6 @@ module kl_root_lines
   localparam int unsigned LINE_INDEX_W = $clog2(ROOT_FENCE_ENTRIES);
   localparam int unsigned WORD_INDEX_W = $clog2(ENTRIES_PER_LINE);
   localparam int unsigned ENTRIES_PER_QUARTER = ENTRIES_PER_LINE / 4;
-  localparam int unsigned ROOT_QUARTER_LINES = quarter_lines(ROOT_RUN_LINES, 0);
-  localparam int unsigned ROOT_HALF_LINES = half_lines(ROOT_RUN_LINES, 0);
-  localparam int unsigned ROOT_WHOLE_BASE = ROOT_QUARTER_LINES + ROOT_HALF_LINES;
   localparam logic [CLASS_W-1:0] CLASS_ROOT_QUARTER = root_class(CLASS_QUARTER);
   localparam logic [CLASS_W-1:0] CLASS_ROOT_HALF = root_class(CLASS_HALF);
   localparam logic [CLASS_W-1:0] CLASS_ROOT_LINE = root_class(CLASS_LINE);
@@ -102,15 +99,6 @@ module kl_root_lines
     return count;
   endfunction
 
-  function automatic int unsigned format_kind(node_format_e format);
-    case (format)
-      FORMAT_QUARTER: return CLASS_QUARTER;
-      FORMAT_HALF: return CLASS_HALF;
-      FORMAT_LINE: return CLASS_LINE;
-      default: return CLASS_FENCE;
-    endcase
-  endfunction
-
   // Reservation. The bound holds one unit of every node size up to that of the largest root,
   // because a group that merges runs can end in any smaller format.
   always_comb begin
@@ -143,14 +131,7 @@ module kl_root_lines
   // allocation
   assign main_class = node_class(i_new_format);
 
-  always_comb begin
-    main_node = new_root_r;
-    if (i_new_format == FORMAT_FENCE) begin
-      main_node = unit_node(ROOT_RUN_LINES, 0, CLASS_FENCE, i_unit[CLASS_ROOT_FENCE]);
-    end else begin
-      main_node = unit_node(ROOT_RUN_LINES, 0, format_kind(i_new_format), i_unit[main_class]);
-    end
-  end
+  assign main_node  = unit_node(i_new_format, i_unit[main_class]);
 
   always_comb begin
     alloc = '0;
@@ -176,7 +157,7 @@ module kl_root_lines
       if ((lines_left_r != '0) && alloc[CLASS_ROOT_LINE]) begin
         lines_left_r <= lines_left_r - RUN_LINE_COUNT_W'(1);
         line_slot_r <= line_slot_r + LINE_INDEX_W'(1);
-        new_run_line_r[line_slot_r] <= ROOT_LINE_W'(32'(i_unit[CLASS_ROOT_LINE]) + ROOT_WHOLE_BASE);
+        new_run_line_r[line_slot_r] <= ROOT_LINE_W'(unit_line(i_unit[CLASS_ROOT_LINE]));
       end
     end
   end
@@ -238,6 +219,26 @@ module kl_root_lines
 
   a_line_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_write |-> !node_valid_r);
+
+  // a pool unit names a root run line, with the quarter bits its size allows
+  function automatic logic pool_unit(logic [UNIT_W-1:0] unit, logic [1:0] quarter_bits);
+    return (32'(unit >> 2) < ROOT_RUN_LINES) && ((unit[1:0] & ~quarter_bits) == '0);
+  endfunction
+
+  a_quarter_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc[CLASS_ROOT_QUARTER] |-> pool_unit(
+      i_unit[CLASS_ROOT_QUARTER], 2'b11
+  ));
+
+  a_half_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc[CLASS_ROOT_HALF] |-> pool_unit(
+      i_unit[CLASS_ROOT_HALF], 2'b10
+  ));
+
+  a_line_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc[CLASS_ROOT_LINE] |-> pool_unit(
+      i_unit[CLASS_ROOT_LINE], 2'b00
+  ));
 `endif
 
 endmodule

@@ -425,8 +425,7 @@ module kl_root_publisher
 
   // flip waiters and reports
   kl_root_waiters #(
-      .ROOT_RUN_LINES(ROOT_RUN_LINES),
-      .CHAINS        (CHAINS)
+      .CHAINS(CHAINS)
   ) u_waiters (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -518,9 +517,7 @@ module kl_root_publisher
   );
 
   // units retired after the report
-  kl_root_retire #(
-      .ROOT_RUN_LINES(ROOT_RUN_LINES)
-  ) u_retire (
+  kl_root_retire u_retire (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_load            (report_go),

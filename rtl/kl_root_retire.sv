@@ -2,7 +2,6 @@ module kl_root_retire
   import kl_pkg::*;
   import kl_update_pkg::*;
 #(
-    parameter int unsigned ROOT_RUN_LINES = 16384,
     localparam int unsigned RETIRE_UNITS = ROOT_FENCE_ENTRIES + 1,
     localparam int unsigned RETIRE_W = $clog2(RETIRE_UNITS + 1)
 ) (
@@ -46,9 +45,6 @@ module kl_root_retire
     output logic               o_free_deferred
 );
 
-  localparam int unsigned ROOT_QUARTER_LINES = quarter_lines(ROOT_RUN_LINES, 0);
-  localparam int unsigned ROOT_HALF_LINES = half_lines(ROOT_RUN_LINES, 0);
-  localparam int unsigned ROOT_WHOLE_BASE = ROOT_QUARTER_LINES + ROOT_HALF_LINES;
   localparam logic [CLASS_W-1:0] CLASS_ROOT_QUARTER = root_class(CLASS_QUARTER);
   localparam logic [CLASS_W-1:0] CLASS_ROOT_HALF = root_class(CLASS_HALF);
   localparam logic [CLASS_W-1:0] CLASS_ROOT_LINE = root_class(CLASS_LINE);
@@ -62,24 +58,6 @@ module kl_root_retire
   logic retire_take;
   logic retire_done;
   logic free_valid;
-
-  function automatic logic [UNIT_W-1:0] line_unit(logic [LINE_W-1:0] line);
-    return UNIT_W'(line - LINE_W'(ROOT_WHOLE_BASE));
-  endfunction
-
-  function automatic logic [LINE_W-1:0] line_unit_half(logic [LINE_W-1:0] line);
-    return line - LINE_W'(ROOT_QUARTER_LINES);
-  endfunction
-
-  // the unit that holds a root node, the inverse of unit_node
-  function automatic logic [UNIT_W-1:0] node_unit(node_ptr_t node);
-    case (node.format)
-      FORMAT_QUARTER: return UNIT_W'({node.line, node.quarter});
-      FORMAT_HALF: return UNIT_W'({line_unit_half(node.line), node.quarter[1]});
-      FORMAT_LINE: return line_unit(node.line);
-      default: return UNIT_W'(node.line);
-    endcase
-  endfunction
 
   function automatic logic [CLASS_W-1:0] node_class(node_format_e format);
     case (format)

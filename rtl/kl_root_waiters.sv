@@ -3,7 +3,6 @@ module kl_root_waiters
   import kl_update_pkg::*;
   import kl_root_pkg::*;
 #(
-    parameter int unsigned ROOT_RUN_LINES = 16384,
     parameter int unsigned CHAINS = 4,
     localparam int unsigned CHAIN_INDEX_W = (CHAINS > 1) ? $clog2(CHAINS) : 1
 ) (
@@ -258,9 +257,7 @@ module kl_root_waiters
   end
 
   for (genvar w = 0; w < WAITERS; w++) begin : g_waiter
-    kl_root_retire #(
-        .ROOT_RUN_LINES(ROOT_RUN_LINES)
-    ) u_waiter_retire (
+    kl_root_retire u_waiter_retire (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_load            (i_handoff && (waiter_tail_r == WAITER_W'(w))),

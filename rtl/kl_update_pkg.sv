@@ -93,7 +93,7 @@ package kl_update_pkg;
     int unsigned quarters;
     int unsigned halves;
     quarters = quarter_lines(run_lines, leaf_lines);
-    halves = half_lines(run_lines, leaf_lines);
+    halves   = half_lines(run_lines, leaf_lines);
     case (kind)
       CLASS_QUARTER: return 4 * quarters;
       CLASS_HALF: return 2 * halves;
@@ -103,35 +103,43 @@ package kl_update_pkg;
     endcase
   endfunction
 
-  function automatic node_ptr_t unit_node(int unsigned run_lines, int unsigned leaf_lines,
-                                          int unsigned kind, logic [UNIT_W-1:0] unit);
+  // A unit of a run-line pool is {line, quarter} of its node, so a whole line and a fence's run
+  // line have quarter 0. A fence line's unit is its line.
+  function automatic node_ptr_t unit_node(node_format_e format, logic [UNIT_W-1:0] unit);
     node_ptr_t node;
-    int unsigned quarters;
-    int unsigned halves;
-    quarters = quarter_lines(run_lines, leaf_lines);
-    halves = half_lines(run_lines, leaf_lines);
     node = '0;
-    case (kind)
-      CLASS_QUARTER: begin
-        node.format = FORMAT_QUARTER;
-        node.line = LINE_W'(leaf_lines + 32'(unit >> 2));
+    node.format = format;
+    case (format)
+      FORMAT_QUARTER: begin
+        node.line = LINE_W'(unit >> 2);
         node.quarter = unit[1:0];
       end
-      CLASS_HALF: begin
-        node.format = FORMAT_HALF;
-        node.line = LINE_W'(leaf_lines + quarters + 32'(unit >> 1));
-        node.quarter = {unit[0], 1'b0};
+      FORMAT_HALF: begin
+        node.line = LINE_W'(unit >> 2);
+        node.quarter = {unit[1], 1'b0};
       end
-      CLASS_LINE: begin
-        node.format = FORMAT_LINE;
-        node.line = LINE_W'(leaf_lines + quarters + halves + 32'(unit));
-      end
-      default: begin
-        node.format = FORMAT_FENCE;
-        node.line = LINE_W'(unit);
-      end
+      FORMAT_LINE: node.line = LINE_W'(unit >> 2);
+      default: node.line = LINE_W'(unit);
     endcase
     return node;
+  endfunction
+
+  function automatic logic [UNIT_W-1:0] node_unit(node_ptr_t node);
+    case (node.format)
+      FORMAT_QUARTER: return UNIT_W'({node.line, node.quarter});
+      FORMAT_HALF: return UNIT_W'({node.line, node.quarter[1], 1'b0});
+      FORMAT_LINE: return UNIT_W'({node.line, 2'b00});
+      default: return UNIT_W'(node.line);
+    endcase
+  endfunction
+
+  // unit of a run line of a fence node, and back
+  function automatic logic [UNIT_W-1:0] line_unit(logic [LINE_W-1:0] line);
+    return UNIT_W'({line, 2'b00});
+  endfunction
+
+  function automatic logic [LINE_W-1:0] unit_line(logic [UNIT_W-1:0] unit);
+    return LINE_W'(unit >> 2);
   endfunction
 
   // route change handed to a change context
@@ -248,9 +256,9 @@ package kl_update_pkg;
 
   // unit freed when a transaction commits
   typedef struct packed {
-    logic [VRF_W-1:0] vrf;
+    logic [VRF_W-1:0]   vrf;
     logic [CLASS_W-1:0] unit_class;
-    logic [UNIT_W-1:0] unit;
+    logic [UNIT_W-1:0]  unit;
   } chain_entry_t;
 
   // results, from the dispatcher to the result writer

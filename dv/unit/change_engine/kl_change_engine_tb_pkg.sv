@@ -39,27 +39,54 @@ package kl_change_engine_tb_pkg;
       endcase
     endfunction
 
+    // A run-line unit is {line, quarter} of its node, zero-extended, and a fence line's unit is
+    // its line. The model hands out each class from its own lines, which the pool allows.
+    static function int unsigned quarter_base();
+      return TB_LEAF_LINES;
+    endfunction
+
+    static function int unsigned half_base();
+      return quarter_base() + quarter_lines();
+    endfunction
+
+    static function int unsigned line_base();
+      return half_base() + half_lines();
+    endfunction
+
+    // units of each walk class that an add at issue leaves to deletes: one level's worth
+    static function int unsigned delete_reserve(int unsigned kind);
+      return ((kind == 2) || (kind == 3)) ? 16 : 1;
+    endfunction
+
+    // unit number u of a class, in the order the model hands them out
+    static function int unsigned nth_unit(int unsigned class_index, int unsigned u);
+      if ((class_index == CLASS_RECORD) || (class_index >= STAGE_CLASSES * NUM_WALK_STAGES) ||
+          (class_index % STAGE_CLASSES == 4)) begin
+        return u;
+      end
+      case (class_index % STAGE_CLASSES)
+        0: return 4 * (quarter_base() + u / 4) + u % 4;
+        1: return 4 * (half_base() + u / 2) + 2 * (u % 2);
+        2: return 4 * (line_base() + u);
+        default: return 4 * u;
+      endcase
+    endfunction
+
     // the unit that owns quarter q of run line n
     static function void run_owner(int unsigned line, int unsigned quarter,
                                    output int unsigned kind, output int unsigned unit);
-      int unsigned quarter_base;
-      int unsigned half_base;
-      int unsigned line_base;
-      quarter_base = TB_LEAF_LINES;
-      half_base = quarter_base + quarter_lines();
-      line_base = half_base + half_lines();
-      if (line < quarter_base) begin
+      if (line < quarter_base()) begin
         kind = 3;
-        unit = line;
-      end else if (line < half_base) begin
+        unit = 4 * line;
+      end else if (line < half_base()) begin
         kind = 0;
-        unit = 4 * (line - quarter_base) + quarter;
-      end else if (line < line_base) begin
+        unit = 4 * line + quarter;
+      end else if (line < line_base()) begin
         kind = 1;
-        unit = 2 * (line - half_base) + quarter / 2;
+        unit = 4 * line + 2 * (quarter / 2);
       end else begin
         kind = 2;
-        unit = line - line_base;
+        unit = 4 * line;
       end
     endfunction
   endclass
@@ -520,7 +547,9 @@ package kl_change_engine_tb_pkg;
             (count > knobs.walk_units)) begin
           count = knobs.walk_units;
         end
-        for (int unsigned u = 0; u < count; u++) free_units[c].push_back(u);
+        for (int unsigned u = 0; u < count; u++) begin
+          free_units[c].push_back(kl_ce_geometry::nth_unit(c, u));
+        end
         reserved[c] = 0;
       end
       answer = -1;
@@ -1020,7 +1049,7 @@ package kl_change_engine_tb_pkg;
       if ((memory >= SLOT_MEM_WALK_LEAF_1) && (memory <= SLOT_MEM_WALK_LEAF_8)) begin
         stage = memory - SLOT_MEM_WALK_LEAF_1 + 1;
         if (request.addr >= TB_LEAF_LINES) error("leaf line written beyond the leaf memory");
-        if (!allocated[STAGE_CLASSES*(stage-1)+3].exists(request.addr)) begin
+        if (!allocated[STAGE_CLASSES*(stage-1)+3].exists(4 * request.addr)) begin
           error($sformatf(
                 "leaf line %0d of stage %0d written while not allocated", request.addr, stage));
         end
@@ -1138,7 +1167,8 @@ package kl_change_engine_tb_pkg;
         edit_reply_t reply;
         reply = edits.pop_front();
         if (reply.status == STATUS_RETRY) begin
-          if (running[reply.context_index].opcode != OP_ROUTE_DELETE) error("retry of an add's edit");
+          if (running[reply.context_index].opcode != OP_ROUTE_DELETE)
+            error("retry of an add's edit");
         end else if (reply.status != STATUS_OK) begin
           edit_failed[reply.context_index] = 1'b1;
         end else if (reply.edit.kind == EDIT_RUNS) begin
@@ -1206,28 +1236,25 @@ package kl_change_engine_tb_pkg;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
           int unsigned count;
           int unsigned later;
+          int unsigned keep;
           count = vif.reserve_count[c];
           later = 0;
+          keep  = 0;
+          if (vif.reserve_check && (count != 0) && (c < STAGE_CLASSES * NUM_WALK_STAGES)) begin
+            keep = kl_ce_geometry::delete_reserve(c % STAGE_CLASSES);
+          end
           foreach (deferred[i]) if (deferred[i].class_index == c) later++;
-          if (count + reserved[c] > free_units[c].size()) fits = 1'b0;
-          if (vif.reserve_check && (count != 0) && (c < STAGE_CLASSES * NUM_WALK_STAGES) &&
-              (count + reserved[c] + delete_reserve(c % STAGE_CLASSES) > free_units[c].size())) begin
-            fits = 1'b0;
-          end
-          if (count + reserved[c] > free_units[c].size() + later) covers = 1'b0;
           // an add or modify at issue leaves each walk class's reserve to deletes
-          if (vif.reserve_check && (count != 0) && (c < STAGE_CLASSES * NUM_WALK_STAGES) &&
-              (count + reserved[c] + delete_reserve(c % STAGE_CLASSES) >
-               free_units[c].size() + later)) begin
-            covers = 1'b0;
-          end
+          if (count + reserved[c] + keep > free_units[c].size()) fits = 1'b0;
+          if (count + reserved[c] + keep > free_units[c].size() + later) covers = 1'b0;
           if (vif.reserve_check && (running[vif.reserve_context].opcode == OP_ROUTE_DELETE)) begin
             error("a delete's reservation was checked against the reserve");
           end
         end
         // a class short for the moment refuses a delete, which must ask again
-        if ((running[vif.reserve_context].opcode == OP_ROUTE_DELETE) &&
-            chance(knobs.delete_refuse_percent)) begin
+        if ((running[vif.reserve_context].opcode == OP_ROUTE_DELETE) && chance(
+                knobs.delete_refuse_percent
+            )) begin
           covers = 1'b0;
         end
         if (fits && covers) begin

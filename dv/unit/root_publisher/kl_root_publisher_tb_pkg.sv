@@ -70,6 +70,17 @@ package kl_root_publisher_tb_pkg;
     int unsigned unit;
   } unit_ref_t;
 
+  // A root run-line unit is {line, quarter} of its node and a root fence unit is its line. The
+  // model hands out each class from its own lines, which the pool allows.
+  function automatic int unsigned nth_unit(int unsigned class_index, int unsigned u);
+    case (class_index)
+      0: return u;
+      1: return 4 * (QUARTER_LINES + u / 2) + 2 * (u % 2);
+      2: return 4 * (WHOLE_BASE + u);
+      default: return u;
+    endcase
+  endfunction
+
   function automatic bit chance(int unsigned percent);
     return $urandom_range(0, 99) < percent;
   endfunction
@@ -335,7 +346,7 @@ package kl_root_publisher_tb_pkg;
         free_list[c].delete();
         allocated[c].delete();
         reserved[c] = 0;
-        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) unit_list.push_back(u);
+        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) unit_list.push_back(nth_unit(c, u));
         unit_list.shuffle();
         free_list[c] = unit_list;
       end
@@ -381,17 +392,17 @@ package kl_root_publisher_tb_pkg;
       case (root.format)
         FORMAT_QUARTER: begin
           unit.class_index = 0;
-          unit.unit = root.line * 4 + root.quarter;
+          unit.unit = 4 * root.line + root.quarter;
           unit_list.push_back(unit);
         end
         FORMAT_HALF: begin
           unit.class_index = 1;
-          unit.unit = (root.line - QUARTER_LINES) * 2 + root.quarter[1];
+          unit.unit = 4 * root.line + root.quarter;
           unit_list.push_back(unit);
         end
         FORMAT_LINE: begin
           unit.class_index = 2;
-          unit.unit = root.line - WHOLE_BASE;
+          unit.unit = 4 * root.line;
           unit_list.push_back(unit);
         end
         default: begin
@@ -403,7 +414,7 @@ package kl_root_publisher_tb_pkg;
           for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
             if (fence.entry[j].valid) begin
               unit.class_index = 2;
-              unit.unit = fence.entry[j].line - WHOLE_BASE;
+              unit.unit = 4 * fence.entry[j].line;
               unit_list.push_back(unit);
             end
           end
@@ -1030,14 +1041,12 @@ package kl_root_publisher_tb_pkg;
       case (c)
         0: if (run_written.exists(unit / 4)) run_written[unit/4][unit%4] = 1'b0;
         1: begin
-          int unsigned line;
-          line = QUARTER_LINES + unit / 2;
-          if (run_written.exists(line)) begin
-            run_written[line][2*(unit%2)]   = 1'b0;
-            run_written[line][2*(unit%2)+1] = 1'b0;
+          if (run_written.exists(unit / 4)) begin
+            run_written[unit/4][unit%4]   = 1'b0;
+            run_written[unit/4][unit%4+1] = 1'b0;
           end
         end
-        2: run_written[WHOLE_BASE+unit] = '0;
+        2: run_written[unit/4] = '0;
         default: fence_written[unit] = 1'b0;
       endcase
     endfunction
