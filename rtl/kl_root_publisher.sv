@@ -83,6 +83,7 @@ module kl_root_publisher
     // allocator (root classes; shared with the engine through a mux)
     output logic                                  o_reserve_valid,
     input  logic                                  i_reserve_ready,
+    output logic                                  o_reserve_check,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
     input  logic                                  i_reserve_granted,
     input  logic                                  i_reserve_wait,
@@ -394,6 +395,7 @@ module kl_root_publisher
       .i_retire_done      (retire_done),
       .o_reserve_valid    (o_reserve_valid),
       .i_reserve_ready    (i_reserve_ready),
+      .o_reserve_check    (o_reserve_check),
       .i_reserve_granted  (i_reserve_granted),
       .i_reserve_wait     (i_reserve_wait),
       .i_reserve_capacity (i_reserve_capacity),
@@ -948,7 +950,7 @@ module kl_root_publisher
   a_reserve_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_reserve_valid && !i_reserve_ready |=> o_reserve_valid && $stable(
-      o_reserve_count
+      {o_reserve_count, o_reserve_check}
   ));
 
   a_builder_ready :

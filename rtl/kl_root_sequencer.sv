@@ -96,6 +96,7 @@ module kl_root_sequencer
     // allocator
     output logic                   o_reserve_valid,
     input  logic                   i_reserve_ready,
+    output logic                   o_reserve_check,
     input  logic                   i_reserve_granted,
     input  logic                   i_reserve_wait,
     input  logic                   i_reserve_capacity,
@@ -211,6 +212,7 @@ module kl_root_sequencer
   logic descriptor_both_r;
   publisher_state_e rewrite_return_r;
   logic reserve_valid_r;
+  logic group_adds_only;
   logic bound_r;
   logic held_r;
   logic [RUN_COUNT_W-1:0] bound_runs_r;
@@ -834,6 +836,17 @@ module kl_root_sequencer
   // flips
   assign o_reserve_valid = reserve_valid_r && i_rst_n;
 
+  // An edit job with no removal among its members may not enter the root reserve, which is kept
+  // for deletes.
+  always_comb begin
+    group_adds_only = (job_r == JOB_EDIT);
+    for (int unsigned m = 0; m < FOLD; m++) begin
+      if ((FOLD_W'(m) <= group_last_r) && group_removal_r[m]) group_adds_only = 1'b0;
+    end
+  end
+
+  assign o_reserve_check = o_reserve_valid && group_adds_only;
+
   // the bound covers every edit of a group, each of which adds at most two runs
   assign bound_sum = (RUN_COUNT_W + FOLD_W + 1)'((current[family_r].runs == '0) ? RUN_COUNT_W'(1) :
       current[family_r].runs) + (RUN_COUNT_W + FOLD_W + 1)'(2 * FOLD);
@@ -900,6 +913,10 @@ module kl_root_sequencer
   a_job_vrf_not_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == STATE_DECIDE) |-> !i_job_vrf_busy);
+
+  a_reserve_check_adds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reserve_check |-> (job_r == JOB_EDIT) && !group_removal_r[0]);
 
   a_fold_unstaged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -66,6 +66,7 @@ interface kl_root_publisher_if (
   // allocator
   logic reserve_valid;
   logic reserve_ready;
+  logic reserve_check;
   logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
   logic reserve_granted;
   logic reserve_wait;

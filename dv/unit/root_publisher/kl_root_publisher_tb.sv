@@ -70,6 +70,7 @@ module kl_root_publisher_tb;
       .i_drain_epoch      (vif.drain_epoch),
       .o_reserve_valid    (vif.reserve_valid),
       .i_reserve_ready    (vif.reserve_ready),
+      .o_reserve_check    (vif.reserve_check),
       .o_reserve_count    (vif.reserve_count),
       .i_reserve_granted  (vif.reserve_granted),
       .i_reserve_wait     (vif.reserve_wait),

@@ -241,6 +241,7 @@ package kl_root_publisher_tb_pkg;
     int unsigned exact_refuse_percent;
     int unsigned bounds_refused;
     int unsigned exact_refusals;
+    int unsigned reserve_checks;
     int unsigned refused_members;
     int unsigned returned_units;
     int unsigned deferred_frees;
@@ -257,6 +258,7 @@ package kl_root_publisher_tb_pkg;
     int unsigned queued_vrf[int unsigned];
     bit queued_family[int unsigned];
     bit queued_refused[int unsigned];
+    bit queued_removal[int unsigned];
     status_e queued_result[int unsigned];
     int unsigned queued_flips[int unsigned];
     int unsigned flip_delay_min;
@@ -632,6 +634,7 @@ package kl_root_publisher_tb_pkg;
           queued_vrf[taken.context_index] = taken.vrf;
           queued_family[taken.context_index] = taken.family;
           queued_refused[taken.context_index] = 0;
+          queued_removal[taken.context_index] = taken.removal;
         end
       end
       if (vif.control_valid && vif.control_ready) begin
@@ -913,6 +916,7 @@ package kl_root_publisher_tb_pkg;
           fits   = 0;
           covers = 0;
         end
+        check_reserve_check(list_open);
         if (list_open && !covers) refuse_members();
         if (fits) begin
           for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
@@ -1005,6 +1009,52 @@ package kl_root_publisher_tb_pkg;
           free_list[c].push_back(unit);
           immediate_frees++;
         end
+      end
+    endfunction
+
+    // The reserve is checked for an edit job with no removal among its members. At an exact
+    // reservation the members are the taken edits of the open list's table, as below. At a
+    // bound only the first member is known, and it is one of the taken edits.
+    function void check_reserve_check(bit list_open);
+      int unsigned key;
+      bit found;
+      int unsigned members;
+      bit removal;
+      bit any_add;
+      any_add = edit_taken && !edit_item.removal;
+      foreach (queued_vrf[c]) if (!queued_removal[c]) any_add = 1;
+      if (vif.reserve_check) reserve_checks++;
+      if (!list_open) begin
+        if (vif.reserve_check && !any_add) fail("reserve check with no add taken");
+        return;
+      end
+      found = 0;
+      foreach (open_count[r]) begin
+        if ((open_count[r] != 0) && !rebuild_record.exists(r)) begin
+          key   = (r - RUN_LIST_RECORD_BASE) % NUM_DESCRIPTORS;
+          found = 1;
+        end
+      end
+      members = 0;
+      removal = 0;
+      if (found && edit_taken && (edit_item.vrf == VRF_W'(key >> 1)) &&
+          (edit_item.family == key[0])) begin
+        members++;
+        removal |= edit_item.removal;
+      end
+      foreach (queued_vrf[c]) begin
+        if (found && (queued_vrf[c] == key >> 1) && (queued_family[c] == key[0])) begin
+          members++;
+          removal |= queued_removal[c];
+        end
+      end
+      if (vif.reserve_check != ((members != 0) && !removal)) begin
+        fail($sformatf(
+             "reserve check %0d for a job of %0d members, removal %0d",
+             vif.reserve_check,
+             members,
+             removal
+             ));
       end
     endfunction
 
@@ -2401,6 +2451,8 @@ package kl_root_publisher_tb_pkg;
       $display(
           "root publisher: %0d reservation waits, %0d bounds refused, %0d reserved units given back",
           env.reserve_waits, env.bounds_refused, env.returned_units);
+      $display("root publisher: %0d reservations checked against the reserve", env.reserve_checks);
+      if (env.reserve_checks == 0) env.fail("no reservation of an add-only job was checked");
       $display(
           "root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
           env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
