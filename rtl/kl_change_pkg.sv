@@ -33,22 +33,6 @@ package kl_change_pkg;
   // the helpers take whole words and structs and use some of their fields
   // verilator lint_off UNUSEDSIGNAL
 
-  // first run line of the quarter, half and line regions of one stage
-  typedef struct packed {
-    logic [LINE_W-1:0] leaf;
-    logic [LINE_W-1:0] half;
-    logic [LINE_W-1:0] line;
-  } stage_bases_t;
-
-  function automatic stage_bases_t stage_bases(int unsigned run_lines, int unsigned leaf_lines);
-    stage_bases_t bases;
-    bases.leaf = LINE_W'(leaf_lines);
-    bases.half = LINE_W'(leaf_lines + quarter_lines(run_lines, leaf_lines));
-    bases.line = LINE_W
-        '(leaf_lines + quarter_lines(run_lines, leaf_lines) + half_lines(run_lines, leaf_lines));
-    return bases;
-  endfunction
-
   function automatic logic [LEVEL_W-1:0] stage_of(logic [LEVEL_W-1:0] level);
     return (level > LEVEL_W'(PASS_LEVELS)) ? level - LEVEL_W'(PASS_LEVELS) : level;
   endfunction
@@ -66,55 +50,9 @@ package kl_change_pkg;
     endcase
   endfunction
 
-  // node pointer of an allocated unit, and back
-  function automatic node_ptr_t unit_pointer(stage_bases_t bases, node_format_e format,
-                                             logic [UNIT_W-1:0] unit);
-    node_ptr_t node;
-    node = '0;
-    node.format = format;
-    case (format)
-      FORMAT_QUARTER: begin
-        node.line = bases.leaf + LINE_W'(unit >> 2);
-        node.quarter = unit[1:0];
-      end
-      FORMAT_HALF: begin
-        node.line = bases.half + LINE_W'(unit >> 1);
-        node.quarter = {unit[0], 1'b0};
-      end
-      FORMAT_LINE: node.line = bases.line + LINE_W'(unit);
-      default: node.line = LINE_W'(unit);
-    endcase
-    return node;
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] pointer_unit(stage_bases_t bases, node_ptr_t node);
-    logic [LINE_W-1:0] offset;
-    case (node.format)
-      FORMAT_QUARTER: begin
-        offset = node.line - bases.leaf;
-        return UNIT_W'({offset, node.quarter});
-      end
-      FORMAT_HALF: begin
-        offset = node.line - bases.half;
-        return UNIT_W'({offset, node.quarter[1]});
-      end
-      FORMAT_LINE: return UNIT_W'(node.line - bases.line);
-      default: return UNIT_W'(node.line);
-    endcase
-  endfunction
-
-  // run lines of fence nodes come from the leaf-backed or the whole-line class
-  function automatic logic run_leaf_backed(stage_bases_t bases, logic [LINE_W-1:0] line);
-    return line < bases.leaf;
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] run_unit(stage_bases_t bases, logic [LINE_W-1:0] line);
-    return run_leaf_backed(bases, line) ? UNIT_W'(line) : UNIT_W'(line - bases.line);
-  endfunction
-
-  function automatic logic [LINE_W-1:0] run_line(stage_bases_t bases, logic leaf,
-                                                 logic [UNIT_W-1:0] unit);
-    return leaf ? LINE_W'(unit) : bases.line + LINE_W'(unit);
+  // run lines below the stage's leaf-backed count have a leaf line
+  function automatic logic run_leaf_backed(logic [LINE_W-1:0] leaf_lines, logic [LINE_W-1:0] line);
+    return line < leaf_lines;
   endfunction
 
   function automatic logic [RESERVE_W-1:0] add_saturate(logic [RESERVE_W-1:0] count,
@@ -154,13 +92,32 @@ package kl_change_pkg;
     return 4'b0111;
   endfunction
 
+  // worst budget of one level, added to the classes of its stage
+  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] add_level(
+      logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts, logic [LEVEL_W-1:0] level);
+    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] sum;
+    logic [LEVEL_W-1:0] stage;
+    sum = counts;
+    stage = stage_of(level);
+    sum[stage_class(stage, CLASS_QUARTER)] =
+        add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
+    sum[stage_class(stage, CLASS_HALF)] =
+        add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
+    sum[stage_class(stage, CLASS_LINE)] =
+        add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
+    sum[stage_class(stage, CLASS_LEAF_LINE)] =
+        add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
+    sum[stage_class(stage, CLASS_FENCE)] =
+        add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
+    return sum;
+  endfunction
+
   // worst-case reservation of a change
   function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reservation(change_t change);
     logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
     logic [LENGTH_W-1:0] offset;
     logic [LEVEL_W-1:0] target;
     logic [LEVEL_W-1:0] deepest;
-    logic [LEVEL_W-1:0] stage;
     logic [LEVEL_W-1:0] limit;
     counts  = '0;
     limit   = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
@@ -169,19 +126,7 @@ package kl_change_pkg;
     deepest = ((offset[2:0] == 3'd7) && (target < limit)) ? target + 1'b1 : target;
     if (change.length > LENGTH_W'(ROOT_BITS)) begin
       for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
-        if (LEVEL_W'(level) <= deepest) begin
-          stage = stage_of(LEVEL_W'(level));
-          counts[stage_class(stage, CLASS_QUARTER)] =
-              add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
-          counts[stage_class(stage, CLASS_HALF)] =
-              add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
-          counts[stage_class(stage, CLASS_LINE)] =
-              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
-          counts[stage_class(stage, CLASS_LEAF_LINE)] =
-              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
-          counts[stage_class(stage, CLASS_FENCE)] =
-              add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
-        end
+        if (LEVEL_W'(level) <= deepest) counts = add_level(counts, LEVEL_W'(level));
       end
       if (change.opcode == OP_ROUTE_ADD) counts[CLASS_RECORD] = RESERVE_W'(target) + 1'b1;
     end else if ((change.opcode == OP_ROUTE_ADD) && (change.length > LENGTH_W'(STRIDE_BITS))) begin
@@ -190,26 +135,15 @@ package kl_change_pkg;
     return counts;
   endfunction
 
-  // Likely need of a delete once its walk has found the old nodes: one unit of each old node's
-  // class, and a fence's run lines of either kind. A level that needs more asks for the rest.
+  // Budget of a delete once its walk has found the old nodes: the worst of every level on its
+  // path that holds a node, so that no level parks. A delete opens no record.
   function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] delete_reservation(
       node_word_t [LEVEL_SLOTS-1:0] old, logic [LEVEL_W-1:0] deepest);
     logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
-    logic [LEVEL_W-1:0] stage;
-    node_format_e format;
     counts = '0;
     for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
       if ((LEVEL_W'(level) <= deepest) && old[level].present) begin
-        stage  = stage_of(LEVEL_W'(level));
-        format = old[level].node.format;
-        counts[stage_class(stage, format_kind(format))] =
-            add_saturate(counts[stage_class(stage, format_kind(format))], 1);
-        if (format == FORMAT_FENCE) begin
-          counts[stage_class(stage, CLASS_LINE)] =
-              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
-          counts[stage_class(stage, CLASS_LEAF_LINE)] =
-              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
-        end
+        counts = add_level(counts, LEVEL_W'(level));
       end
     end
     return counts;
@@ -219,9 +153,8 @@ package kl_change_pkg;
   typedef logic [STAGE_CLASSES-1:0][RESERVE_W-1:0] stage_counts_t;
 
   // units of a node: one of its format's class and a run line of each used run's kind
-  function automatic stage_counts_t node_units(node_format_e format,
-                                               logic [ENTRIES_PER_LINE-1:0] runs,
-                                               logic [ENTRIES_PER_LINE-1:0] leaf);
+  function automatic stage_counts_t node_units(
+      node_format_e format, logic [ENTRIES_PER_LINE-1:0] runs, logic [ENTRIES_PER_LINE-1:0] leaf);
     stage_counts_t counts;
     counts = '0;
     counts[format_kind(format)] = RESERVE_W'(1);

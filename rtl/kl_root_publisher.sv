@@ -83,6 +83,7 @@ module kl_root_publisher
     // allocator (root classes; shared with the engine through a mux)
     output logic                                  o_reserve_valid,
     input  logic                                  i_reserve_ready,
+    output logic                                  o_reserve_check,
     output logic [NUM_CLASSES-1:0][RESERVE_W-1:0] o_reserve_count,
     input  logic                                  i_reserve_granted,
     input  logic                                  i_reserve_wait,
@@ -394,6 +395,7 @@ module kl_root_publisher
       .i_retire_done      (retire_done),
       .o_reserve_valid    (o_reserve_valid),
       .i_reserve_ready    (i_reserve_ready),
+      .o_reserve_check    (o_reserve_check),
       .i_reserve_granted  (i_reserve_granted),
       .i_reserve_wait     (i_reserve_wait),
       .i_reserve_capacity (i_reserve_capacity),
@@ -425,8 +427,7 @@ module kl_root_publisher
 
   // flip waiters and reports
   kl_root_waiters #(
-      .ROOT_RUN_LINES(ROOT_RUN_LINES),
-      .CHAINS        (CHAINS)
+      .CHAINS(CHAINS)
   ) u_waiters (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -518,9 +519,7 @@ module kl_root_publisher
   );
 
   // units retired after the report
-  kl_root_retire #(
-      .ROOT_RUN_LINES(ROOT_RUN_LINES)
-  ) u_retire (
+  kl_root_retire u_retire (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_load            (report_go),
@@ -951,7 +950,7 @@ module kl_root_publisher
   a_reserve_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_reserve_valid && !i_reserve_ready |=> o_reserve_valid && $stable(
-      o_reserve_count
+      {o_reserve_count, o_reserve_check}
   ));
 
   a_builder_ready :

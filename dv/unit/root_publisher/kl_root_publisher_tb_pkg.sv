@@ -70,6 +70,17 @@ package kl_root_publisher_tb_pkg;
     int unsigned unit;
   } unit_ref_t;
 
+  // A root run-line unit is {line, quarter} of its node and a root fence unit is its line. The
+  // model hands out each class from its own lines, which the pool allows.
+  function automatic int unsigned nth_unit(int unsigned class_index, int unsigned u);
+    case (class_index)
+      0: return u;
+      1: return 4 * (QUARTER_LINES + u / 2) + 2 * (u % 2);
+      2: return 4 * (WHOLE_BASE + u);
+      default: return u;
+    endcase
+  endfunction
+
   function automatic bit chance(int unsigned percent);
     return $urandom_range(0, 99) < percent;
   endfunction
@@ -230,6 +241,7 @@ package kl_root_publisher_tb_pkg;
     int unsigned exact_refuse_percent;
     int unsigned bounds_refused;
     int unsigned exact_refusals;
+    int unsigned reserve_checks;
     int unsigned refused_members;
     int unsigned returned_units;
     int unsigned deferred_frees;
@@ -246,6 +258,7 @@ package kl_root_publisher_tb_pkg;
     int unsigned queued_vrf[int unsigned];
     bit queued_family[int unsigned];
     bit queued_refused[int unsigned];
+    bit queued_removal[int unsigned];
     status_e queued_result[int unsigned];
     int unsigned queued_flips[int unsigned];
     int unsigned flip_delay_min;
@@ -335,7 +348,7 @@ package kl_root_publisher_tb_pkg;
         free_list[c].delete();
         allocated[c].delete();
         reserved[c] = 0;
-        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) unit_list.push_back(u);
+        for (int unsigned u = 0; u < CLASS_CAPACITY[c]; u++) unit_list.push_back(nth_unit(c, u));
         unit_list.shuffle();
         free_list[c] = unit_list;
       end
@@ -381,17 +394,17 @@ package kl_root_publisher_tb_pkg;
       case (root.format)
         FORMAT_QUARTER: begin
           unit.class_index = 0;
-          unit.unit = root.line * 4 + root.quarter;
+          unit.unit = 4 * root.line + root.quarter;
           unit_list.push_back(unit);
         end
         FORMAT_HALF: begin
           unit.class_index = 1;
-          unit.unit = (root.line - QUARTER_LINES) * 2 + root.quarter[1];
+          unit.unit = 4 * root.line + root.quarter;
           unit_list.push_back(unit);
         end
         FORMAT_LINE: begin
           unit.class_index = 2;
-          unit.unit = root.line - WHOLE_BASE;
+          unit.unit = 4 * root.line;
           unit_list.push_back(unit);
         end
         default: begin
@@ -403,7 +416,7 @@ package kl_root_publisher_tb_pkg;
           for (int unsigned j = 0; j < ROOT_FENCE_ENTRIES; j++) begin
             if (fence.entry[j].valid) begin
               unit.class_index = 2;
-              unit.unit = fence.entry[j].line - WHOLE_BASE;
+              unit.unit = 4 * fence.entry[j].line;
               unit_list.push_back(unit);
             end
           end
@@ -621,6 +634,7 @@ package kl_root_publisher_tb_pkg;
           queued_vrf[taken.context_index] = taken.vrf;
           queued_family[taken.context_index] = taken.family;
           queued_refused[taken.context_index] = 0;
+          queued_removal[taken.context_index] = taken.removal;
         end
       end
       if (vif.control_valid && vif.control_ready) begin
@@ -902,6 +916,7 @@ package kl_root_publisher_tb_pkg;
           fits   = 0;
           covers = 0;
         end
+        check_reserve_check(list_open);
         if (list_open && !covers) refuse_members();
         if (fits) begin
           for (int unsigned c = 0; c < ROOT_CLASSES; c++) begin
@@ -997,6 +1012,52 @@ package kl_root_publisher_tb_pkg;
       end
     endfunction
 
+    // The reserve is checked for an edit job with no removal among its members. At an exact
+    // reservation the members are the taken edits of the open list's table, as below. At a
+    // bound only the first member is known, and it is one of the taken edits.
+    function void check_reserve_check(bit list_open);
+      int unsigned key;
+      bit found;
+      int unsigned members;
+      bit removal;
+      bit any_add;
+      any_add = edit_taken && !edit_item.removal;
+      foreach (queued_vrf[c]) if (!queued_removal[c]) any_add = 1;
+      if (vif.reserve_check) reserve_checks++;
+      if (!list_open) begin
+        if (vif.reserve_check && !any_add) fail("reserve check with no add taken");
+        return;
+      end
+      found = 0;
+      foreach (open_count[r]) begin
+        if ((open_count[r] != 0) && !rebuild_record.exists(r)) begin
+          key   = (r - RUN_LIST_RECORD_BASE) % NUM_DESCRIPTORS;
+          found = 1;
+        end
+      end
+      members = 0;
+      removal = 0;
+      if (found && edit_taken && (edit_item.vrf == VRF_W'(key >> 1)) &&
+          (edit_item.family == key[0])) begin
+        members++;
+        removal |= edit_item.removal;
+      end
+      foreach (queued_vrf[c]) begin
+        if (found && (queued_vrf[c] == key >> 1) && (queued_family[c] == key[0])) begin
+          members++;
+          removal |= queued_removal[c];
+        end
+      end
+      if (vif.reserve_check != ((members != 0) && !removal)) begin
+        fail($sformatf(
+             "reserve check %0d for a job of %0d members, removal %0d",
+             vif.reserve_check,
+             members,
+             removal
+             ));
+      end
+    endfunction
+
     // An exact reservation refused for capacity ends its job without effect. The job's members
     // are the edits of the open list's table taken and not yet answered, because an edit of a
     // vrf with a flip outstanding is not taken and a folded edit joins only the building job.
@@ -1030,14 +1091,12 @@ package kl_root_publisher_tb_pkg;
       case (c)
         0: if (run_written.exists(unit / 4)) run_written[unit/4][unit%4] = 1'b0;
         1: begin
-          int unsigned line;
-          line = QUARTER_LINES + unit / 2;
-          if (run_written.exists(line)) begin
-            run_written[line][2*(unit%2)]   = 1'b0;
-            run_written[line][2*(unit%2)+1] = 1'b0;
+          if (run_written.exists(unit / 4)) begin
+            run_written[unit/4][unit%4]   = 1'b0;
+            run_written[unit/4][unit%4+1] = 1'b0;
           end
         end
-        2: run_written[WHOLE_BASE+unit] = '0;
+        2: run_written[unit/4] = '0;
         default: fence_written[unit] = 1'b0;
       endcase
     endfunction
@@ -2392,6 +2451,8 @@ package kl_root_publisher_tb_pkg;
       $display(
           "root publisher: %0d reservation waits, %0d bounds refused, %0d reserved units given back",
           env.reserve_waits, env.bounds_refused, env.returned_units);
+      $display("root publisher: %0d reservations checked against the reserve", env.reserve_checks);
+      if (env.reserve_checks == 0) env.fail("no reservation of an add-only job was checked");
       $display(
           "root publisher: %0d record reads, %0d record writes, %0d node writes, %0d deferred and %0d immediate frees",
           env.record_reads, env.record_writes, env.node_writes, env.deferred_frees,
