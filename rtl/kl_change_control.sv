@@ -157,8 +157,8 @@ module kl_change_control
     ST_DONE
   } state_e;
 
-  // what a reservation asks for: an add's or modify's worst case at issue, a delete's worst case
-  // after its walk, or the rest of what a parked level needs
+  // what a reservation asks for: an add's or modify's worst case at issue, a delete's likely
+  // need after its walk, or the rest of what a parked level needs
   typedef enum logic [1:0] {
     ASK_ISSUE,
     ASK_DELETE,
@@ -501,9 +501,8 @@ module kl_change_control
       ST_LV_START: begin
         state_nxt = ST_LV_WAIT;
       end
-      // A level parks only when a delete goes on without its budget, after a refusal. It first
-      // gives back the budget left, so that no parked change holds units that another one waits
-      // for, and then asks for all that it needs.
+      // A parked level first gives back the budget left, so that no parked change holds units
+      // that another one waits for, and then asks for all that it needs.
       ST_LV_WAIT: begin
         if (i_level_short && (remaining_r != '0)) begin
           state_nxt = ST_LV_RETURN;

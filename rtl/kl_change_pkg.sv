@@ -92,32 +92,13 @@ package kl_change_pkg;
     return 4'b0111;
   endfunction
 
-  // worst budget of one level, added to the classes of its stage
-  function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] add_level(
-      logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts, logic [LEVEL_W-1:0] level);
-    logic [NUM_CLASSES-1:0][RESERVE_W-1:0] sum;
-    logic [LEVEL_W-1:0] stage;
-    sum = counts;
-    stage = stage_of(level);
-    sum[stage_class(stage, CLASS_QUARTER)] =
-        add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
-    sum[stage_class(stage, CLASS_HALF)] =
-        add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
-    sum[stage_class(stage, CLASS_LINE)] =
-        add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
-    sum[stage_class(stage, CLASS_LEAF_LINE)] =
-        add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
-    sum[stage_class(stage, CLASS_FENCE)] =
-        add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
-    return sum;
-  endfunction
-
   // worst-case reservation of a change
   function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reservation(change_t change);
     logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
     logic [LENGTH_W-1:0] offset;
     logic [LEVEL_W-1:0] target;
     logic [LEVEL_W-1:0] deepest;
+    logic [LEVEL_W-1:0] stage;
     logic [LEVEL_W-1:0] limit;
     counts  = '0;
     limit   = change.family ? LEVEL_W'(MAX_LEVELS) : LEVEL_W'(IPV4_LEVELS);
@@ -126,7 +107,19 @@ package kl_change_pkg;
     deepest = ((offset[2:0] == 3'd7) && (target < limit)) ? target + 1'b1 : target;
     if (change.length > LENGTH_W'(ROOT_BITS)) begin
       for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
-        if (LEVEL_W'(level) <= deepest) counts = add_level(counts, LEVEL_W'(level));
+        if (LEVEL_W'(level) <= deepest) begin
+          stage = stage_of(LEVEL_W'(level));
+          counts[stage_class(stage, CLASS_QUARTER)] =
+              add_saturate(counts[stage_class(stage, CLASS_QUARTER)], LEVEL_QUARTERS);
+          counts[stage_class(stage, CLASS_HALF)] =
+              add_saturate(counts[stage_class(stage, CLASS_HALF)], LEVEL_HALVES);
+          counts[stage_class(stage, CLASS_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
+          counts[stage_class(stage, CLASS_LEAF_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
+          counts[stage_class(stage, CLASS_FENCE)] =
+              add_saturate(counts[stage_class(stage, CLASS_FENCE)], LEVEL_FENCES);
+        end
       end
       if (change.opcode == OP_ROUTE_ADD) counts[CLASS_RECORD] = RESERVE_W'(target) + 1'b1;
     end else if ((change.opcode == OP_ROUTE_ADD) && (change.length > LENGTH_W'(STRIDE_BITS))) begin
@@ -135,15 +128,26 @@ package kl_change_pkg;
     return counts;
   endfunction
 
-  // Budget of a delete once its walk has found the old nodes: the worst of every level on its
-  // path that holds a node, so that no level parks. A delete opens no record.
+  // Likely need of a delete once its walk has found the old nodes: one unit of each old node's
+  // class, and a fence's run lines of either kind. A level that needs more asks for the rest.
   function automatic logic [NUM_CLASSES-1:0][RESERVE_W-1:0] delete_reservation(
       node_word_t [LEVEL_SLOTS-1:0] old, logic [LEVEL_W-1:0] deepest);
     logic [NUM_CLASSES-1:0][RESERVE_W-1:0] counts;
+    logic [LEVEL_W-1:0] stage;
+    node_format_e format;
     counts = '0;
     for (int unsigned level = 1; level <= MAX_LEVELS; level++) begin
       if ((LEVEL_W'(level) <= deepest) && old[level].present) begin
-        counts = add_level(counts, LEVEL_W'(level));
+        stage = stage_of(LEVEL_W'(level));
+        format = old[level].node.format;
+        counts[stage_class(stage, format_kind(format))] =
+            add_saturate(counts[stage_class(stage, format_kind(format))], 1);
+        if (format == FORMAT_FENCE) begin
+          counts[stage_class(stage, CLASS_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LINE)], LEVEL_LINES);
+          counts[stage_class(stage, CLASS_LEAF_LINE)] =
+              add_saturate(counts[stage_class(stage, CLASS_LEAF_LINE)], LEVEL_LEAF_LINES);
+        end
       end
     end
     return counts;

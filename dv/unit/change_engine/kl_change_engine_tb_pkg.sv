@@ -58,21 +58,6 @@ package kl_change_engine_tb_pkg;
       return ((kind == 2) || (kind == 3)) ? 16 : 1;
     endfunction
 
-    // Worst budget of a change over levels 1 to m: per level a quarter, a half, 16 lines, 16
-    // leaf-backed lines and a fence line of the level's stage.
-    static function void level_budget(int unsigned levels, ref int unsigned counts[NUM_CLASSES]);
-      foreach (counts[c]) counts[c] = 0;
-      for (int unsigned level = 1; level <= levels; level++) begin
-        int unsigned base;
-        base = STAGE_CLASSES * (((level > 8) ? level - 8 : level) - 1);
-        counts[base+0] += 1;
-        counts[base+1] += 1;
-        counts[base+2] += 16;
-        counts[base+3] += 16;
-        counts[base+4] += 1;
-      end
-    endfunction
-
     // unit number u of a class, in the order the model hands them out
     static function int unsigned nth_unit(int unsigned class_index, int unsigned u);
       if ((class_index == CLASS_RECORD) || (class_index >= STAGE_CLASSES * NUM_WALK_STAGES) ||
@@ -532,8 +517,6 @@ package kl_change_engine_tb_pkg;
     bit reserve_failed[CONTEXTS];
     int unsigned reserve_refusals;
     int unsigned delete_asks;
-    int unsigned delete_phase[CONTEXTS];
-    int unsigned delete_parks;
     int unsigned edit_retries;
     int unsigned delete_refusals;
 
@@ -1147,53 +1130,6 @@ package kl_change_engine_tb_pkg;
       end
     endfunction
 
-    // A delete's first ask, and its repeats after a wait, is the worst budget of the levels that
-    // hold a node: 1 to the target, and the target's child when it exists. Once granted, no level
-    // of the delete asks again.
-    localparam int unsigned DELETE_FIRST = 0;
-    localparam int unsigned DELETE_WAITING = 1;
-    localparam int unsigned DELETE_GRANTED = 2;
-    localparam int unsigned DELETE_REFUSED = 3;
-
-    function void check_delete_ask();
-      change_t change;
-      int unsigned k;
-      int unsigned offset;
-      int unsigned target;
-      int unsigned deepest;
-      int unsigned limit;
-      bit matched;
-      k = vif.reserve_context;
-      change = running[k];
-      if (delete_phase[k] == DELETE_GRANTED) begin
-        error($sformatf(
-              "a delete of /%0d asked again after its worst budget was granted", change.length));
-        return;
-      end
-      if (delete_phase[k] == DELETE_REFUSED) begin
-        delete_parks++;
-        return;
-      end
-      delete_asks++;
-      limit   = change.family ? 14 : 2;
-      offset  = change.length - 17;
-      target  = offset / 8 + 1;
-      deepest = ((offset % 8 == 7) && (target < limit)) ? target + 1 : target;
-      matched = 1'b0;
-      for (int unsigned levels = target; levels <= deepest; levels++) begin
-        int unsigned counts[NUM_CLASSES];
-        bit same;
-        kl_ce_geometry::level_budget(levels, counts);
-        same = 1'b1;
-        foreach (counts[c]) if (vif.reserve_count[c] != counts[c]) same = 1'b0;
-        if (same) matched = 1'b1;
-      end
-      if (!matched) begin
-        error($sformatf(
-              "a delete of /%0d asked for other than the worst of its levels", change.length));
-      end
-    endfunction
-
     task automatic sample ();
       // changes
       if (vif.change_valid && vif.change_ready) begin
@@ -1202,7 +1138,6 @@ package kl_change_engine_tb_pkg;
         host_failed[vif.change_context] = 1'b0;
         edit_failed[vif.change_context] = 1'b0;
         reserve_failed[vif.change_context] = 1'b0;
-        delete_phase[vif.change_context] = DELETE_FIRST;
         issued++;
         next_valid = 1'b0;
       end
@@ -1295,7 +1230,7 @@ package kl_change_engine_tb_pkg;
       if (vif.reserve_valid && vif.reserve_ready) begin
         bit fits;
         bit covers;
-        if (running[vif.reserve_context].opcode == OP_ROUTE_DELETE) check_delete_ask();
+        if (running[vif.reserve_context].opcode == OP_ROUTE_DELETE) delete_asks++;
         fits   = 1'b1;
         covers = 1'b1;
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -1321,11 +1256,6 @@ package kl_change_engine_tb_pkg;
                 knobs.delete_refuse_percent
             )) begin
           covers = 1'b0;
-        end
-        if ((running[vif.reserve_context].opcode == OP_ROUTE_DELETE) &&
-            (delete_phase[vif.reserve_context] != DELETE_REFUSED)) begin
-          delete_phase[vif.reserve_context] = (fits && covers) ? DELETE_GRANTED :
-              covers ? DELETE_WAITING : DELETE_REFUSED;
         end
         if (fits && covers) begin
           answer = 0;
@@ -1469,7 +1399,6 @@ package kl_change_engine_tb_pkg;
                reserve_refusals);
       $display("reservations of deletes %0d, of which refused %0d, root edits answered retry %0d",
                delete_asks, delete_refusals, edit_retries);
-      $display("level asks of deletes after a refused budget %0d", delete_parks);
     endtask
   endclass
 
