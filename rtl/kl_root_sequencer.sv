@@ -212,7 +212,7 @@ module kl_root_sequencer
   logic descriptor_both_r;
   publisher_state_e rewrite_return_r;
   logic reserve_valid_r;
-  logic group_adds_only;
+  logic group_grows;
   logic bound_r;
   logic held_r;
   logic [RUN_COUNT_W-1:0] bound_runs_r;
@@ -836,16 +836,16 @@ module kl_root_sequencer
   // flips
   assign o_reserve_valid = reserve_valid_r && i_rst_n;
 
-  // An edit job with no removal among its members may not enter the root reserve, which is kept
-  // for deletes.
+  // An edit job that holds an add or a modify may not enter the root reserve, which is kept for
+  // deletes. A refused job answers its deletes RETRY, and they come back without the adds.
   always_comb begin
-    group_adds_only = (job_r == JOB_EDIT);
+    group_grows = 1'b0;
     for (int unsigned m = 0; m < FOLD; m++) begin
-      if ((FOLD_W'(m) <= group_last_r) && group_removal_r[m]) group_adds_only = 1'b0;
+      if ((FOLD_W'(m) <= group_last_r) && !group_removal_r[m]) group_grows = 1'b1;
     end
   end
 
-  assign o_reserve_check = o_reserve_valid && group_adds_only;
+  assign o_reserve_check = o_reserve_valid && (job_r == JOB_EDIT) && group_grows;
 
   // the bound covers every edit of a group, each of which adds at most two runs
   assign bound_sum = (RUN_COUNT_W + FOLD_W + 1)'((current[family_r].runs == '0) ? RUN_COUNT_W'(1) :
@@ -916,7 +916,7 @@ module kl_root_sequencer
 
   a_reserve_check_adds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_reserve_check |-> (job_r == JOB_EDIT) && !group_removal_r[0]);
+      o_reserve_check |-> (job_r == JOB_EDIT) && group_grows);
 
   a_fold_unstaged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1012,14 +1012,14 @@ package kl_root_publisher_tb_pkg;
       end
     endfunction
 
-    // The reserve is checked for an edit job with no removal among its members. At an exact
+    // The reserve is checked for an edit job with an add or a modify among its members. At an exact
     // reservation the members are the taken edits of the open list's table, as below. At a
     // bound only the first member is known, and it is one of the taken edits.
     function void check_reserve_check(bit list_open);
       int unsigned key;
       bit found;
       int unsigned members;
-      bit removal;
+      bit grows;
       bit any_add;
       any_add = edit_taken && !edit_item.removal;
       foreach (queued_vrf[c]) if (!queued_removal[c]) any_add = 1;
@@ -1036,24 +1036,24 @@ package kl_root_publisher_tb_pkg;
         end
       end
       members = 0;
-      removal = 0;
+      grows = 0;
       if (found && edit_taken && (edit_item.vrf == VRF_W'(key >> 1)) &&
           (edit_item.family == key[0])) begin
         members++;
-        removal |= edit_item.removal;
+        grows |= !edit_item.removal;
       end
       foreach (queued_vrf[c]) begin
         if (found && (queued_vrf[c] == key >> 1) && (queued_family[c] == key[0])) begin
           members++;
-          removal |= queued_removal[c];
+          grows |= !queued_removal[c];
         end
       end
-      if (vif.reserve_check != ((members != 0) && !removal)) begin
+      if (vif.reserve_check != grows) begin
         fail($sformatf(
-             "reserve check %0d for a job of %0d members, removal %0d",
+             "reserve check %0d for a job of %0d members, add or modify %0d",
              vif.reserve_check,
              members,
-             removal
+             grows
              ));
       end
     endfunction
