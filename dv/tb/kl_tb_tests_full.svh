@@ -94,12 +94,14 @@ endclass
 
 // Three stage 1 quarter nodes of a /17 over three /19s with one result (0 to 95 one run, 96 to
 // 127 the /17) in VRF 1. Fillers of three /19s (six runs, a half node each) under other /16s of
-// both VRFs until a lone add is refused, then the middle /19 of every target deleted back to back,
+// four VRFs until a lone add is refused, then the middle /19 of every target deleted back to back,
 // each of which splits the run and grows its node, and a next-hop write behind them.
 class kl_tb_test_delete_split_when_full extends kl_tb_full_test;
 
+  // Two VRFs' compact roots reach their 512 runs before a stage 1 pool of 1,024 lines is full of
+  // half nodes, so the fillers use four.
   localparam int unsigned FIRST_VRF = 940;
-  localparam int unsigned VRFS = 2;
+  localparam int unsigned VRFS = 4;
   localparam int unsigned FIRST = 12 * 256;
   localparam int unsigned TARGETS = 3;
   localparam int unsigned ROUTES = 3;
@@ -121,7 +123,7 @@ class kl_tb_test_delete_split_when_full extends kl_tb_full_test;
     return ipv4((FIRST + j) / 256, (FIRST + j) % 256, third, 0);
   endfunction
 
-  // eight fillers in one VRF, the next eight in the other
+  // eight fillers in one VRF, the next eight in the next
   function int unsigned filler_vrf(int unsigned k);
     return FIRST_VRF + (k / GROUP) % VRFS;
   endfunction
@@ -195,12 +197,13 @@ class kl_tb_test_delete_split_when_full extends kl_tb_full_test;
 endclass
 
 // Stage 1 quarter nodes of a /17 and a /18 in VRF 1, and fillers of one /17 each (a quarter node)
-// under other /16s of both VRFs until a lone add is refused. One transaction then deletes the /18
+// under other /16s of eight VRFs until a lone add is refused. One transaction then deletes the /18
 // of every target, and its commit and a next-hop write follow back to back.
 class kl_tb_test_txn_delete_when_full extends kl_tb_full_test;
 
+  // a stage 1 pool of 1,024 lines holds about eight VRFs' compact roots' worth of quarter nodes
   localparam int unsigned FIRST_VRF = 960;
-  localparam int unsigned VRFS = 2;
+  localparam int unsigned VRFS = 8;
   localparam int unsigned FIRST = 20 * 256;
   localparam int unsigned GROUP = 8;
 
