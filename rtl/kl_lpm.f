@@ -72,5 +72,8 @@ rtl/kl_slot_port_mux.sv
 rtl/kl_scrubber.sv
 rtl/kl_free_list.sv
 rtl/kl_alloc_mux.sv
+rtl/kl_pool_pkg.sv
+rtl/kl_pool_search.sv
+rtl/kl_pool.sv
 rtl/kl_node_alloc.sv
 rtl/kl_lpm.sv
