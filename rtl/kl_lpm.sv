@@ -114,39 +114,43 @@ module kl_lpm
   localparam int unsigned NUM_ECC_SOURCES = 7 + 3 * NUM_WALK_STAGES + 3 + SLOT_LANES + 4 +
       HOST_ECC_SOURCES;
 
-  // allocation classes and their sizes
-  typedef int unsigned capacity_t[NUM_CLASSES];
+  // allocator reserves: levels of a path per stage, pass 2 of IPv6 sharing stages 1 to 6
+  typedef int unsigned stage_size_t[NUM_WALK_STAGES];
 
-  function automatic capacity_t class_capacities();
-    capacity_t capacity;
-    for (int unsigned stage = 0; stage < NUM_WALK_STAGES; stage++) begin
-      for (int unsigned kind = 0; kind < STAGE_CLASSES; kind++) begin
-        capacity[STAGE_CLASSES*stage+kind] = class_capacity(
-            STAGE_RUN_LINES[stage], STAGE_LEAF_LINES[stage], STAGE_FENCE_LINES[stage], kind);
-      end
-    end
-    capacity[ROOT_CLASS_BASE+0] = class_capacity(ROOT_RUN_LINES, 0, ROOT_FENCE_LINES, CLASS_QUARTER);
-    capacity[ROOT_CLASS_BASE+1] = class_capacity(ROOT_RUN_LINES, 0, ROOT_FENCE_LINES, CLASS_HALF);
-    capacity[ROOT_CLASS_BASE+2] = class_capacity(ROOT_RUN_LINES, 0, ROOT_FENCE_LINES, CLASS_LINE);
-    capacity[ROOT_CLASS_BASE+3] = ROOT_FENCE_LINES;
-    capacity[CLASS_RECORD] = RECORD_COUNT - FIRST_ALLOC_RECORD;
-    return capacity;
-  endfunction
+  localparam int unsigned LEVEL_RUN_LINES = kl_change_pkg::LEVEL_QUARTERS +
+      kl_change_pkg::LEVEL_HALVES + kl_change_pkg::LEVEL_LINES + kl_change_pkg::LEVEL_LEAF_LINES;
 
-  localparam capacity_t CAPACITY = class_capacities();
-
-  function automatic capacity_t class_reserves();
-    capacity_t reserve;
+  function automatic stage_size_t stage_reserves(int unsigned per_level);
+    stage_size_t reserve;
     reserve = '{default: 0};
-    for (int unsigned stage = 0; stage < NUM_WALK_STAGES; stage++) begin
-      for (int unsigned kind = 0; kind < STAGE_CLASSES; kind++) begin
-        reserve[STAGE_CLASSES*stage+kind] = delete_reserve(kind);
-      end
+    for (int unsigned level = 1; level <= kl_change_pkg::MAX_LEVELS; level++) begin
+      reserve[kl_change_pkg::stage_of(kl_change_pkg::LEVEL_W'(level))-1] += per_level;
     end
     return reserve;
   endfunction
 
-  localparam capacity_t RESERVE = class_reserves();
+  localparam stage_size_t STAGE_RESERVE = stage_reserves(LEVEL_RUN_LINES);
+  localparam stage_size_t STAGE_LEAF_RESERVE = stage_reserves(kl_change_pkg::LEVEL_LEAF_LINES);
+  localparam stage_size_t STAGE_FENCE_RESERVE = stage_reserves(kl_change_pkg::LEVEL_FENCES);
+
+  // The root keeps three rebuilds: the job being built and the two flips that may wait. A rebuild
+  // takes at most a fence line's runs in lines, a quarter and a half.
+  localparam int unsigned ROOT_REBUILDS = 1 + kl_root_pkg::WAITERS;
+  localparam int unsigned ROOT_RESERVE = ROOT_REBUILDS * (ROOT_FENCE_ENTRIES + 2);
+  localparam int unsigned ROOT_FENCE_RESERVE = ROOT_REBUILDS;
+
+  for (genvar stage = 0; stage < NUM_WALK_STAGES; stage++) begin : g_reserve_check
+    if ((STAGE_RESERVE[stage] >= STAGE_RUN_LINES[stage]) ||
+        (STAGE_LEAF_RESERVE[stage] >= STAGE_LEAF_LINES[stage]) ||
+        (STAGE_FENCE_RESERVE[stage] >= STAGE_FENCE_LINES[stage])) begin : g_bad_reserve
+      $error("a walk stage's allocator reserve must be smaller than its memory");
+    end
+  end
+
+  if ((ROOT_RESERVE >= ROOT_RUN_LINES) || (ROOT_FENCE_RESERVE >= ROOT_FENCE_LINES))
+  begin : g_bad_root_reserve
+    $error("a root allocator reserve must be smaller than its memory");
+  end
 
   function automatic int unsigned max_depth();
     int unsigned depth;
@@ -429,6 +433,7 @@ module kl_lpm
   logic [31:0] deferred_count;
   logic alloc_corrected;
   logic fatal_free_list;
+  logic alloc_advance;
 
   kl_front_end #(
     .INIT_DEPTH(INIT_DEPTH)
@@ -476,8 +481,9 @@ module kl_lpm
   assign o_rsp_ecc_error = response.ecc_error;
 
   // A reservation told to wait also closes the epoch, because the deferred units it may be waiting
-  // for drain only after their epoch closes, and no further flip may come to close it.
-  assign epoch_step = publication || alloc_reserve_wait;
+  // for drain only after their epoch closes, and no further flip may come to close it. A pool
+  // whose deferred fifo fills asks for the same.
+  assign epoch_step = publication || alloc_reserve_wait || alloc_advance;
 
   kl_epoch_tracker u_epoch_tracker (
     .i_clk          (i_clk),
@@ -1283,17 +1289,27 @@ module kl_lpm
   );
 
   kl_node_alloc #(
-    .NUM_CLASSES(NUM_CLASSES),
-    .CAPACITY   (CAPACITY),
-    .UNIT_W     (UNIT_W),
-    .RESERVE_W  (RESERVE_W),
-    .RESERVE    (RESERVE)
+    .STAGE_RUN_LINES    (STAGE_RUN_LINES),
+    .STAGE_LEAF_LINES   (STAGE_LEAF_LINES),
+    .STAGE_FENCE_LINES  (STAGE_FENCE_LINES),
+    .ROOT_RUN_LINES     (ROOT_RUN_LINES),
+    .ROOT_FENCE_LINES   (ROOT_FENCE_LINES),
+    .RECORD_UNITS       (RECORD_COUNT - FIRST_ALLOC_RECORD),
+    .STAGE_RESERVE      (STAGE_RESERVE),
+    .STAGE_LEAF_RESERVE (STAGE_LEAF_RESERVE),
+    .STAGE_FENCE_RESERVE(STAGE_FENCE_RESERVE),
+    .ROOT_RESERVE       (ROOT_RESERVE),
+    .ROOT_FENCE_RESERVE (ROOT_FENCE_RESERVE),
+    .UNIT_W             (UNIT_W),
+    .RESERVE_W          (RESERVE_W)
   ) u_node_alloc (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_epoch           (epoch),
     .i_drain_valid     (drain_valid),
     .i_drain_epoch     (drain_epoch),
+    .o_advance_request (alloc_advance),
+    .o_ready           (),
     .i_reserve_valid   (alloc_reserve_valid),
     .o_reserve_ready   (alloc_reserve_ready),
     .i_reserve_count   (alloc_reserve_count),
