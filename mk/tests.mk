@@ -25,6 +25,7 @@ $(eval $(call unit_tb,record_agent,kl_record_agent_tb,dv/unit/record_agent/kl_re
 $(eval $(call unit_tb,root_builder,kl_root_builder_tb,dv/unit/root_builder/kl_root_builder_tb.f,))
 $(eval $(call unit_tb,sched,kl_slot_scheduler_tb,dv/unit/slot_scheduler/kl_slot_scheduler_tb.f,))
 $(eval $(call unit_tb,node_alloc,kl_node_alloc_tb,dv/unit/node_alloc/kl_node_alloc_tb.f,))
+$(eval $(call unit_tb,pool,kl_pool_tb,dv/unit/pool/kl_pool_tb.f,))
 $(eval $(call unit_tb,cluster_builder,kl_cluster_builder_tb,dv/unit/cluster_builder/kl_cluster_builder_tb.f,))
 $(eval $(call unit_tb,root,kl_root_stage_tb,dv/unit/root/kl_root_stage_tb.f,))
 $(eval $(call unit_tb,walk1,kl_walk_stage_tb,dv/unit/walk_stage/kl_walk_stage_tb.f,-GSTAGE=1))
