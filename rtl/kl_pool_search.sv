@@ -79,28 +79,28 @@ module kl_pool_search
   localparam logic [CATEGORIES-1:0][GROUPS-1:0] INITIAL_SUMMARY = initial_summary();
 
   // best-fit order of categories per kind, lending L last
-  function automatic category_e choose_category(kind_e kind, logic [CATEGORIES-1:0] present);
+  function automatic category_e choose_category(kind_e kind, logic [CATEGORIES-1:0] available);
     case (kind)
       KIND_QUARTER: begin
-        if (present[CATEGORY_A]) return CATEGORY_A;
-        if (present[CATEGORY_D]) return CATEGORY_D;
-        if (present[CATEGORY_C]) return CATEGORY_C;
-        if (present[CATEGORY_B]) return CATEGORY_B;
-        if (present[CATEGORY_F]) return CATEGORY_F;
-        if (present[CATEGORY_L]) return CATEGORY_L;
+        if (available[CATEGORY_A]) return CATEGORY_A;
+        if (available[CATEGORY_D]) return CATEGORY_D;
+        if (available[CATEGORY_C]) return CATEGORY_C;
+        if (available[CATEGORY_B]) return CATEGORY_B;
+        if (available[CATEGORY_F]) return CATEGORY_F;
+        if (available[CATEGORY_L]) return CATEGORY_L;
       end
       KIND_HALF: begin
-        if (present[CATEGORY_B]) return CATEGORY_B;
-        if (present[CATEGORY_C]) return CATEGORY_C;
-        if (present[CATEGORY_F]) return CATEGORY_F;
-        if (present[CATEGORY_L]) return CATEGORY_L;
+        if (available[CATEGORY_B]) return CATEGORY_B;
+        if (available[CATEGORY_C]) return CATEGORY_C;
+        if (available[CATEGORY_F]) return CATEGORY_F;
+        if (available[CATEGORY_L]) return CATEGORY_L;
       end
       KIND_LINE: begin
-        if (present[CATEGORY_F]) return CATEGORY_F;
-        if (present[CATEGORY_L]) return CATEGORY_L;
+        if (available[CATEGORY_F]) return CATEGORY_F;
+        if (available[CATEGORY_L]) return CATEGORY_L;
       end
       default: begin
-        if (present[CATEGORY_L]) return CATEGORY_L;
+        if (available[CATEGORY_L]) return CATEGORY_L;
       end
     endcase
     return CATEGORY_NONE;

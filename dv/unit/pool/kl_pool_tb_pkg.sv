@@ -258,6 +258,15 @@ package kl_pool_tb_pkg;
     int unsigned settled_checks;
     int unsigned lent_seen;
 
+    // A fill may be in flight when returns take its kind's budget to zero. It lands within six
+    // edges and goes back, and the checks wait until then.
+    longint unsigned doubt_until;
+
+    // A piece that landed while its kind had no budget shows only when budget comes back, and was
+    // carved from an older state. Only a piece seen at the edge that it landed is checked for best
+    // fit.
+    bit budget_seen[KINDS];
+
     function new(virtual kl_pool_if pool_vif);
       vif   = pool_vif;
       model = new();
@@ -308,6 +317,7 @@ package kl_pool_tb_pkg;
 
     // the pool has run every operation that the model has applied
     function bit settled();
+      if (edge_number < doubt_until) return 1'b0;
       if (vif.free_count[0] != model.free_quarters) return 1'b0;
       if (vif.deferred_count[0] != model.deferred_quarters) return 1'b0;
       for (int unsigned k = 0; k < KINDS; k++) begin
@@ -340,7 +350,9 @@ package kl_pool_tb_pkg;
                           "kind %0d unit %0d misaligned", k, unit));
           expected = model.best_fit(k);
           // before the fill, the pool's free quarters were the model's when it had caught up
-          if (quiet_pool && (vif.free_count[0] + kind_quarters(k) == model.free_quarters)) begin
+          if (quiet_pool && budget_seen[k] && (vif.free_count[0] + kind_quarters(
+                  k
+              ) == model.free_quarters)) begin
             model.best_fit_checked++;
             kl_tally::check(int'(unit) == expected, $sformatf(
                             "kind %0d took unit %0d, best fit is %0d", k, unit, expected));
@@ -353,6 +365,7 @@ package kl_pool_tb_pkg;
           model.buffer_unit[k] = unit;
         end
       end
+      for (int unsigned k = 0; k < KINDS; k++) budget_seen[k] = model.held[k] != 0;
     endfunction
 
     // one cycle: inputs at the falling edge, model at the rising edge
@@ -479,6 +492,9 @@ package kl_pool_tb_pkg;
           model.allocated.push_back(piece);
           model.buffered[k] = 1'b0;
           model.held[k]--;
+        end
+        if (!model.buffered[k] && (model.held[k] != 0) && (model.held[k] == return_count[k])) begin
+          doubt_until = edge_number + 8;
         end
         model.held[k] -= return_count[k];
         // a buffered piece beyond the budget goes back
