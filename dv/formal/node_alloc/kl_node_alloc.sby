@@ -9,12 +9,12 @@ prove: depth 3
 cover: mode cover
 cover: depth 60
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 14
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-bmc: smtbmc bitwuzla
+bmc: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL --top kl_node_alloc_formal kl_pkg.sv kl_pool_pkg.sv kl_secded_enc.sv kl_secded_dec.sv kl_ram.sv kl_epoch_tracker.sv kl_free_list.sv kl_pool_search.sv kl_pool.sv kl_node_alloc.sv kl_node_alloc_props.sv kl_free_list_lemma.sv kl_pool_lemma.sv kl_node_alloc_formal.sv

@@ -227,8 +227,34 @@ module kl_node_alloc_formal
     end
   end
 
+  // budgets held: no shadow count wraps, and each pool kind holds its class's reservations
+  function automatic logic [31:0] pending_grant(int unsigned c);
+    return (u_props.request_pending_r && u_node_alloc.granted_r) ? 32'(u_props.request_r[c]) : 0;
+  endfunction
+
+  always_comb begin
+    if (!first_r) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        assert (u_props.reserved_r[c] <= 4 * RUN_LINES);
+      end
+      for (int unsigned k = 0; k < 3; k++) begin
+        assert (32'(u_node_alloc.u_root_pool.held_r[k]) ==
+                (u_props.reserved_r[ROOT_CLASS_BASE+k] + pending_grant(ROOT_CLASS_BASE + k)));
+      end
+    end
+  end
+
   // pools, conservation in quarters
   for (genvar s = 0; s < WALK_STAGES; s++) begin : g_stage_lemma
+    always_comb begin
+      if (!first_r) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          assert (32'(u_node_alloc.g_stage[s].u_pool.held_r[k]) ==
+                  (u_props.reserved_r[STAGE_CLASSES*s+k] + pending_grant(STAGE_CLASSES * s + k)));
+        end
+      end
+    end
+
     kl_pool_lemma #(
         .LINES(RUN_LINES),
         .KINDS(4)
