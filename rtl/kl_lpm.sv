@@ -401,6 +401,7 @@ module kl_lpm
   logic [1:0] reserve_ready;
   logic [1:0][NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
   logic reserve_check;
+  logic root_reserve_check;
   logic alloc_reserve_check;
   logic [1:0] reserve_granted;
   logic [1:0] reserve_wait;
@@ -1002,6 +1003,7 @@ module kl_lpm
     .i_drain_epoch      (drain_epoch),
     .o_reserve_valid    (reserve_valid[1]),
     .i_reserve_ready    (reserve_ready[1]),
+    .o_reserve_check    (root_reserve_check),
     .o_reserve_count    (reserve_count[1]),
     .i_reserve_granted  (reserve_granted[1]),
     .i_reserve_wait     (reserve_wait[1]),
@@ -1259,7 +1261,7 @@ module kl_lpm
     .i_reserve_valid   (reserve_valid),
     .o_reserve_ready   (reserve_ready),
     .i_reserve_count   (reserve_count),
-    .i_reserve_check   ({1'b0, reserve_check}),
+    .i_reserve_check   ({root_reserve_check, reserve_check}),
     .o_reserve_granted (reserve_granted),
     .o_reserve_wait    (reserve_wait),
     .o_reserve_capacity(reserve_capacity),

@@ -67,42 +67,6 @@ package kl_update_pkg;
     return CLASS_W'(ROOT_CLASS_BASE + ((kind == CLASS_FENCE) ? 3 : kind));
   endfunction
 
-  // Run lines of a memory with R lines and L leaf-backed lines are split as follows: lines 0 to
-  // L - 1 are leaf-backed, the next (R - L) / 8 hold quarters, the next (R - L) / 4 hold halves,
-  // and the rest are whole lines.
-  function automatic int unsigned quarter_lines(int unsigned run_lines, int unsigned leaf_lines);
-    return (run_lines - leaf_lines) / 8;
-  endfunction
-
-  function automatic int unsigned half_lines(int unsigned run_lines, int unsigned leaf_lines);
-    return (run_lines - leaf_lines) / 4;
-  endfunction
-
-  // Units of each walk class that adds and modifies leave to deletes: one level's worth, a node and
-  // a fence's run lines of either kind. An IPv6 delete whose levels k and k + 8 both need units of
-  // stage k can need more, and then waits for another change to free them.
-  function automatic int unsigned delete_reserve(int unsigned kind);
-    case (kind)
-      CLASS_LINE, CLASS_LEAF_LINE: return ENTRIES_PER_LINE;
-      default: return 1;
-    endcase
-  endfunction
-
-  function automatic int unsigned class_capacity(int unsigned run_lines, int unsigned leaf_lines,
-                                                 int unsigned fence_lines, int unsigned kind);
-    int unsigned quarters;
-    int unsigned halves;
-    quarters = quarter_lines(run_lines, leaf_lines);
-    halves   = half_lines(run_lines, leaf_lines);
-    case (kind)
-      CLASS_QUARTER: return 4 * quarters;
-      CLASS_HALF: return 2 * halves;
-      CLASS_LINE: return run_lines - leaf_lines - quarters - halves;
-      CLASS_LEAF_LINE: return leaf_lines;
-      default: return fence_lines;
-    endcase
-  endfunction
-
   // A unit of a run-line pool is {line, quarter} of its node, so a whole line and a fence's run
   // line have quarter 0. A fence line's unit is its line.
   function automatic node_ptr_t unit_node(node_format_e format, logic [UNIT_W-1:0] unit);
