@@ -14,8 +14,10 @@ interface kl_node_alloc_if (
   epoch_t epoch;
   logic drain_valid;
   epoch_t drain_epoch;
+  logic advance_request;
 
   // reservations
+  logic ready;
   logic reserve_valid;
   logic reserve_ready;
   logic [NUM_CLASSES-1:0][RESERVE_W-1:0] reserve_count;
@@ -44,8 +46,5 @@ interface kl_node_alloc_if (
   logic [31:0] deferred_count;
   logic corrected;
   logic fatal;
-
-  // bit flips the testbench applies to every line of one list ram, cleared once applied
-  int unsigned inject_flips;
 
 endinterface

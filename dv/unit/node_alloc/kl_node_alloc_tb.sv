@@ -7,9 +7,6 @@ module kl_node_alloc_tb;
   logic clk;
   logic [NUM_EPOCHS-1:0] live;
   epoch_t oldest;
-  logic [7:0] in_flight[NUM_EPOCHS];
-  logic [NUM_CLASSES-1:0][(1<<UNIT_W)-1:0] allocated;
-  logic [NUM_CLASSES-1:0][UNIT_W:0] reserved;
 
   kl_node_alloc_if vif (.clk(clk));
 
@@ -28,17 +25,29 @@ module kl_node_alloc_tb;
   );
 
   kl_node_alloc #(
-      .NUM_CLASSES(NUM_CLASSES),
-      .CAPACITY   (CAPACITY),
-      .UNIT_W     (UNIT_W),
-      .RESERVE_W  (RESERVE_W),
-      .RESERVE    (RESERVE)
+      .WALK_STAGES        (WALK_STAGES),
+      .STAGE_RUN_LINES    (STAGE_RUN_LINES),
+      .STAGE_LEAF_LINES   (STAGE_LEAF_LINES),
+      .STAGE_FENCE_LINES  (STAGE_FENCE_LINES),
+      .ROOT_RUN_LINES     (ROOT_RUN_LINES),
+      .ROOT_FENCE_LINES   (ROOT_FENCE_LINES),
+      .RECORD_UNITS       (RECORD_UNITS),
+      .STAGE_RESERVE      (STAGE_RESERVE),
+      .STAGE_LEAF_RESERVE (STAGE_LEAF_RESERVE),
+      .STAGE_FENCE_RESERVE(STAGE_FENCE_RESERVE),
+      .ROOT_RESERVE       (ROOT_RESERVE),
+      .ROOT_FENCE_RESERVE (ROOT_FENCE_RESERVE),
+      .DEFERRED_DEPTH     (DEFERRED_DEPTH),
+      .UNIT_W             (UNIT_W),
+      .RESERVE_W          (RESERVE_W)
   ) u_node_alloc (
       .i_clk             (clk),
       .i_rst_n           (vif.rst_n),
       .i_epoch           (vif.epoch),
       .i_drain_valid     (vif.drain_valid),
       .i_drain_epoch     (vif.drain_epoch),
+      .o_advance_request (vif.advance_request),
+      .o_ready           (vif.ready),
       .i_reserve_valid   (vif.reserve_valid),
       .o_reserve_ready   (vif.reserve_ready),
       .i_reserve_count   (vif.reserve_count),
@@ -63,56 +72,18 @@ module kl_node_alloc_tb;
       .o_fatal           (vif.fatal)
   );
 
-  // the properties of the formal proof, as concurrent assertions
-  kl_node_alloc_props #(
-      .NUM_CLASSES(NUM_CLASSES),
-      .CAPACITY   (CAPACITY),
-      .UNIT_W     (UNIT_W),
-      .RESERVE_W  (RESERVE_W)
-  ) u_props (
-      .i_clk            (clk),
-      .i_rst_n          (vif.rst_n),
-      .i_epoch          (vif.epoch),
-      .i_admit          (vif.admit),
-      .i_release        (vif.release_valid),
-      .i_release_epoch  (vif.release_epoch),
-      .i_reserve_valid  (vif.reserve_valid),
-      .i_reserve_ready  (vif.reserve_ready),
-      .i_reserve_count  (vif.reserve_count),
-      .i_reserve_granted(vif.reserve_granted),
-      .i_return_valid   (vif.return_valid),
-      .i_return_count   (vif.return_count),
-      .i_unit           (vif.unit),
-      .i_alloc          (vif.alloc),
-      .i_free_valid     (vif.free_valid),
-      .i_free_ready     (vif.free_ready),
-      .i_free_class     (vif.free_class),
-      .i_free_unit      (vif.free_unit),
-      .i_free_deferred  (vif.free_deferred),
-      .i_select         (vif.select),
-      .i_free_count     (vif.free_count),
-      .i_deferred_count (vif.deferred_count),
-      .o_in_flight      (in_flight),
-      .o_allocated      (allocated),
-      .o_reserved       (reserved)
-  );
-
   // clock
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
 
-  // bit flips in every line of one list ram
+  // nothing corrupts a ram here, so no word is ever corrected or fatal
   always @(negedge clk) begin
-    if (vif.inject_flips != 0) begin
-      for (int unsigned i = 0; i < CAPACITY[INJECT_CLASS]; i++) begin
-        u_node_alloc.g_class[INJECT_CLASS].u_free_list.u_ram.mem_r[i][0] ^= 1'b1;
-        if (vif.inject_flips > 1) begin
-          u_node_alloc.g_class[INJECT_CLASS].u_free_list.u_ram.mem_r[i][1] ^= 1'b1;
-        end
-      end
-      vif.inject_flips = 0;
+    if (vif.rst_n) begin
+      if (vif.corrected) $display("FAIL %0t: corrected word without a fault", $time);
+      if (vif.fatal) $display("FAIL %0t: fatal status without a fault", $time);
+      kl_tally::check(!vif.corrected && !vif.fatal, "no ecc status without a fault");
     end
   end
 
@@ -122,7 +93,6 @@ module kl_node_alloc_tb;
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     vif.rst_n = 1'b0;
-    vif.inject_flips = 0;
     env = new(vif);
     env.idle_inputs();
     tests = new(env, seed);

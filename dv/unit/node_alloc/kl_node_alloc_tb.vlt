@@ -1,8 +1,6 @@
 `verilator_config
 // the package carries constants for every unit
 lint_off -rule UNUSEDPARAM -file "*rtl/kl_pkg.sv"
-// the testbench corrupts a list ram array between edges
-lint_off -rule MULTIDRIVEN -file "*" -match "*mem_r*"
 // the classes drive and sample the interface through a virtual interface, which lint cannot follow
 lint_off -rule UNDRIVEN -file "*dv/unit/node_alloc/kl_node_alloc_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_if.sv"
@@ -10,9 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_if.sv"
 lint_off -rule DECLFILENAME -file "*dv/unit/node_alloc/kl_node_alloc_tb_pkg.sv"
 // class members are read through handles, which lint does not follow
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_tb_pkg.sv"
-// the tracker's window outputs and the shadow's environment outputs serve the formal proof only
+// the tracker's window outputs serve the formal proof only
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_tb.sv" -match "*'live'*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_tb.sv" -match "*'oldest'*"
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_tb.sv" -match "*'in_flight'*"
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_tb.sv" -match "*'allocated'*"
-lint_off -rule UNUSEDSIGNAL -file "*dv/unit/node_alloc/kl_node_alloc_tb.sv" -match "*'reserved'*"

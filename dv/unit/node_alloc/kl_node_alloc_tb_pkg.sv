@@ -1,28 +1,85 @@
 package kl_node_alloc_tb_pkg;
   import kl_pkg::*;
 
-  // unit configuration under test
-  localparam int unsigned NUM_CLASSES = 4;
-  localparam int unsigned UNIT_W = 6;
-  localparam int unsigned RESERVE_W = 4;
-  localparam int unsigned CLASS_W = 2;
-  localparam int unsigned CAPACITY[NUM_CLASSES] = '{1, 5, 12, 40};
-  localparam int unsigned RESERVE[NUM_CLASSES] = '{0, 1, 2, 3};
+  // class numbers
+  localparam int unsigned WALK_STAGES = 8;
+  localparam int unsigned STAGE_CLASSES = 5;
+  localparam int unsigned ROOT_CLASS_BASE = STAGE_CLASSES * WALK_STAGES;
+  localparam int unsigned ROOT_FENCE_CLASS = ROOT_CLASS_BASE + 3;
+  localparam int unsigned RECORD_CLASS = ROOT_CLASS_BASE + 4;
+  localparam int unsigned NUM_CLASSES = ROOT_CLASS_BASE + 5;
+  localparam int unsigned CLASS_W = $clog2(NUM_CLASSES);
+  localparam int unsigned UNIT_W = 20;
+  localparam int unsigned RESERVE_W = 6;
   localparam int unsigned RESERVE_MAX = (1 << RESERVE_W) - 1;
 
-  // the class whose list ram the testbench corrupts
-  localparam int unsigned INJECT_CLASS = 3;
+  // piece kinds of a pool class
+  localparam int unsigned KIND_QUARTER = 0;
+  localparam int unsigned KIND_HALF = 1;
+  localparam int unsigned KIND_LINE = 2;
+  localparam int unsigned KIND_LEAF = 3;
+
+  // memories: pools 0 to 7 for the stages and 8 for the root, lists 0 to 7 for the stage fences,
+  // 8 for the root fence lines and 9 for the record numbers
+  localparam int unsigned NUM_POOLS = WALK_STAGES + 1;
+  localparam int unsigned ROOT_POOL = WALK_STAGES;
+  localparam int unsigned NUM_LISTS = WALK_STAGES + 2;
+
+  // geometry and reserves under test
+  localparam int unsigned STAGE_RUN_LINES[WALK_STAGES] = '{20, 16, 12, 16, 16, 16, 16, 12};
+  localparam int unsigned STAGE_LEAF_LINES[WALK_STAGES] = '{6, 4, 4, 4, 4, 4, 4, 4};
+  localparam int unsigned STAGE_FENCE_LINES[WALK_STAGES] = '{8, 6, 6, 6, 6, 6, 6, 6};
+  localparam int unsigned ROOT_RUN_LINES = 16;
+  localparam int unsigned ROOT_FENCE_LINES = 8;
+  localparam int unsigned RECORD_UNITS = 40;
+  localparam int unsigned STAGE_RESERVE[WALK_STAGES] = '{4, 2, 0, 0, 0, 0, 0, 1};
+  localparam int unsigned STAGE_LEAF_RESERVE[WALK_STAGES] = '{2, 1, 0, 0, 0, 0, 0, 0};
+  localparam int unsigned STAGE_FENCE_RESERVE[WALK_STAGES] = '{1, 0, 0, 0, 0, 0, 0, 2};
+  localparam int unsigned ROOT_RESERVE = 3;
+  localparam int unsigned ROOT_FENCE_RESERVE = 1;
+  localparam int unsigned DEFERRED_DEPTH = 32;
 
   // environment limits
   localparam int unsigned IN_FLIGHT_LIMIT = 96;
-  localparam int unsigned OFFER_LIMIT = 8;
+  localparam int unsigned LIST_OFFER_LIMIT = 8;
+  localparam int unsigned POOL_OFFER_LIMIT = 80;
+  localparam int unsigned READY_LIMIT = 400;
+  localparam int unsigned ANSWER_LIMIT = 60;
+  localparam int unsigned BUDGET_GRACE = 40;
+  localparam int unsigned ADVANCE_LAG = 6;
+  localparam int unsigned COUNT_HOLD = 7;
+  localparam int unsigned VIEW_SPAN = 4;
+
+  // pool pieces settle this long after the last free, return or release of their pool
+  localparam int unsigned SETTLE_BASE = 40;
+  localparam int unsigned SETTLE_PER_OP = 10;
 
   typedef enum int {
-    ANSWER_NONE,
-    ANSWER_GRANTED,
-    ANSWER_WAIT,
-    ANSWER_CAPACITY
+    ANSWER_CAPACITY = 0,
+    ANSWER_WAIT = 1,
+    ANSWER_GRANTED = 2,
+    ANSWER_NONE = 3
   } answer_e;
+
+  typedef enum int {
+    Q_FREE,
+    Q_ALLOC,
+    Q_DEFERRED,
+    Q_RELEASING,
+    Q_PENDING,
+    Q_BUFFER
+  } quarter_e;
+
+  // line categories of the best-fit carving
+  typedef enum int {
+    CAT_NONE,
+    CAT_A,
+    CAT_D,
+    CAT_B,
+    CAT_C,
+    CAT_F,
+    CAT_L
+  } category_e;
 
   function automatic string answer_name(answer_e answer);
     case (answer)
@@ -31,6 +88,74 @@ package kl_node_alloc_tb_pkg;
       ANSWER_CAPACITY: return "capacity";
       default: return "none";
     endcase
+  endfunction
+
+  function automatic int class_pool(int unsigned c);
+    if ((c < ROOT_CLASS_BASE) && ((c % STAGE_CLASSES) != 4)) return int'(c / STAGE_CLASSES);
+    if ((c >= ROOT_CLASS_BASE) && (c < ROOT_FENCE_CLASS)) return ROOT_POOL;
+    return -1;
+  endfunction
+
+  function automatic int unsigned class_kind(int unsigned c);
+    return (c < ROOT_CLASS_BASE) ? (c % STAGE_CLASSES) : (c - ROOT_CLASS_BASE);
+  endfunction
+
+  function automatic int class_list(int unsigned c);
+    if ((c < ROOT_CLASS_BASE) && ((c % STAGE_CLASSES) == 4)) return int'(c / STAGE_CLASSES);
+    if (c == ROOT_FENCE_CLASS) return WALK_STAGES;
+    if (c == RECORD_CLASS) return WALK_STAGES + 1;
+    return -1;
+  endfunction
+
+  function automatic int unsigned pool_class(int unsigned pool, int unsigned kind);
+    return (pool < WALK_STAGES) ? (STAGE_CLASSES * pool + kind) : (ROOT_CLASS_BASE + kind);
+  endfunction
+
+  function automatic int unsigned list_class(int unsigned list);
+    if (list < WALK_STAGES) return STAGE_CLASSES * list + 4;
+    return (list == WALK_STAGES) ? ROOT_FENCE_CLASS : RECORD_CLASS;
+  endfunction
+
+  function automatic int unsigned pool_kinds(int unsigned pool);
+    return (pool == ROOT_POOL) ? 3 : 4;
+  endfunction
+
+  function automatic int unsigned piece_quarters(int unsigned kind);
+    case (kind)
+      KIND_QUARTER: return 1;
+      KIND_HALF: return 2;
+      default: return 4;
+    endcase
+  endfunction
+
+  function automatic category_e mask_category(int unsigned mask, bit leaf_backed);
+    case (mask)
+      1, 2, 4, 8: return CAT_A;
+      5, 10, 9, 6: return CAT_D;
+      3, 12: return CAT_B;
+      7, 11, 13, 14: return CAT_C;
+      15: return leaf_backed ? CAT_L : CAT_F;
+      default: return CAT_NONE;
+    endcase
+  endfunction
+
+  // quarter taken from a line of the given mask, by the carving table
+  function automatic int unsigned carve_quarter(int unsigned kind, int unsigned mask);
+    if (kind == KIND_QUARTER) begin
+      case (mask)
+        7: return 2;
+        11: return 3;
+        13: return 0;
+        14: return 1;
+        12: return 2;
+        default: begin
+          for (int unsigned q = 0; q < 4; q++) if (mask[q]) return q;
+          return 0;
+        end
+      endcase
+    end
+    if (kind == KIND_HALF) return ((mask & 3) == 3) ? 0 : 2;
+    return 0;
   endfunction
 
   // pass and fail tally, per check and per test
@@ -42,7 +167,7 @@ package kl_node_alloc_tb_pkg;
       checks++;
       if (!condition) begin
         errors++;
-        if (errors <= 40) $display("FAIL %0t: %s", $time, what);
+        if (errors <= 60) $display("FAIL %0t: %s", $time, what);
       end
     endfunction
   endclass
@@ -113,6 +238,19 @@ package kl_node_alloc_tb_pkg;
     endfunction
   endclass
 
+  // a reservation
+  class kl_request;
+    int unsigned count[NUM_CLASSES];
+    bit check;
+
+    function string describe();
+      string text;
+      text = check ? "checked" : "unchecked";
+      foreach (count[c]) if (count[c] != 0) text = {text, $sformatf(" c%0d=%0d", c, count[c])};
+      return text;
+    endfunction
+  endclass
+
   // everything presented at one clock edge
   class kl_edge;
     longint unsigned number;
@@ -120,8 +258,7 @@ package kl_node_alloc_tb_pkg;
     bit drain_valid;
     epoch_t drain_epoch;
     bit reserve;
-    bit reserve_check;
-    int unsigned reserve_count[NUM_CLASSES];
+    kl_request request;
     bit return_valid;
     int unsigned return_count[NUM_CLASSES];
     bit alloc[NUM_CLASSES];
@@ -130,21 +267,267 @@ package kl_node_alloc_tb_pkg;
     int unsigned free_class;
     int unsigned free_unit;
     bit free_deferred;
-    int unsigned select;
   endclass
 
-  // reference model of one class, from the allocator rules
-  class kl_class_model;
+  // counts of one pool that the answer and the registers depend on, [0] settled pieces only and
+  // [1] with every piece in flight back
+  class kl_pool_view;
+    int hp;
+    int hl;
+    int up;
+    int ul;
+    int wf[2];
+    int wl[2];
+    int dw;
+    int dwl;
+    int free_quarters[2];
+    int halves[2];
+    int deferred_quarters[2];
+    int fifo_entries[2];
+    int buffered_quarters;
+    int allocated_quarters;
+    bit certain;
+  endclass
+
+  class kl_list_view;
+    int held;
+    int free_units;
+    int deferred_units;
+    int allocated;
+  endclass
+
+  // the state one cycle showed
+  class kl_view;
+    longint unsigned number;
+    kl_pool_view pools[NUM_POOLS];
+    kl_list_view lists[NUM_LISTS];
+  endclass
+
+  // one pool entry waiting for its grace period
+  class kl_deferred_entry;
+    int unsigned kind;
+    int unsigned unit;
+    int unsigned closed_by;
+    bit releasing;
+  endclass
+
+  // reference model of a pool, quarter by quarter
+  class kl_pool_model;
+    int unsigned index;
+    int unsigned lines;
+    int unsigned leaf_lines;
+    int unsigned reserve;
+    int unsigned leaf_reserve;
+    quarter_e state[];
+    int unsigned holder[];
+    longint unsigned freed_at[int unsigned];
+    kl_deferred_entry fifo[$];
+    int held[4];
+    bit buffer_valid[4];
+    int unsigned buffer_unit[4];
+    longint unsigned buffer_since[4];
+    longint unsigned last_uncertain;
+    int unsigned uncertain_ops;
+    int unsigned allocated_quarters;
+
+    function new(int unsigned pool_index);
+      index = pool_index;
+      if (pool_index == ROOT_POOL) begin
+        lines = ROOT_RUN_LINES;
+        leaf_lines = 0;
+        reserve = ROOT_RESERVE;
+        leaf_reserve = 0;
+      end else begin
+        lines = STAGE_RUN_LINES[pool_index];
+        leaf_lines = STAGE_LEAF_LINES[pool_index];
+        reserve = STAGE_RESERVE[pool_index];
+        leaf_reserve = STAGE_LEAF_RESERVE[pool_index];
+      end
+      reset();
+    endfunction
+
+    function void reset();
+      state = new[4 * lines];
+      holder = new[4 * lines];
+      foreach (state[q]) begin
+        state[q]  = Q_FREE;
+        holder[q] = 0;
+      end
+      freed_at.delete();
+      fifo.delete();
+      foreach (held[k]) begin
+        held[k] = 0;
+        buffer_valid[k] = 1'b0;
+        buffer_unit[k] = 0;
+        buffer_since[k] = 0;
+      end
+      last_uncertain = 0;
+      uncertain_ops = 0;
+      allocated_quarters = 0;
+    endfunction
+
+    function int unsigned capacity_quarters();
+      return 4 * lines;
+    endfunction
+
+    function bit unit_legal(int unsigned kind, int unsigned unit);
+      int unsigned line;
+      int unsigned q;
+      line = unit >> 2;
+      q = unit & 3;
+      if (line >= lines) return 1'b0;
+      case (kind)
+        KIND_QUARTER: return 1'b1;
+        KIND_HALF: return (q == 0) || (q == 2);
+        KIND_LINE: return q == 0;
+        default: return (q == 0) && (line < leaf_lines);
+      endcase
+    endfunction
+
+    function bit quarter_free(int unsigned q, bit in_flight);
+      if (state[q] == Q_FREE) return 1'b1;
+      return in_flight && ((state[q] == Q_PENDING) || (state[q] == Q_RELEASING));
+    endfunction
+
+    function int unsigned line_mask(int unsigned line, bit in_flight);
+      int unsigned mask;
+      mask = 0;
+      for (int unsigned q = 0; q < 4; q++) if (quarter_free(4 * line + q, in_flight)) mask |= 1 << q;
+      return mask;
+    endfunction
+
+    function bit certain();
+      foreach (state[q]) if ((state[q] == Q_PENDING) || (state[q] == Q_RELEASING)) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void uncertain(longint unsigned edge_number);
+      last_uncertain = edge_number;
+      uncertain_ops++;
+    endfunction
+
+    // pieces in flight are taken as back once their pool has been quiet long enough
+    function void settle(longint unsigned edge_number);
+      if (uncertain_ops == 0) return;
+      if (edge_number - last_uncertain <= 64'(SETTLE_BASE + SETTLE_PER_OP * uncertain_ops)) return;
+      foreach (state[q]) begin
+        if ((state[q] == Q_PENDING) || (state[q] == Q_RELEASING)) state[q] = Q_FREE;
+      end
+      for (int i = fifo.size() - 1; i >= 0; i--) if (fifo[i].releasing) fifo.delete(i);
+      uncertain_ops = 0;
+    endfunction
+
+    function int undrained_entries();
+      int count;
+      count = 0;
+      foreach (fifo[i]) if (!fifo[i].releasing) count++;
+      return count;
+    endfunction
+
+    function kl_pool_view view();
+      kl_pool_view v;
+      int unsigned mask;
+      v = new();
+      v.hp = held[KIND_QUARTER] + held[KIND_HALF] + held[KIND_LINE];
+      v.hl = held[KIND_LEAF];
+      v.up = int'(buffer_valid[KIND_QUARTER]) + int'(buffer_valid[KIND_HALF]) +
+          int'(buffer_valid[KIND_LINE]);
+      v.ul = int'(buffer_valid[KIND_LEAF]);
+      v.buffered_quarters = 0;
+      foreach (buffer_valid[k]) if (buffer_valid[k]) v.buffered_quarters += piece_quarters(k);
+      v.allocated_quarters = allocated_quarters;
+      for (int s = 0; s < 2; s++) begin
+        v.wf[s] = 0;
+        v.wl[s] = 0;
+        v.free_quarters[s] = 0;
+        v.halves[s] = 0;
+        for (int unsigned line = 0; line < lines; line++) begin
+          mask = line_mask(line, s[0]);
+          if (mask == 15) begin
+            if (line < leaf_lines) v.wl[s]++;
+            else v.wf[s]++;
+          end else begin
+            if ((mask & 3) == 3) v.halves[s]++;
+            if ((mask & 12) == 12) v.halves[s]++;
+          end
+          v.free_quarters[s] += $countones(mask);
+        end
+      end
+      v.dw = 0;
+      v.dwl = 0;
+      v.deferred_quarters[0] = 0;
+      v.deferred_quarters[1] = 0;
+      v.fifo_entries[0] = 0;
+      v.fifo_entries[1] = fifo.size();
+      foreach (fifo[i]) begin
+        v.deferred_quarters[1] += piece_quarters(fifo[i].kind);
+        if (!fifo[i].releasing) begin
+          v.deferred_quarters[0] += piece_quarters(fifo[i].kind);
+          v.fifo_entries[0]++;
+          if (fifo[i].kind >= KIND_LINE) begin
+            v.dw++;
+            if ((fifo[i].unit >> 2) < leaf_lines) v.dwl++;
+          end
+        end
+      end
+      v.certain = certain();
+      return v;
+    endfunction
+
+    // piece the carving table takes for a class, from settled free pieces, or -1
+    function int best_fit(int unsigned kind, output category_e category);
+      category_e order[$];
+      int unsigned mask;
+      case (kind)
+        KIND_QUARTER: order = '{CAT_A, CAT_D, CAT_C, CAT_B, CAT_F, CAT_L};
+        KIND_HALF: order = '{CAT_B, CAT_C, CAT_F, CAT_L};
+        KIND_LINE: order = '{CAT_F, CAT_L};
+        default: order = '{CAT_L};
+      endcase
+      category = CAT_NONE;
+      foreach (order[i]) begin
+        for (int unsigned line = 0; line < lines; line++) begin
+          mask = line_mask(line, 1'b0);
+          if (mask_category(mask, line < leaf_lines) == order[i]) begin
+            category = order[i];
+            return int'(4 * line + carve_quarter(kind, mask));
+          end
+        end
+      end
+      return -1;
+    endfunction
+
+    function category_e unit_category(int unsigned unit);
+      int unsigned line;
+      line = unit >> 2;
+      return mask_category(line_mask(line, 1'b0), line < leaf_lines);
+    endfunction
+  endclass
+
+  // reference model of a FIFO free list
+  class kl_list_model;
+    int unsigned index;
     int unsigned capacity;
+    int unsigned reserve;
     bit free_units[int unsigned];
     bit allocated[int unsigned];
     int unsigned deferred_unit[$];
     int unsigned deferred_instance[$];
     longint unsigned freed_at[int unsigned];
-    int unsigned reserved;
+    int held;
 
-    function new(int unsigned capacity_value);
-      capacity = capacity_value;
+    function new(int unsigned list_index);
+      index = list_index;
+      if (list_index < WALK_STAGES) begin
+        capacity = STAGE_FENCE_LINES[list_index];
+        reserve  = STAGE_FENCE_RESERVE[list_index];
+      end else if (list_index == WALK_STAGES) begin
+        capacity = ROOT_FENCE_LINES;
+        reserve  = ROOT_FENCE_RESERVE;
+      end else begin
+        capacity = RECORD_UNITS;
+        reserve  = 0;
+      end
       reset();
     endfunction
 
@@ -154,99 +537,172 @@ package kl_node_alloc_tb_pkg;
       deferred_unit.delete();
       deferred_instance.delete();
       freed_at.delete();
-      reserved = 0;
+      held = 0;
       for (int unsigned u = 0; u < capacity; u++) free_units[u] = 1'b1;
     endfunction
 
-    function int unsigned free_count();
-      return free_units.num();
+    function kl_list_view view();
+      kl_list_view v;
+      v = new();
+      v.held = held;
+      v.free_units = free_units.num();
+      v.deferred_units = deferred_unit.size();
+      v.allocated = allocated.num();
+      return v;
+    endfunction
+  endclass
+
+  // answers of the allocator rules for one view
+  class kl_rules;
+    // settled 0 counts only settled pieces, 1 counts pieces in flight as back; every_memory 0
+    // leaves out the memories the request asks nothing of
+    static function answer_e answer(kl_view v, kl_request r, bit in_flight, bit every_memory);
+      bit fits;
+      bit covers;
+      fits   = 1'b1;
+      covers = 1'b1;
+      for (int unsigned p = 0; p < NUM_POOLS; p++) begin
+        kl_pool_view pv;
+        int n_plain;
+        int n_leaf;
+        int res;
+        int leaf_res;
+        bit checked;
+        pv = v.pools[p];
+        n_plain = int'(r.count[pool_class(p, KIND_QUARTER)]) + int'(r.count[pool_class(
+            p, KIND_HALF)]) + int'(r.count[pool_class(p, KIND_LINE)]);
+        n_leaf = (p == ROOT_POOL) ? 0 : int'(r.count[pool_class(p, KIND_LEAF)]);
+        checked = r.check && ((n_plain + n_leaf) != 0);
+        res = checked ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0;
+        leaf_res = (checked && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0;
+        if (every_memory || ((n_plain + n_leaf) != 0)) begin
+          if ((pv.hl - pv.ul) + n_leaf + leaf_res > pv.wl[in_flight]) fits = 1'b0;
+          if ((pv.hp - pv.up) + (pv.hl - pv.ul) + n_plain + n_leaf + res >
+              pv.wf[in_flight] + pv.wl[in_flight]) begin
+            fits = 1'b0;
+          end
+        end
+        if (n_leaf + leaf_res > pv.wl[in_flight] + pv.dwl) covers = 1'b0;
+        if (n_plain + n_leaf + res > pv.wf[in_flight] + pv.wl[in_flight] + pv.dw) covers = 1'b0;
+      end
+      for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+        kl_list_view lv;
+        int n;
+        int res;
+        lv = v.lists[l];
+        n = int'(r.count[list_class(l)]);
+        res = (r.check && (n != 0)) ? int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
+            ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0)) : 0;
+        if ((every_memory || (n != 0)) && (lv.held + n + res > lv.free_units)) fits = 1'b0;
+        if (n + res > lv.free_units + lv.deferred_units) covers = 1'b0;
+      end
+      if (!covers) return ANSWER_CAPACITY;
+      return fits ? ANSWER_GRANTED : ANSWER_WAIT;
     endfunction
 
-    function int unsigned deferred_count();
-      return deferred_unit.size();
-    endfunction
-
-    function int unsigned allocated_count();
-      return allocated.num();
+    // register counts for a select, [0] and [1] as in the pool view
+    static function void counts(kl_view v, int unsigned select, output int free_low,
+                                output int free_high, output int deferred_low,
+                                output int deferred_high);
+      int p;
+      int l;
+      int a;
+      int b;
+      free_low = 0;
+      free_high = 0;
+      deferred_low = 0;
+      deferred_high = 0;
+      if (select >= NUM_CLASSES) return;
+      p = class_pool(select);
+      l = class_list(select);
+      if (p >= 0) begin
+        case (class_kind(select))
+          KIND_QUARTER: begin
+            a = v.pools[p].free_quarters[0];
+            b = v.pools[p].free_quarters[1];
+            deferred_low = v.pools[p].deferred_quarters[0];
+            deferred_high = v.pools[p].deferred_quarters[1];
+          end
+          KIND_HALF: begin
+            a = v.pools[p].halves[0];
+            b = v.pools[p].halves[1];
+          end
+          KIND_LINE: begin
+            a = v.pools[p].wf[0];
+            b = v.pools[p].wf[1];
+          end
+          default: begin
+            a = v.pools[p].wl[0];
+            b = v.pools[p].wl[1];
+          end
+        endcase
+        free_low  = (a < b) ? a : b;
+        free_high = (a < b) ? b : a;
+      end else if (l >= 0) begin
+        free_low = v.lists[l].free_units;
+        free_high = free_low;
+        deferred_low = v.lists[l].deferred_units;
+        deferred_high = deferred_low;
+      end
     endfunction
   endclass
 
   // reference model of the allocator
   class kl_alloc_model;
-    kl_class_model classes[NUM_CLASSES];
+    kl_pool_model pools[NUM_POOLS];
+    kl_list_model lists[NUM_LISTS];
     kl_lookup_source source;
     int unsigned instance_number;
     int unsigned closed_instance[$];
     epoch_t closed_epoch[$];
     bit epoch_seen;
     epoch_t last_epoch;
-    answer_e expected_answer;
-    bit counts_known;
-    int unsigned expected_free;
-    int unsigned expected_deferred;
-    int unsigned expected_allocated;
-    int unsigned expected_capacity;
 
     function new(kl_lookup_source lookup_source);
       source = lookup_source;
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) classes[c] = new(CAPACITY[c]);
+      foreach (pools[p]) pools[p] = new(p);
+      foreach (lists[l]) lists[l] = new(l);
       reset();
     endfunction
 
     function void reset();
-      foreach (classes[c]) classes[c].reset();
+      foreach (pools[p]) pools[p].reset();
+      foreach (lists[l]) lists[l].reset();
       instance_number = 0;
       closed_instance.delete();
       closed_epoch.delete();
       epoch_seen = 1'b0;
-      expected_answer = ANSWER_NONE;
-      counts_known = 1'b0;
     endfunction
 
+    function kl_view view(longint unsigned edge_number);
+      kl_view v;
+      v = new();
+      v.number = edge_number;
+      foreach (pools[p]) v.pools[p] = pools[p].view();
+      foreach (lists[l]) v.lists[l] = lists[l].view();
+      return v;
+    endfunction
+
+    function void settle(longint unsigned edge_number);
+      foreach (pools[p]) pools[p].settle(edge_number);
+    endfunction
+
+    function bit all_certain();
+      foreach (pools[p]) if (!pools[p].certain()) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void grant(kl_request r);
+      foreach (r.count[c]) begin
+        if (class_pool(c) >= 0) pools[class_pool(c)].held[class_kind(c)] += int'(r.count[c]);
+        else lists[class_list(c)].held += int'(r.count[c]);
+      end
+    endfunction
+
+    // the edge: drains, allocations, frees and returns
     function void step(kl_edge e);
-      bit deferred_empty[NUM_CLASSES];
-      bit fits;
-      bit covers;
-      kl_class_model m;
-
-      // counts loaded at this edge come from the state before it
-      counts_known = 1'b1;
-      expected_free = 0;
-      expected_deferred = 0;
-      expected_allocated = 0;
-      expected_capacity = 0;
-      if (e.select < NUM_CLASSES) begin
-        expected_free = classes[e.select].free_count();
-        expected_deferred = classes[e.select].deferred_count();
-        expected_allocated = classes[e.select].allocated_count();
-        expected_capacity = classes[e.select].capacity;
-      end
-
-      // reservation against the state before the edge
-      expected_answer = ANSWER_NONE;
-      if (e.reserve) begin
-        fits   = 1'b1;
-        covers = 1'b1;
-        foreach (classes[c]) begin
-          m = classes[c];
-          if (m.free_count() - m.reserved < e.reserve_count[c]) fits = 1'b0;
-          if (e.reserve_check && (e.reserve_count[c] != 0) &&
-              (m.free_count() - m.reserved < e.reserve_count[c] + RESERVE[c])) begin
-            fits = 1'b0;
-          end
-          if (m.capacity - m.allocated_count() < e.reserve_count[c]) covers = 1'b0;
-          // a checked request leaves the class reserve untouched
-          if (e.reserve_check && (e.reserve_count[c] != 0) &&
-              (m.capacity - m.allocated_count() < e.reserve_count[c] + RESERVE[c])) begin
-            covers = 1'b0;
-          end
-        end
-        expected_answer = !covers ? ANSWER_CAPACITY : (fits ? ANSWER_GRANTED : ANSWER_WAIT);
-        if (fits && covers) begin
-          foreach (classes[c]) classes[c].reserved += e.reserve_count[c];
-        end
-      end
-      foreach (classes[c]) deferred_empty[c] = classes[c].deferred_count() == 0;
+      bit list_deferred_empty[NUM_LISTS];
+      foreach (lists[l]) list_deferred_empty[l] = lists[l].deferred_unit.size() == 0;
 
       // an epoch closes when the current epoch moves on
       if (epoch_seen && (e.epoch != last_epoch)) begin
@@ -258,71 +714,152 @@ package kl_node_alloc_tb_pkg;
       epoch_seen = 1'b1;
       last_epoch = e.epoch;
 
-      // the oldest closed epoch drained: everything deferred up to its close is free
+      // the oldest closed epoch drained: everything deferred up to its close comes back
       if (e.drain_valid) begin
         kl_tally::check(closed_instance.size() != 0, "drain follows a close");
         if (closed_instance.size() != 0) begin
           int unsigned drained;
           drained = closed_instance.pop_front();
           kl_tally::check(closed_epoch.pop_front() == e.drain_epoch, "drains arrive oldest first");
-          foreach (classes[c]) begin
-            m = classes[c];
+          foreach (lists[l]) begin
+            kl_list_model m;
+            m = lists[l];
             while ((m.deferred_unit.size() != 0) && (m.deferred_instance[0] <= drained)) begin
               m.free_units[m.deferred_unit[0]] = 1'b1;
               void'(m.deferred_unit.pop_front());
               void'(m.deferred_instance.pop_front());
             end
           end
-        end
-      end
-
-      // allocations
-      foreach (classes[c]) begin
-        if (e.alloc[c]) begin
-          m = classes[c];
-          kl_tally::check(m.free_units.exists(e.unit[c]), $sformatf(
-                          "class %0d unit %0d allocated while not free", c, e.unit[c]));
-          kl_tally::check(!m.allocated.exists(e.unit[c]), $sformatf(
-                          "class %0d unit %0d allocated twice", c, e.unit[c]));
-          if (m.freed_at.exists(e.unit[c])) begin
-            kl_tally::check(source.oldest_admission(e.number) > m.freed_at[e.unit[c]], $sformatf(
-                            "class %0d unit %0d reused while a lookup that could reach it is in flight",
-                            c,
-                            e.unit[c]
-                            ));
-            m.freed_at.delete(e.unit[c]);
+          foreach (pools[p]) begin
+            kl_pool_model m;
+            bit any;
+            m   = pools[p];
+            any = 1'b0;
+            foreach (m.fifo[i]) begin
+              if (!m.fifo[i].releasing && (m.fifo[i].closed_by <= drained)) begin
+                m.fifo[i].releasing = 1'b1;
+                for (int unsigned q = 0; q < piece_quarters(m.fifo[i].kind); q++) begin
+                  m.state[m.fifo[i].unit+q] = Q_RELEASING;
+                end
+                m.uncertain(e.number);
+                any = 1'b1;
+              end
+            end
           end
-          m.free_units.delete(e.unit[c]);
-          m.allocated[e.unit[c]] = 1'b1;
-          m.reserved--;
         end
       end
 
-      // frees, an immediate one straight to free only when nothing was deferred before the edge
+      // allocations of the offered units
+      foreach (e.alloc[c]) begin
+        if (e.alloc[c]) begin
+          int p;
+          p = class_pool(c);
+          if (p >= 0) take_piece(p, class_kind(c), e.unit[c], e.number, c);
+          else take_list_unit(class_list(c), e.unit[c], e.number, c);
+        end
+      end
+
+      // frees, an immediate list free straight to free only when nothing was deferred before
       if (e.free_valid) begin
-        m = classes[e.free_class];
-        kl_tally::check(m.allocated.exists(e.free_unit), "testbench frees only allocated units");
-        m.allocated.delete(e.free_unit);
-        if (!e.free_deferred && deferred_empty[e.free_class]) begin
-          m.free_units[e.free_unit] = 1'b1;
+        int p;
+        p = class_pool(e.free_class);
+        if (p >= 0) begin
+          kl_pool_model m;
+          int unsigned kind;
+          m = pools[p];
+          kind = class_kind(e.free_class);
+          if (e.free_deferred) begin
+            kl_deferred_entry entry;
+            kl_tally::check(m.undrained_entries() < int'(DEFERRED_DEPTH), $sformatf(
+                            "pool %0d takes a deferred free with %0d entries waiting", p,
+                            m.undrained_entries()));
+            entry = new();
+            entry.kind = kind;
+            entry.unit = e.free_unit;
+            entry.closed_by = instance_number;
+            entry.releasing = 1'b0;
+            m.fifo.push_back(entry);
+          end else begin
+            m.uncertain(e.number);
+          end
+          for (int unsigned q = 0; q < piece_quarters(kind); q++) begin
+            kl_tally::check(m.state[e.free_unit+q] == Q_ALLOC,
+                            "testbench frees only allocated pieces");
+            m.state[e.free_unit+q] = e.free_deferred ? Q_DEFERRED : Q_PENDING;
+            if (e.free_deferred) m.freed_at[e.free_unit+q] = e.number;
+          end
+          m.allocated_quarters -= piece_quarters(kind);
         end else begin
-          m.deferred_unit.push_back(e.free_unit);
-          m.deferred_instance.push_back(instance_number);
+          kl_list_model m;
+          int l;
+          l = class_list(e.free_class);
+          m = lists[l];
+          kl_tally::check(m.allocated.exists(e.free_unit), "testbench frees only allocated units");
+          m.allocated.delete(e.free_unit);
+          if (!e.free_deferred && list_deferred_empty[l]) begin
+            m.free_units[e.free_unit] = 1'b1;
+          end else begin
+            m.deferred_unit.push_back(e.free_unit);
+            m.deferred_instance.push_back(instance_number);
+          end
+          if (e.free_deferred) m.freed_at[e.free_unit] = e.number;
         end
-        if (e.free_deferred) m.freed_at[e.free_unit] = e.number;
       end
 
-      // returns
+      // returns of unused budget
       if (e.return_valid) begin
-        foreach (classes[c]) classes[c].reserved -= e.return_count[c];
+        foreach (e.return_count[c]) begin
+          if (class_pool(c) >= 0) begin
+            pools[class_pool(c)].held[class_kind(c)] -= int'(e.return_count[c]);
+          end else begin
+            lists[class_list(c)].held -= int'(e.return_count[c]);
+          end
+        end
       end
     endfunction
-  endclass
 
-  // a reservation waiting for its answer
-  class kl_request;
-    int unsigned count[NUM_CLASSES];
-    bit check;
+    function void take_piece(int p, int unsigned kind, int unsigned unit, longint unsigned number,
+                             int unsigned c);
+      kl_pool_model m;
+      m = pools[p];
+      kl_tally::check(m.buffer_valid[kind] && (m.buffer_unit[kind] == unit), $sformatf(
+                      "class %0d takes unit 0x%0h that its buffer does not hold", c, unit));
+      for (int unsigned q = 0; q < piece_quarters(kind); q++) begin
+        int unsigned qi;
+        qi = unit + q;
+        if (qi >= m.state.size()) continue;
+        kl_tally::check(m.state[qi] == Q_BUFFER, $sformatf(
+                        "class %0d unit 0x%0h quarter %0d allocated while not buffered", c, unit, q));
+        if (m.freed_at.exists(qi)) begin
+          kl_tally::check(source.oldest_admission(number) > m.freed_at[qi], $sformatf(
+                          "class %0d unit 0x%0h reused while a lookup that could reach it is in flight",
+                          c, unit));
+          m.freed_at.delete(qi);
+        end
+        m.state[qi] = Q_ALLOC;
+      end
+      m.buffer_valid[kind] = 1'b0;
+      m.held[kind]--;
+      m.allocated_quarters += piece_quarters(kind);
+    endfunction
+
+    function void take_list_unit(int l, int unsigned unit, longint unsigned number, int unsigned c);
+      kl_list_model m;
+      m = lists[l];
+      kl_tally::check(m.free_units.exists(unit), $sformatf(
+                      "class %0d unit %0d allocated while not free", c, unit));
+      kl_tally::check(!m.allocated.exists(unit), $sformatf(
+                      "class %0d unit %0d allocated twice", c, unit));
+      if (m.freed_at.exists(unit)) begin
+        kl_tally::check(source.oldest_admission(number) > m.freed_at[unit], $sformatf(
+                        "class %0d unit %0d reused while a lookup that could reach it is in flight",
+                        c, unit));
+        m.freed_at.delete(unit);
+      end
+      m.free_units.delete(unit);
+      m.allocated[unit] = 1'b1;
+      m.held--;
+    endfunction
   endclass
 
   // a directed free
@@ -334,13 +871,13 @@ package kl_node_alloc_tb_pkg;
 
   // the change side: reservations, allocations, returns and frees, random or directed
   class kl_change_agent;
-    int unsigned balance[NUM_CLASSES];
+    int balance[NUM_CLASSES];
     int unsigned held[NUM_CLASSES][$];
     int unsigned allocated_log[NUM_CLASSES][$];
-    kl_request pending[$];
     kl_request directed_requests[$];
     kl_free directed_frees[$];
     int unsigned alloc_wanted[NUM_CLASSES];
+    int unsigned return_wanted[NUM_CLASSES];
     answer_e last_answer;
     int unsigned answers;
 
@@ -354,7 +891,7 @@ package kl_node_alloc_tb_pkg;
 
     // presented this cycle
     kl_free free_now;
-    bit reserve_presented;
+    kl_request reserve_now;
 
     function new();
       quiet();
@@ -376,23 +913,19 @@ package kl_node_alloc_tb_pkg;
         held[c].delete();
         allocated_log[c].delete();
         alloc_wanted[c] = 0;
+        return_wanted[c] = 0;
       end
-      pending.delete();
       directed_requests.delete();
       directed_frees.delete();
       free_now = null;
+      reserve_now = null;
       last_answer = ANSWER_NONE;
       answers = 0;
     endfunction
 
-    function void take_answer(answer_e answer);
-      kl_request request;
-      if (answer == ANSWER_NONE) return;
-      kl_tally::check(pending.size() != 0, "answer without a request");
-      if (pending.size() == 0) return;
-      request = pending.pop_front();
+    function void take_answer(answer_e answer, kl_request request);
       if (answer == ANSWER_GRANTED) begin
-        foreach (balance[c]) balance[c] += request.count[c];
+        foreach (balance[c]) balance[c] += int'(request.count[c]);
       end
       last_answer = answer;
       answers++;
@@ -400,47 +933,43 @@ package kl_node_alloc_tb_pkg;
 
     function kl_request random_request();
       kl_request request;
+      int unsigned classes;
       request = new();
-      foreach (request.count[c]) begin
-        request.count[c] = ($urandom_range(1) == 0) ? 0 : $urandom_range(request_max);
+      classes = 1 + $urandom_range(2);
+      repeat (classes) begin
+        int unsigned c;
+        if ($urandom_range(99) < 70) begin
+          int unsigned p;
+          p = $urandom_range(NUM_POOLS - 1);
+          c = pool_class(p, $urandom_range(pool_kinds(p) - 1));
+        end else begin
+          c = list_class($urandom_range(NUM_LISTS - 1));
+        end
+        request.count[c] = 1 + $urandom_range(request_max - 1);
       end
-      request.check = ($urandom_range(1) == 0);
+      request.check = $urandom_range(1);
       return request;
     endfunction
 
     // fill e with this cycle's change-side inputs
-    function void plan(kl_edge e, bit reserve_ready, bit free_ready,
+    function void plan(kl_edge e, bit reserve_ready, bit free_ready, bit answer_outstanding,
                        logic [NUM_CLASSES-1:0] unit_valid,
                        logic [NUM_CLASSES-1:0][UNIT_W-1:0] unit);
-      kl_request request;
       bit any_balance;
-      int unsigned class_index;
-      int unsigned slot;
 
-      // reservation
-      e.reserve = 1'b0;
-      request   = null;
-      if (directed_requests.size() != 0) request = directed_requests[0];
-      else if ($urandom_range(99) < reserve_percent) request = random_request();
-      reserve_presented = request != null;
-      if ((request != null) && reserve_ready) begin
-        e.reserve = 1'b1;
-        foreach (e.reserve_count[c]) e.reserve_count[c] = request.count[c];
-        e.reserve_check = request.check;
-        pending.push_back(request);
-        if (directed_requests.size() != 0) void'(directed_requests.pop_front());
-      end else begin
-        foreach (e.reserve_count[c]) e.reserve_count[c] = (request != null) ? request.count[c] : 0;
-        e.reserve_check = (request != null) && request.check;
-        if ((request != null) && (directed_requests.size() == 0))
-          directed_requests.push_back(request);
+      // reservation, one outstanding at a time, held until taken
+      if ((reserve_now == null) && !answer_outstanding) begin
+        if (directed_requests.size() != 0) reserve_now = directed_requests.pop_front();
+        else if ($urandom_range(99) < reserve_percent) reserve_now = random_request();
       end
+      e.request = reserve_now;
+      e.reserve = (reserve_now != null) && reserve_ready;
 
       // allocations against the balance
       foreach (e.alloc[c]) begin
         e.alloc[c] = 1'b0;
         e.unit[c]  = 32'(unit[c]);
-        if ((balance[c] != 0) && unit_valid[c] && ((alloc_wanted[c] != 0) || ($urandom_range(
+        if ((balance[c] > 0) && unit_valid[c] && ((alloc_wanted[c] != 0) || ($urandom_range(
                 99
             ) < alloc_percent))) begin
           e.alloc[c] = 1'b1;
@@ -453,15 +982,25 @@ package kl_node_alloc_tb_pkg;
       // returns of unused balance
       e.return_valid = 1'b0;
       any_balance = 1'b0;
-      foreach (balance[c]) any_balance |= balance[c] != 0;
-      if (any_balance && ($urandom_range(99) < return_percent)) begin
+      foreach (balance[c]) any_balance |= balance[c] > 0;
+      foreach (e.return_count[c]) e.return_count[c] = 0;
+      foreach (return_wanted[c]) begin
+        if (return_wanted[c] != 0) begin
+          e.return_valid = 1'b1;
+          e.return_count[c] = return_wanted[c];
+          balance[c] -= int'(return_wanted[c]);
+          return_wanted[c] = 0;
+        end
+      end
+      if (!e.return_valid && any_balance && ($urandom_range(99) < return_percent)) begin
         e.return_valid = 1'b1;
         foreach (balance[c]) begin
-          e.return_count[c] = $urandom_range(balance[c]);
-          balance[c] -= e.return_count[c];
+          if (balance[c] > 0) begin
+            e.return_count[c] = $urandom_range(balance[c]);
+            if (e.return_count[c] > RESERVE_MAX) e.return_count[c] = RESERVE_MAX;
+            balance[c] -= int'(e.return_count[c]);
+          end
         end
-      end else begin
-        foreach (e.return_count[c]) e.return_count[c] = 0;
       end
 
       // one free, held until accepted
@@ -469,6 +1008,8 @@ package kl_node_alloc_tb_pkg;
         if (directed_frees.size() != 0) begin
           free_now = directed_frees.pop_front();
         end else if ($urandom_range(99) < free_percent) begin
+          int unsigned class_index;
+          int unsigned slot;
           class_index = $urandom_range(NUM_CLASSES - 1);
           if (held[class_index].size() != 0) begin
             slot = $urandom_range(held[class_index].size() - 1);
@@ -491,15 +1032,17 @@ package kl_node_alloc_tb_pkg;
       e.free_deferred = (free_now != null) ? free_now.deferred : 1'b0;
     endfunction
 
-    function void accepted(bit free_taken);
+    function void accepted(bit reserve_taken, bit free_taken);
+      if (reserve_taken) reserve_now = null;
       if (free_taken) free_now = null;
     endfunction
 
     // directed helpers
-    function void request(int unsigned class_index, int unsigned count);
+    function void request(int unsigned class_index, int unsigned count, bit check);
       kl_request r;
       r = new();
-      foreach (r.count[c]) r.count[c] = (c == class_index) ? count : 0;
+      r.count[class_index] = count;
+      r.check = check;
       directed_requests.push_back(r);
     endfunction
 
@@ -517,6 +1060,10 @@ package kl_node_alloc_tb_pkg;
       if (found >= 0) held[class_index].delete(found);
       directed_frees.push_back(f);
     endfunction
+
+    function void return_budget(int unsigned class_index, int unsigned count);
+      return_wanted[class_index] = count;
+    endfunction
   endclass
 
   // environment: drives the interface at the falling edge and runs the model beside it
@@ -528,15 +1075,36 @@ package kl_node_alloc_tb_pkg;
     longint unsigned edge_number;
     int unsigned flip_percent;
     bit flip_now;
-    int unsigned offer_wait[NUM_CLASSES];
-    bit offer_exempt[NUM_CLASSES];
-    int unsigned corrected_pulses;
+    bit follow_advance;
     bit in_reset;
-    bit after_reset;
-    bit fatal_expected;
-    bit fatal_settling;
+    bit ready_seen;
+    int unsigned ready_wait;
     int select_force;
     kl_request first_request;
+
+    // views of the last cycles, newest last
+    kl_view views[$];
+    kl_view current;
+
+    // the reservation waiting for its answer, and the views since two cycles before it was taken
+    bit answer_outstanding;
+    kl_request answer_request;
+    kl_view answer_views[$];
+    longint unsigned answer_since;
+    bit answer_late_reported;
+
+    // register counts
+    int unsigned count_select;
+    int unsigned count_age;
+
+    // watchdogs
+    int unsigned list_offer_wait[NUM_LISTS];
+    int unsigned pool_offer_wait[NUM_CLASSES];
+    int unsigned unbudgeted_offer[NUM_CLASSES];
+    int unsigned pool_overbuffered[NUM_POOLS];
+    int unsigned advance_needed;
+    int unsigned advance_possible_age;
+    longint unsigned last_buffer_change;
 
     // sampled this cycle
     epoch_t epoch;
@@ -544,6 +1112,17 @@ package kl_node_alloc_tb_pkg;
     epoch_t drain_epoch;
     logic [NUM_CLASSES-1:0] unit_valid;
     logic [NUM_CLASSES-1:0][UNIT_W-1:0] unit;
+    bit free_taken;
+
+    // statistics
+    int unsigned answers_exact;
+    int unsigned answers_ranged;
+    int unsigned counts_exact;
+    int unsigned counts_ranged;
+    int unsigned best_fit_checked;
+    int unsigned buffer_returns;
+    int unsigned advance_seen;
+    int unsigned answer_seen[answer_e];
 
     function new(virtual kl_node_alloc_if vif_handle);
       vif = vif_handle;
@@ -553,16 +1132,38 @@ package kl_node_alloc_tb_pkg;
       edge_number = 0;
       flip_percent = 0;
       flip_now = 1'b0;
+      follow_advance = 1'b1;
       in_reset = 1'b0;
-      after_reset = 1'b0;
-      fatal_expected = 1'b0;
-      fatal_settling = 1'b0;
       select_force = -1;
-      corrected_pulses = 0;
-      foreach (offer_wait[c]) begin
-        offer_wait[c]   = 0;
-        offer_exempt[c] = 1'b0;
+      answers_exact = 0;
+      answers_ranged = 0;
+      counts_exact = 0;
+      counts_ranged = 0;
+      best_fit_checked = 0;
+      buffer_returns = 0;
+      advance_seen = 0;
+      clear_tracking();
+    endfunction
+
+    function void clear_tracking();
+      views.delete();
+      answer_views.delete();
+      answer_outstanding = 1'b0;
+      answer_request = null;
+      answer_late_reported = 1'b0;
+      ready_seen = 1'b0;
+      ready_wait = 0;
+      count_select = 0;
+      count_age = 0;
+      foreach (list_offer_wait[l]) list_offer_wait[l] = 0;
+      foreach (pool_offer_wait[c]) begin
+        pool_offer_wait[c]  = 0;
+        unbudgeted_offer[c] = 0;
       end
+      foreach (pool_overbuffered[p]) pool_overbuffered[p] = 0;
+      advance_needed = 0;
+      advance_possible_age = 1000;
+      last_buffer_change = edge_number;
     endfunction
 
     function void idle_inputs();
@@ -580,6 +1181,272 @@ package kl_node_alloc_tb_pkg;
       vif.free_class = '0;
       vif.free_unit = '0;
       vif.free_deferred = 1'b0;
+      vif.select = '0;
+    endfunction
+
+    // offered pool pieces against the model: a returned piece goes back in flight, a new one must
+    // be free and, in a settled pool, the piece the carving table names
+    function void track_buffers();
+      for (int unsigned p = 0; p < NUM_POOLS; p++) begin
+        kl_pool_model m;
+        int unsigned fresh[$];
+        m = model.pools[p];
+        for (int unsigned k = 0; k < pool_kinds(p); k++) begin
+          int unsigned c;
+          c = pool_class(p, k);
+          if (m.buffer_valid[k] && (!unit_valid[c] || (32'(unit[c]) != m.buffer_unit[k]))) begin
+            for (int unsigned q = 0; q < piece_quarters(k); q++) begin
+              if (m.buffer_unit[k] + q < m.state.size()) m.state[m.buffer_unit[k]+q] = Q_PENDING;
+            end
+            m.buffer_valid[k] = 1'b0;
+            m.uncertain(edge_number);
+            buffer_returns++;
+            last_buffer_change = edge_number;
+          end
+          if (unit_valid[c] && !m.buffer_valid[k]) fresh.push_back(k);
+        end
+        foreach (fresh[i]) begin
+          int unsigned k;
+          int unsigned c;
+          int unsigned u;
+          bit legal;
+          k = fresh[i];
+          c = pool_class(p, k);
+          u = 32'(unit[c]);
+          last_buffer_change = edge_number;
+          legal = m.unit_legal(k, u);
+          kl_tally::check(legal, $sformatf("class %0d offers unit 0x%0h, outside its pool or kind",
+                                           c, u));
+          if (!legal) continue;
+          if ((fresh.size() == 1) && m.certain()) begin
+            category_e expected_category;
+            int expected;
+            expected = m.best_fit(k, expected_category);
+            best_fit_checked++;
+            kl_tally::check(expected == int'(u), $sformatf(
+                            "class %0d offers unit 0x%0h (line %0d, category %s), the carving table gives 0x%0h (line %0d, category %s)",
+                            c, u, u >> 2, m.unit_category(u).name(), expected, expected >>> 2,
+                            expected_category.name()));
+          end
+          for (int unsigned q = 0; q < piece_quarters(k); q++) begin
+            quarter_e s;
+            s = m.state[u+q];
+            kl_tally::check((s == Q_FREE) || (s == Q_PENDING) || (s == Q_RELEASING), $sformatf(
+                            "class %0d offers unit 0x%0h whose quarter %0d is %s", c, u, u + q,
+                            s.name()));
+            m.state[u+q] = Q_BUFFER;
+            m.holder[u+q] = c;
+          end
+          m.buffer_valid[k] = 1'b1;
+          m.buffer_unit[k] = u;
+          m.buffer_since[k] = edge_number;
+        end
+      end
+    endfunction
+
+    // budget, liveness and list offers
+    function void check_offers();
+      for (int unsigned p = 0; p < NUM_POOLS; p++) begin
+        kl_pool_model m;
+        int buffered;
+        int budget;
+        m = model.pools[p];
+        buffered = 0;
+        budget = 0;
+        for (int unsigned k = 0; k < pool_kinds(p); k++) begin
+          int unsigned c;
+          category_e category;
+          c = pool_class(p, k);
+          buffered += int'(m.buffer_valid[k]);
+          budget += m.held[k];
+          if (m.buffer_valid[k] && (m.held[k] <= 0)) unbudgeted_offer[c]++;
+          else unbudgeted_offer[c] = 0;
+          kl_tally::check(unbudgeted_offer[c] != BUDGET_GRACE, $sformatf(
+                          "class %0d offers unit 0x%0h with no budget held in the class", c,
+                          m.buffer_unit[k]));
+          if (!m.buffer_valid[k] && (m.held[k] > 0) && m.certain() && ready_seen &&
+              (m.best_fit(k, category) >= 0)) begin
+            pool_offer_wait[c]++;
+          end else begin
+            pool_offer_wait[c] = 0;
+          end
+          kl_tally::check(pool_offer_wait[c] != POOL_OFFER_LIMIT, $sformatf(
+                          "class %0d holds budget %0d and its pool a fitting piece, but offers none",
+                          c, m.held[k]));
+        end
+        if (buffered > budget) pool_overbuffered[p]++;
+        else pool_overbuffered[p] = 0;
+        kl_tally::check(pool_overbuffered[p] != BUDGET_GRACE, $sformatf(
+                        "pool %0d buffers %0d pieces for a held budget of %0d", p, buffered, budget));
+      end
+      for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+        kl_list_model m;
+        int unsigned c;
+        m = model.lists[l];
+        c = list_class(l);
+        if (unit_valid[c]) begin
+          kl_tally::check(m.free_units.exists(32'(unit[c])), $sformatf(
+                          "class %0d offers unit %0d, which is not free", c, unit[c]));
+        end
+        if (!unit_valid[c] && (m.free_units.num() != 0) && ready_seen) list_offer_wait[l]++;
+        else list_offer_wait[l] = 0;
+        kl_tally::check(list_offer_wait[l] != LIST_OFFER_LIMIT, $sformatf(
+                        "class %0d has free units but offers none", c));
+      end
+    endfunction
+
+    function string pool_summary(kl_view v, kl_request r);
+      string text;
+      text = "";
+      for (int unsigned p = 0; p < NUM_POOLS; p++) begin
+        bit asked;
+        asked = 1'b0;
+        for (int unsigned k = 0; k < pool_kinds(p); k++) asked |= r.count[pool_class(p, k)] != 0;
+        if (asked) begin
+          text = {
+            text,
+            $sformatf(
+                " [pool %0d: H_P %0d H_L %0d U_P %0d U_L %0d W_F %0d..%0d W_L %0d..%0d DW %0d DW_L %0d]",
+                p,
+                v.pools[p].hp,
+                v.pools[p].hl,
+                v.pools[p].up,
+                v.pools[p].ul,
+                v.pools[p].wf[0],
+                v.pools[p].wf[1],
+                v.pools[p].wl[0],
+                v.pools[p].wl[1],
+                v.pools[p].dw,
+                v.pools[p].dwl
+            )
+          };
+        end
+      end
+      for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+        if (r.count[list_class(l)] != 0) begin
+          text = {
+            text,
+            $sformatf(
+                " [list %0d: held %0d free %0d deferred %0d]",
+                l,
+                v.lists[l].held,
+                v.lists[l].free_units,
+                v.lists[l].deferred_units
+            )
+          };
+        end
+      end
+      return text;
+    endfunction
+
+    // the answer against the rules over the views it may have been formed from
+    function void check_answer(answer_e answer);
+      answer_e low;
+      answer_e high;
+      answer_e other_low;
+      answer_e other_high;
+      low = ANSWER_GRANTED;
+      high = ANSWER_CAPACITY;
+      other_low = ANSWER_GRANTED;
+      other_high = ANSWER_CAPACITY;
+      foreach (answer_views[i]) begin
+        answer_e a;
+        a = kl_rules::answer(answer_views[i], answer_request, 1'b0, 1'b1);
+        if (a < low) low = a;
+        a = kl_rules::answer(answer_views[i], answer_request, 1'b1, 1'b1);
+        if (a > high) high = a;
+        a = kl_rules::answer(answer_views[i], answer_request, 1'b0, 1'b0);
+        if (a < other_low) other_low = a;
+        a = kl_rules::answer(answer_views[i], answer_request, 1'b1, 1'b0);
+        if (a > other_high) other_high = a;
+      end
+      if (low == high) answers_exact++;
+      else answers_ranged++;
+      kl_tally::check((answer >= low) && (answer <= high), $sformatf(
+                      "reservation %s answered %s, expected %s%s%s (asked memories only: %s..%s)%s",
+                      answer_request.describe(), answer_name(answer), answer_name(low),
+                      (low == high) ? "" : "..", (low == high) ? "" : answer_name(high),
+                      answer_name(other_low), answer_name(other_high),
+                      pool_summary(answer_views[answer_views.size()-1], answer_request)));
+    endfunction
+
+    // counts of the held select against the views of the last cycles
+    function void check_counts();
+      int free_low;
+      int free_high;
+      int deferred_low;
+      int deferred_high;
+      int lo;
+      int hi;
+      int p;
+      bit exact;
+      kl_view window[$];
+      if ((count_age < 4) || (views.size() < 3)) return;
+      window = views[views.size()-3:$];
+      window.push_back(current);
+      free_low = 1 << 30;
+      free_high = -1;
+      deferred_low = 1 << 30;
+      deferred_high = -1;
+      exact = 1'b1;
+      p = (count_select < NUM_CLASSES) ? class_pool(count_select) : -1;
+      foreach (window[i]) begin
+        int a;
+        int b;
+        int c;
+        int d;
+        kl_rules::counts(window[i], count_select, a, b, c, d);
+        if (a < free_low) free_low = a;
+        if (b > free_high) free_high = b;
+        if (c < deferred_low) deferred_low = c;
+        if (d > deferred_high) deferred_high = d;
+        if ((p >= 0) && !window[i].pools[p].certain) exact = 1'b0;
+      end
+      exact &= (free_low == free_high) && (deferred_low == deferred_high);
+      if (exact) counts_exact++;
+      else counts_ranged++;
+      lo = free_low;
+      hi = free_high;
+      kl_tally::check((int'(vif.free_count) >= lo) && (int'(vif.free_count) <= hi), $sformatf(
+                      "select %0d free count %0d, expected %0d%s", count_select, vif.free_count,
+                      lo, (lo == hi) ? "" : $sformatf("..%0d", hi)));
+      kl_tally::check((int'(vif.deferred_count) >= deferred_low) &&
+                          (int'(vif.deferred_count) <= deferred_high), $sformatf(
+                      "select %0d deferred count %0d, expected %0d%s", count_select,
+                      vif.deferred_count, deferred_low,
+                      (deferred_low == deferred_high) ? "" : $sformatf("..%0d", deferred_high)));
+
+      // conservation in quarters, from the registers, in a settled pool
+      if ((p >= 0) && exact && (class_kind(count_select) == KIND_QUARTER)) begin
+        kl_tally::check(
+            int'(vif.free_count) + int'(vif.deferred_count) + current.pools[p].buffered_quarters +
+                current.pools[p].allocated_quarters == int'(model.pools[p].capacity_quarters()),
+            $sformatf(
+            "pool %0d: free %0d + deferred %0d + buffered %0d + allocated %0d quarters is not its %0d",
+            p, vif.free_count, vif.deferred_count, current.pools[p].buffered_quarters,
+            current.pools[p].allocated_quarters, model.pools[p].capacity_quarters()));
+      end
+    endfunction
+
+    // the deferred FIFO of a pool past half full asks for the epoch to close
+    function void check_advance();
+      bit needed;
+      bit possible;
+      needed   = 1'b0;
+      possible = 1'b0;
+      foreach (current.pools[p]) begin
+        if (current.pools[p].fifo_entries[0] > int'(DEFERRED_DEPTH / 2)) needed = 1'b1;
+        if (current.pools[p].fifo_entries[1] >= int'(DEFERRED_DEPTH / 2)) possible = 1'b1;
+      end
+      if (needed) advance_needed++;
+      else advance_needed = 0;
+      if (possible) advance_possible_age = 0;
+      else if (advance_possible_age < 1000) advance_possible_age++;
+      if (vif.advance_request) advance_seen++;
+      kl_tally::check(!((advance_needed > ADVANCE_LAG) && !vif.advance_request),
+                      "a deferred FIFO past half full and no advance request");
+      kl_tally::check(!(vif.advance_request && (advance_possible_age > ADVANCE_LAG)),
+                      "advance request with no deferred FIFO past half full");
     endfunction
 
     // one cycle: sample, check, plan, drive, and step the model for the coming edge
@@ -600,61 +1467,60 @@ package kl_node_alloc_tb_pkg;
       unit = vif.unit;
 
       if (in_reset) begin
-        kl_tally::check(!vif.reserve_ready && !vif.free_ready && (vif.unit_valid == '0),
+        kl_tally::check(!vif.reserve_ready && !vif.free_ready && (vif.unit_valid == '0) &&
+                            !vif.reserve_granted && !vif.reserve_wait && !vif.reserve_capacity,
                         "no port takes a transfer in reset");
         idle_inputs();
         return;
       end
 
-      // outputs against the model
+      // nothing is offered or answered before the pools are initialized
       answer = ANSWER_NONE;
       if (vif.reserve_granted) answer = ANSWER_GRANTED;
       if (vif.reserve_wait) answer = ANSWER_WAIT;
       if (vif.reserve_capacity) answer = ANSWER_CAPACITY;
+      if (!vif.ready) begin
+        kl_tally::check(!ready_seen, "ready stays high once up");
+        kl_tally::check((vif.unit_valid == '0) && (answer == ANSWER_NONE),
+                        "no unit offered and no reservation answered before ready");
+        ready_wait++;
+        kl_tally::check(ready_wait != READY_LIMIT, "ready within the initialization time");
+      end else begin
+        ready_seen = 1'b1;
+      end
+
+      track_buffers();
+      check_offers();
+      current = model.view(edge_number);
+
+      // the answer
       kl_tally::check($onehot0({vif.reserve_granted, vif.reserve_wait, vif.reserve_capacity}),
                       "one answer at a time");
-      kl_tally::check(answer == model.expected_answer, $sformatf(
-                      "reservation answer %s, expected %s",
-                      answer_name(
-                          answer
-                      ),
-                      answer_name(
-                          model.expected_answer
-                      )
-                      ));
-      agent.take_answer(answer);
-      if (model.counts_known) begin
-        kl_tally::check(vif.free_count == 32'(model.expected_free), $sformatf(
-                        "free count %0d, expected %0d", vif.free_count, model.expected_free));
-        kl_tally::check(
-            vif.deferred_count == 32'(model.expected_deferred), $sformatf(
-            "deferred count %0d, expected %0d", vif.deferred_count, model.expected_deferred));
-        kl_tally::check(
-            vif.free_count + vif.deferred_count + 32'(model.expected_allocated)
-                        == 32'(model.expected_capacity),
-            "allocated plus free plus deferred equals capacity");
-      end
-      if (!fatal_settling) kl_tally::check(vif.fatal == fatal_expected, "fatal status");
-      if (vif.corrected) corrected_pulses++;
-      foreach (model.classes[c]) begin
-        if (unit_valid[c]) begin
-          kl_tally::check(model.classes[c].free_units.exists(32'(unit[c])), $sformatf(
-                          "class %0d offers unit %0d, which is not free", c, unit[c]));
+      if (answer != ANSWER_NONE) begin
+        kl_tally::check(answer_outstanding, "answer without a reservation");
+        if (answer_outstanding) begin
+          answer_views.push_back(current);
+          check_answer(answer);
+          if (!answer_seen.exists(answer)) answer_seen[answer] = 0;
+          answer_seen[answer]++;
+          if (answer == ANSWER_GRANTED) model.grant(answer_request);
+          agent.take_answer(answer, answer_request);
+          answer_outstanding = 1'b0;
+          answer_views.delete();
+          current = model.view(edge_number);
         end
-        if (!unit_valid[c] && (model.classes[c].free_count() != 0) && !after_reset) begin
-          offer_wait[c]++;
-        end else begin
-          offer_wait[c] = 0;
-        end
-        if (!offer_exempt[c]) begin
-          kl_tally::check(offer_wait[c] <= OFFER_LIMIT, $sformatf(
-                          "class %0d has free units but offers none", c));
-        end
+      end else if (answer_outstanding && !answer_late_reported &&
+                   (edge_number - answer_since > ANSWER_LIMIT)) begin
+        kl_tally::check(1'b0, $sformatf("reservation %s not answered", answer_request.describe()));
+        answer_late_reported = 1'b1;
       end
-      if (after_reset) begin
-        kl_tally::check(!vif.reserve_ready && !vif.free_ready && (vif.unit_valid == '0),
-                        "ports open one cycle after reset");
-      end
+
+      check_counts();
+      check_advance();
+
+      views.push_back(current);
+      if (views.size() > VIEW_SPAN) void'(views.pop_front());
+      if (answer_outstanding) answer_views.push_back(current);
 
       // inputs for the coming edge
       e = new();
@@ -662,59 +1528,79 @@ package kl_node_alloc_tb_pkg;
       e.epoch = epoch;
       e.drain_valid = drain_valid;
       e.drain_epoch = drain_epoch;
-      e.select = (select_force >= 0) ? select_force : $urandom_range(NUM_CLASSES);
       source.plan(epoch, edge_number);
-      agent.plan(e, vif.reserve_ready, vif.free_ready, unit_valid, unit);
+      agent.plan(e, vif.reserve_ready, vif.free_ready, answer_outstanding, unit_valid, unit);
+      if (e.reserve) begin
+        answer_outstanding = 1'b1;
+        answer_request = e.request;
+        answer_since = edge_number;
+        answer_late_reported = 1'b0;
+        answer_views = views[(views.size() > 3 ? views.size() - 3 : 0):$];
+      end
+
+      count_age++;
+      if (count_age >= COUNT_HOLD) begin
+        count_age = 0;
+        if (select_force >= 0) count_select = select_force;
+        else if ($urandom_range(99) < 88) count_select = $urandom_range(NUM_CLASSES - 1);
+        else count_select = $urandom_range(255, NUM_CLASSES);
+      end
 
       vif.admit = source.admit;
       vif.release_valid = source.release_valid;
       vif.release_epoch = source.release_epoch;
-      vif.flip = flip_now || ($urandom_range(99) < flip_percent);
+      vif.flip = flip_now || ($urandom_range(99) < flip_percent) ||
+          (follow_advance && vif.advance_request && ($urandom_range(99) < 30));
       flip_now = 1'b0;
-      vif.reserve_valid = agent.reserve_presented;
-      foreach (e.reserve_count[c]) vif.reserve_count[c] = RESERVE_W'(e.reserve_count[c]);
-      vif.reserve_check = e.reserve_check;
+      vif.reserve_valid = agent.reserve_now != null;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        vif.reserve_count[c] = (agent.reserve_now != null) ?
+            RESERVE_W'(agent.reserve_now.count[c]) : '0;
+        vif.return_count[c] = RESERVE_W'(e.return_count[c]);
+        vif.alloc[c] = e.alloc[c];
+      end
+      vif.reserve_check = (agent.reserve_now != null) && agent.reserve_now.check;
       vif.return_valid = e.return_valid;
-      foreach (e.return_count[c]) vif.return_count[c] = RESERVE_W'(e.return_count[c]);
-      foreach (e.alloc[c]) vif.alloc[c] = e.alloc[c];
       vif.free_valid = agent.free_now != null;
       vif.free_class = CLASS_W'(e.free_class);
       vif.free_unit = UNIT_W'(e.free_unit);
       vif.free_deferred = e.free_deferred;
-      vif.select = 8'(e.select);
+      vif.select = 8'(count_select);
 
-      agent.accepted(e.free_valid);
+      agent.accepted(e.reserve, e.free_valid);
       model.step(e);
-      after_reset = 1'b0;
+      model.settle(edge_number);
     endtask
 
     task run(int unsigned cycles);
       repeat (cycles) cycle();
     endtask
 
-    // reset of the tracker and the allocator together
+    // reset of the tracker and the allocator together, then the wait for ready
     task reset(int unsigned cycles);
       in_reset  = 1'b1;
       vif.rst_n = 1'b0;
       idle_inputs();
       repeat (cycles) cycle();
 
-      // the first cycle after reset is driven like any other
       vif.rst_n = 1'b1;
-      in_reset = 1'b0;
-      fatal_expected = 1'b0;
-      fatal_settling = 1'b0;
-      after_reset = 1'b1;
+      in_reset  = 1'b0;
       source.reset();
       model.reset();
       agent.reset();
+      clear_tracking();
       if (first_request != null) agent.directed_requests.push_back(first_request);
       first_request = null;
-      foreach (offer_wait[c]) begin
-        offer_wait[c]   = 0;
-        offer_exempt[c] = 1'b0;
-      end
       cycle_body();
+    endtask
+
+    task await_ready();
+      int unsigned spent;
+      spent = 0;
+      while (!ready_seen && (spent < READY_LIMIT + 10)) begin
+        cycle();
+        spent++;
+      end
     endtask
 
     task flip();
@@ -722,86 +1608,134 @@ package kl_node_alloc_tb_pkg;
       cycle();
     endtask
 
-    // run until the agent has the given number of answers
-    task await_answers(int unsigned count, int unsigned limit);
+    // run until every pool is settled, no free waits and no buffer changed for a while
+    task settle();
       int unsigned spent;
       spent = 0;
-      while ((agent.answers < count) && (spent < limit)) begin
+      while ((!model.all_certain() || (agent.directed_frees.size() != 0) ||
+              (agent.free_now != null) || answer_outstanding || (agent.reserve_now != null) ||
+              (agent.directed_requests.size() != 0) || (edge_number - last_buffer_change < 30)) &&
+             (spent < 2000)) begin
         cycle();
         spent++;
       end
-      kl_tally::check(agent.answers >= count, "reservation answered");
+      kl_tally::check(spent < 2000, "the allocator settles");
     endtask
 
-    task await_allocations(int unsigned class_index, int unsigned limit);
+    // flip, wait for the drain of every closed epoch, and settle
+    task flip_and_drain();
       int unsigned spent;
+      flip();
       spent = 0;
-      while ((agent.alloc_wanted[class_index] != 0) && (spent < limit)) begin
+      while ((model.closed_instance.size() != 0) && (spent < 1000)) begin
         cycle();
         spent++;
       end
-      kl_tally::check(agent.alloc_wanted[class_index] == 0, "allocations done");
+      kl_tally::check(model.closed_instance.size() == 0, "closed epochs drain");
+      settle();
     endtask
 
-    task await_frees(int unsigned limit);
-      int unsigned spent;
-      spent = 0;
-      while (((agent.directed_frees.size() != 0) || (agent.free_now != null)) && (spent < limit)) begin
-        cycle();
-        spent++;
-      end
-      kl_tally::check(agent.directed_frees.size() == 0 && agent.free_now == null, "frees accepted");
-    endtask
-
-    // reserve count units of one class and wait for the answer
-    task reserve(int unsigned class_index, int unsigned count, answer_e expected);
+    // one reservation from a settled state, and its answer
+    task reserve(kl_request r, answer_e expected, output answer_e seen);
       int unsigned answers_start;
+      int unsigned spent;
+      settle();
       answers_start = agent.answers;
-      agent.request(class_index, count);
-      await_answers(answers_start + 1, 20);
-      kl_tally::check(agent.last_answer == expected, $sformatf(
-                      "class %0d reserve %0d answered %s, expected %s",
-                      class_index,
-                      count,
-                      answer_name(
-                          agent.last_answer
-                      ),
-                      answer_name(
-                          expected
-                      )
-                      ));
+      agent.directed_requests.push_back(r);
+      spent = 0;
+      while ((agent.answers == answers_start) && (spent < ANSWER_LIMIT + 20)) begin
+        cycle();
+        spent++;
+      end
+      seen = (agent.answers == answers_start) ? ANSWER_NONE : agent.last_answer;
+      if (expected != ANSWER_NONE) begin
+        kl_tally::check(seen == expected, $sformatf(
+                        "reservation %s answered %s, the rules give %s", r.describe(),
+                        answer_name(seen), answer_name(expected)));
+      end
+    endtask
+
+    task reserve_one(int unsigned class_index, int unsigned count, bit check, answer_e expected);
+      kl_request r;
+      answer_e seen;
+      r = new();
+      r.count[class_index] = count;
+      r.check = check;
+      reserve(r, expected, seen);
     endtask
 
     task allocate(int unsigned class_index, int unsigned count);
+      int unsigned spent;
       agent.alloc_wanted[class_index] = count;
-      await_allocations(class_index, 40 + count * 4);
+      spent = 0;
+      while ((agent.alloc_wanted[class_index] != 0) && (spent < 200 + 40 * count)) begin
+        cycle();
+        spent++;
+      end
+      kl_tally::check(agent.alloc_wanted[class_index] == 0, $sformatf(
+                      "class %0d allocations done", class_index));
+      agent.alloc_wanted[class_index] = 0;
     endtask
 
-    // reserve a whole class in requests the count field can carry
-    task reserve_all(int unsigned class_index);
+    // reserve and take count units of a class
+    task take(int unsigned class_index, int unsigned count);
       int unsigned left;
-      left = CAPACITY[class_index];
+      left = count;
       while (left != 0) begin
         int unsigned chunk;
         chunk = (left > RESERVE_MAX) ? RESERVE_MAX : left;
-        reserve(class_index, chunk, ANSWER_GRANTED);
+        reserve_one(class_index, chunk, 1'b0, ANSWER_GRANTED);
         left -= chunk;
       end
+      allocate(class_index, count);
     endtask
 
-    // counts of one class as the register file shows them
-    task read_counts(int unsigned class_index, output int unsigned free_units,
+    function int unsigned last_unit(int unsigned class_index);
+      return agent.allocated_log[class_index][$];
+    endfunction
+
+    task free_now_and_wait(int unsigned class_index, int unsigned unit, bit deferred);
+      int unsigned spent;
+      agent.free_unit(class_index, unit, deferred);
+      spent = 0;
+      while (((agent.directed_frees.size() != 0) || (agent.free_now != null)) && (spent < 400)) begin
+        cycle();
+        spent++;
+      end
+      kl_tally::check(spent < 400, $sformatf("free of class %0d unit 0x%0h accepted", class_index,
+                                             unit));
+    endtask
+
+    // the offer of a settled class
+    task expect_offer(int unsigned class_index, int unsigned expected);
+      settle();
+      kl_tally::check(unit_valid[class_index] && (32'(unit[class_index]) == expected), $sformatf(
+                      "class %0d offers %s0x%0h, expected 0x%0h", class_index,
+                      unit_valid[class_index] ? "" : "nothing, last ", unit[class_index],
+                      expected));
+    endtask
+
+    // counts of one select as the registers show them, settled
+    task read_counts(int unsigned select, output int unsigned free_units,
                      output int unsigned deferred_units);
-      select_force = class_index;
-      run(2);
+      settle();
+      select_force = select;
+      count_age = COUNT_HOLD;
+      run(COUNT_HOLD + 2);
       free_units = vif.free_count;
       deferred_units = vif.deferred_count;
       select_force = -1;
     endtask
 
-    task inject(int unsigned flips);
-      vif.inject_flips = flips;
-      while (vif.inject_flips != 0) cycle();
+    task expect_counts(int unsigned select, int unsigned free_expected,
+                       int unsigned deferred_expected);
+      int unsigned free_units;
+      int unsigned deferred_units;
+      read_counts(select, free_units, deferred_units);
+      kl_tally::check((free_units == free_expected) && (deferred_units == deferred_expected),
+                      $sformatf("select %0d counts %0d free and %0d deferred, expected %0d and %0d",
+                                select, free_units, deferred_units, free_expected,
+                                deferred_expected));
     endtask
   endclass
 
@@ -811,7 +1745,6 @@ package kl_node_alloc_tb_pkg;
     int unsigned passed;
     int unsigned failed;
     int unsigned seed_offset;
-    int unsigned answer_seen[answer_e];
 
     function new(kl_env environment, int unsigned seed);
       env = environment;
@@ -820,135 +1753,297 @@ package kl_node_alloc_tb_pkg;
       seed_offset = seed;
     endfunction
 
-    function bit same_units(int unsigned a[$], int unsigned b[$]);
-      if (a.size() != b.size()) return 1'b0;
-      a.sort();
-      b.sort();
-      foreach (a[i]) if (a[i] != b[i]) return 1'b0;
-      return 1'b1;
-    endfunction
-
     function void quiet();
       env.agent.quiet();
       env.source.admit_percent = 0;
       env.flip_percent = 0;
+      env.follow_advance = 1'b1;
     endfunction
 
-    // every class filled, then answers of capacity and wait, then the drain
-    task fill_and_drain();
-      int unsigned freed[$];
-      int unsigned taken[$];
-      int unsigned log_size;
-      int unsigned count;
+    task fresh();
       quiet();
       env.reset(3);
-      env.run(2);
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        env.reserve_all(c);
-        env.allocate(c, CAPACITY[c]);
-        env.reserve(c, 1, ANSWER_CAPACITY);
-        count = (CAPACITY[c] < 2) ? CAPACITY[c] : 2;
-        freed.delete();
-        for (int unsigned i = 0; i < count; i++) begin
-          freed.push_back(env.agent.allocated_log[c][i]);
-          env.agent.free_unit(c, env.agent.allocated_log[c][i], 1'b1);
+      env.await_ready();
+      env.settle();
+    endtask
+
+    // one unit of a class, reserved alone, with its expected piece
+    task take_expect(int unsigned class_index, int unsigned expected);
+      env.reserve_one(class_index, 1, 1'b0, ANSWER_GRANTED);
+      env.expect_offer(class_index, expected);
+      env.allocate(class_index, 1);
+    endtask
+
+    // every register count after initialization, from the geometry
+    task initial_counts();
+      int unsigned selects[$];
+      fresh();
+      for (int unsigned s = 0; s < NUM_CLASSES; s++) selects.push_back(s);
+      selects.push_back(NUM_CLASSES);
+      selects.push_back(100);
+      selects.push_back(255);
+      foreach (selects[i]) begin
+        int unsigned s;
+        int unsigned expected;
+        s = selects[i];
+        expected = 0;
+        if (s < ROOT_CLASS_BASE) begin
+          case (s % STAGE_CLASSES)
+            KIND_QUARTER: expected = 4 * STAGE_RUN_LINES[s/STAGE_CLASSES];
+            KIND_HALF: expected = 0;
+            KIND_LINE:
+            expected = STAGE_RUN_LINES[s/STAGE_CLASSES] - STAGE_LEAF_LINES[s/STAGE_CLASSES];
+            KIND_LEAF: expected = STAGE_LEAF_LINES[s/STAGE_CLASSES];
+            default: expected = STAGE_FENCE_LINES[s/STAGE_CLASSES];
+          endcase
+        end else if (s == ROOT_CLASS_BASE) begin
+          expected = 4 * ROOT_RUN_LINES;
+        end else if (s == ROOT_CLASS_BASE + 2) begin
+          expected = ROOT_RUN_LINES;
+        end else if (s == ROOT_FENCE_CLASS) begin
+          expected = ROOT_FENCE_LINES;
+        end else if (s == RECORD_CLASS) begin
+          expected = RECORD_UNITS;
         end
-        env.await_frees(20);
-        env.run(2);
-        env.reserve(c, 1, ANSWER_WAIT);
-        env.reserve(c, count + 1, ANSWER_CAPACITY);
-        env.flip();
-        env.run(10);
-        env.reserve(c, count, ANSWER_GRANTED);
-        log_size = env.agent.allocated_log[c].size();
-        env.allocate(c, count);
-        taken = env.agent.allocated_log[c][log_size:$];
-        kl_tally::check(same_units(freed, taken), $sformatf("class %0d reuses its freed units", c));
+        env.expect_counts(s, expected, 0);
       end
     endtask
 
-    // an immediate free is at once allocatable, unless deferred units are ahead of it
-    task immediate_free();
-      int unsigned first;
-      int unsigned held[$];
-      int unsigned taken[$];
+    // pieces carved by the best-fit table in stage 1 (lines 0 to 5 leaf-backed)
+    task best_fit();
+      fresh();
+      take_expect(0, 4 * 6 + 0);
+      take_expect(0, 4 * 6 + 1);
+      take_expect(1, 4 * 6 + 2);
+      take_expect(0, 4 * 7 + 0);
+      take_expect(1, 4 * 7 + 2);
+      take_expect(0, 4 * 7 + 1);
+      take_expect(2, 4 * 8);
+      take_expect(3, 4 * 0);
+      env.expect_counts(1, 0, 0);
+
+      // line 6 back to 1101: a quarter takes the single of category C
+      env.free_now_and_wait(0, 4 * 6 + 0, 1'b0);
+      env.free_now_and_wait(1, 4 * 6 + 2, 1'b0);
+      env.expect_counts(1, 1, 0);
+      take_expect(0, 4 * 6 + 0);
+
+      // lines 6 and 7 both 0011 or 1100: a half from the lowest, then a quarter from the other
+      env.free_now_and_wait(0, 4 * 7 + 1, 1'b0);
+      env.free_now_and_wait(0, 4 * 7 + 0, 1'b0);
+      env.expect_counts(1, 2, 0);
+      take_expect(1, 4 * 6 + 2);
+      take_expect(0, 4 * 7 + 0);
+      env.expect_counts(0, 65, 0);
+    endtask
+
+    // quarters of one line merge back to a whole line
+    task merge();
+      int unsigned units[$];
+      fresh();
+      for (int unsigned i = 0; i < 4; i++) take_expect(5, 4 * 4 + i);
+      env.expect_counts(7, 11, 0);
+      env.expect_counts(5, 60, 0);
+      env.free_now_and_wait(5, 4 * 4 + 1, 1'b0);
+      env.free_now_and_wait(5, 4 * 4 + 3, 1'b0);
+      env.expect_counts(6, 0, 0);
+      env.free_now_and_wait(5, 4 * 4 + 0, 1'b0);
+      env.expect_counts(6, 1, 0);
+      env.free_now_and_wait(5, 4 * 4 + 2, 1'b0);
+      env.expect_counts(7, 12, 0);
+      env.expect_counts(5, 64, 0);
+      env.expect_counts(6, 0, 0);
+      take_expect(7, 4 * 4);
+
+      // a half and two quarters, freed partly deferred: whole only after the drain
+      take_expect(6, 4 * 5 + 0);
+      take_expect(5, 4 * 5 + 2);
+      take_expect(5, 4 * 5 + 3);
+      env.expect_counts(7, 10, 0);
+      env.free_now_and_wait(6, 4 * 5 + 0, 1'b1);
+      env.free_now_and_wait(5, 4 * 5 + 2, 1'b0);
+      env.free_now_and_wait(5, 4 * 5 + 3, 1'b1);
+      env.expect_counts(7, 10, 0);
+      env.expect_counts(5, 4 * 10 + 16 + 1, 3);
+      env.flip_and_drain();
+      env.expect_counts(7, 11, 0);
+      env.expect_counts(5, 4 * 11 + 16, 0);
+    endtask
+
+    // a deferred piece is never offered before its epoch drained
+    task deferred_reuse();
+      fresh();
+      env.source.admit_percent = 100;
+      env.run(100);
+      env.take(12, 8);
+      env.take(13, 4);
+      env.expect_counts(10, 0, 0);
+      env.free_now_and_wait(12, 4 * 4, 1'b1);
+      env.expect_counts(10, 0, 4);
+      env.expect_counts(12, 0, 0);
+      env.reserve_one(12, 1, 1'b0, ANSWER_WAIT);
+      env.reserve_one(12, 2, 1'b0, ANSWER_CAPACITY);
+      env.run(60);
+      kl_tally::check(!env.unit_valid[12], "a deferred line is not offered before its drain");
+      env.flip_and_drain();
+      env.expect_counts(12, 1, 0);
+      take_expect(12, 4 * 4);
+
+      // a deferred quarter's line, whole again after the drain, serves a quarter
+      env.free_now_and_wait(13, 0, 1'b1);
+      env.reserve_one(10, 1, 1'b0, ANSWER_WAIT);
+      env.flip_and_drain();
+      env.expect_counts(13, 1, 0);
+      env.reserve_one(10, 1, 1'b0, ANSWER_GRANTED);
+      env.expect_offer(10, 0);
+      env.allocate(10, 1);
+    endtask
+
+    // plain classes lend leaf-backed lines after the others, the leaf-backed class never lends
+    task lending();
+      answer_e seen;
+      fresh();
+      env.take(7, 12);
+      for (int unsigned i = 0; i < 12; i++) begin
+        kl_tally::check(env.agent.allocated_log[7][i] == 4 * (4 + i), $sformatf(
+                        "line %0d of stage 2 taken as 0x%0h, expected 0x%0h", i,
+                        env.agent.allocated_log[7][i], 4 * (4 + i)));
+      end
+      take_expect(7, 0);
+      env.reserve_one(8, 4, 1'b0, ANSWER_CAPACITY);
+      env.reserve_one(8, 3, 1'b0, ANSWER_GRANTED);
+      env.allocate(8, 3);
+      env.free_now_and_wait(7, 0, 1'b0);
+      env.expect_counts(8, 1, 0);
+      env.expect_counts(7, 0, 0);
+      take_expect(8, 0);
+      env.free_now_and_wait(7, 4 * 4, 1'b0);
+      env.reserve_one(8, 1, 1'b0, ANSWER_CAPACITY);
+      take_expect(5, 4 * 4);
+
+      // budget held for leaf-backed lines keeps plain requests off them
+      fresh();
+      env.reserve_one(8, 4, 1'b0, ANSWER_GRANTED);
+      env.reserve_one(7, 12, 1'b0, ANSWER_GRANTED);
+      env.reserve_one(7, 1, 1'b0, ANSWER_WAIT);
+      env.allocate(7, 12);
+      env.allocate(8, 4);
+      foreach (env.agent.allocated_log[7][i]) begin
+        kl_tally::check(env.agent.allocated_log[7][i] >= 4 * 4, $sformatf(
+                        "plain line 0x%0h lent while leaf-backed budget was held",
+                        env.agent.allocated_log[7][i]));
+      end
+      foreach (env.agent.allocated_log[8][i]) begin
+        kl_tally::check(env.agent.allocated_log[8][i] < 4 * 4, $sformatf(
+                        "leaf-backed line 0x%0h not leaf-backed", env.agent.allocated_log[8][i]));
+      end
+    endtask
+
+    // a node that grows from a quarter to a half to a line, each step freeing the last deferred
+    task growing_node();
+      int unsigned node;
+      int unsigned lines[3];
+      fresh();
+      env.source.admit_percent = 100;
+      env.take(2, 11);
+      env.take(3, 6);
+      env.expect_counts(2, 3, 0);
+      lines = '{18, 19, 18};
+      node = 0;
+      for (int unsigned round = 0; round < 3; round++) begin
+        take_expect(0, 4 * 17 + 0);
+        take_expect(1, 4 * 17 + 2);
+        env.free_now_and_wait(0, 4 * 17 + 0, 1'b1);
+        take_expect(2, 4 * lines[round]);
+        env.free_now_and_wait(1, 4 * 17 + 2, 1'b1);
+        if (round != 0) env.free_now_and_wait(2, node, 1'b1);
+        node = 4 * lines[round];
+        env.flip_and_drain();
+      end
+      env.take(2, 2);
+      env.expect_counts(2, 0, 0);
+      env.reserve_one(0, 1, 1'b0, ANSWER_CAPACITY);
+    endtask
+
+    // checked requests against the reserves
+    task reserves();
+      kl_request r;
+      answer_e seen;
+      fresh();
+      env.reserve_one(3, 5, 1'b1, ANSWER_CAPACITY);
+      env.reserve_one(3, 5, 1'b0, ANSWER_GRANTED);
+      env.reserve_one(3, 1, 1'b1, ANSWER_WAIT);
+      // the leaf reserve also guards a plain request of the pool
+      env.reserve_one(0, 1, 1'b1, ANSWER_WAIT);
+      env.reserve_one(0, 1, 1'b0, ANSWER_GRANTED);
+      env.agent.return_budget(3, 5);
+      env.settle();
+      env.reserve_one(2, 14, 1'b1, ANSWER_NONE);
+      env.reserve_one(2, 1, 1'b1, ANSWER_NONE);
+      env.reserve_one(2, 4, 1'b1, ANSWER_NONE);
+
+      env.reserve_one(4, 8, 1'b1, ANSWER_CAPACITY);
+      env.reserve_one(4, 7, 1'b1, ANSWER_GRANTED);
+      env.reserve_one(4, 1, 1'b0, ANSWER_GRANTED);
+      env.reserve_one(4, 1, 1'b1, ANSWER_WAIT);
+
+      env.reserve_one(42, 14, 1'b1, ANSWER_CAPACITY);
+      env.reserve_one(42, 13, 1'b1, ANSWER_GRANTED);
+      env.reserve_one(42, 4, 1'b0, ANSWER_WAIT);
+      env.reserve_one(43, 8, 1'b1, ANSWER_CAPACITY);
+      env.reserve_one(43, 7, 1'b1, ANSWER_GRANTED);
+
+      env.reserve_one(44, 40, 1'b1, ANSWER_GRANTED);
+      env.reserve_one(44, 1, 1'b1, ANSWER_WAIT);
+
+      // one short memory holds back the whole request
+      r = new();
+      r.count[5] = 1;
+      r.count[4] = 1;
+      r.check = 1'b1;
+      env.reserve(r, ANSWER_WAIT, seen);
+      r = new();
+      r.count[5] = 1;
+      r.count[39] = 1;
+      r.check = 1'b1;
+      env.reserve(r, ANSWER_GRANTED, seen);
+      r = new();
+      r.count[35] = 1;
+      r.count[44] = 1;
+      r.check = 1'b0;
+      env.reserve(r, ANSWER_WAIT, seen);
+    endtask
+
+    // a deferred FIFO past half full asks for a flip, and a full one holds the free port
+    task deferred_full();
+      int unsigned units[$];
       int unsigned free_units;
       int unsigned deferred_units;
-      int unsigned log_size;
-      quiet();
-      env.reset(3);
-      env.source.admit_percent = 100;
-      env.run(100);
-      env.reserve_all(2);
-      env.allocate(2, CAPACITY[2]);
-      first = env.agent.allocated_log[2][0];
-      env.agent.free_unit(2, first, 1'b0);
-      env.await_frees(20);
-      env.run(1);
-      env.reserve(2, 1, ANSWER_GRANTED);
-      env.allocate(2, 1);
-      kl_tally::check(env.agent.allocated_log[2][$] == first, "immediate free reused at once");
-
-      held.push_back(env.agent.allocated_log[2][1]);
-      held.push_back(env.agent.allocated_log[2][2]);
-      env.agent.free_unit(2, held[0], 1'b1);
-      env.agent.free_unit(2, held[1], 1'b0);
-      env.await_frees(20);
-      env.read_counts(2, free_units, deferred_units);
-      kl_tally::check((free_units == 0) && (deferred_units == 2),
-                      "immediate free behind a deferred one is held");
-      env.reserve(2, 1, ANSWER_WAIT);
-      env.flip();
-      env.run(120);
-      env.read_counts(2, free_units, deferred_units);
-      kl_tally::check((free_units == 2) && (deferred_units == 0),
-                      "held units free after the drain");
-      env.reserve(2, 2, ANSWER_GRANTED);
-      log_size = env.agent.allocated_log[2].size();
-      env.allocate(2, 2);
-      taken = env.agent.allocated_log[2][log_size:$];
-      kl_tally::check(same_units(held, taken), "held units reused");
-    endtask
-
-    // a unit freed flips ago is allocatable while traffic keeps its tag's epoch busy
-    task tag_reuse();
-      int unsigned unit;
-      epoch_t tag;
-      epoch_t previous;
-      int unsigned advances;
-      int unsigned spent;
-      int unsigned busy;
-      quiet();
-      env.reset(3);
-      env.source.admit_percent = 100;
-      env.run(100);
-      env.reserve_all(1);
-      env.allocate(1, CAPACITY[1]);
-      unit = env.agent.allocated_log[1][0];
-      tag  = env.epoch;
-      env.agent.free_unit(1, unit, 1'b1);
-      env.await_frees(20);
-      kl_tally::check(env.epoch == tag, "no flip while freeing");
-
-      advances = 0;
-      spent = 0;
-      previous = env.epoch;
-      while (((advances < 4) || (env.epoch != tag)) && (spent < 4000)) begin
-        if ((spent % 12) == 0) env.flip();
-        else env.cycle();
-        if (env.epoch != previous) advances++;
-        previous = env.epoch;
-        spent++;
+      fresh();
+      env.follow_advance = 1'b0;
+      env.take(35, 40);
+      units = env.agent.allocated_log[35];
+      for (int unsigned i = 0; i < DEFERRED_DEPTH / 2; i++) env.free_now_and_wait(35, units[i], 1'b1);
+      env.run(10);
+      kl_tally::check(!env.vif.advance_request, "no advance request at half full");
+      env.free_now_and_wait(35, units[DEFERRED_DEPTH/2], 1'b1);
+      env.run(10);
+      kl_tally::check(env.vif.advance_request, "advance request past half full");
+      for (int unsigned i = DEFERRED_DEPTH / 2 + 1; i < DEFERRED_DEPTH; i++) begin
+        env.free_now_and_wait(35, units[i], 1'b1);
       end
-      kl_tally::check((advances >= 4) && (env.epoch == tag), "epoch number came round again");
-
-      busy = 0;
-      foreach (env.source.flight[i]) if (env.source.flight[i].epoch == tag) busy++;
-      kl_tally::check(busy != 0, "the reused epoch has lookups in flight");
-      env.reserve(1, 1, ANSWER_GRANTED);
-      env.allocate(1, 1);
-      kl_tally::check(env.agent.allocated_log[1][$] == unit, "the old unit is reused");
-      kl_tally::check(env.epoch == tag, "reused while its tag is the current epoch");
+      env.agent.free_unit(35, units[DEFERRED_DEPTH], 1'b1);
+      env.run(40);
+      kl_tally::check(env.agent.free_now != null, "a free to a full deferred FIFO waits");
+      env.flip_and_drain();
+      kl_tally::check(env.agent.free_now == null, "the waiting free is taken after the drain");
+      for (int unsigned i = DEFERRED_DEPTH + 1; i < 40; i++) env.free_now_and_wait(35, units[i], 1'b1);
+      env.flip_and_drain();
+      env.run(10);
+      kl_tally::check(!env.vif.advance_request, "advance request ends with the drain");
+      env.expect_counts(35, 48, 0);
+      env.expect_counts(37, 8, 0);
+      env.expect_counts(38, 4, 0);
     endtask
 
     // random churn with knobs
@@ -960,89 +2055,36 @@ package kl_node_alloc_tb_pkg;
       env.agent.alloc_percent = 60;
       env.agent.return_percent = 4;
       env.agent.free_percent = frees;
-      env.agent.immediate_percent = 20;
+      env.agent.immediate_percent = 30;
       env.agent.request_max = request_max;
-      for (int unsigned i = 0; i < cycles; i++) begin
-        env.cycle();
-        if (env.agent.last_answer != ANSWER_NONE) begin
-          if (!answer_seen.exists(env.agent.last_answer)) answer_seen[env.agent.last_answer] = 0;
-          answer_seen[env.agent.last_answer]++;
-          env.agent.last_answer = ANSWER_NONE;
-        end
-      end
+      env.run(cycles);
     endtask
 
     task random_churn(int unsigned admit, int unsigned flips, int unsigned frees,
                       int unsigned request_max);
+      fresh();
+      churn(6000, admit, flips, frees, request_max);
       quiet();
-      env.reset(3);
-      churn(20000, admit, flips, frees, request_max);
+      env.settle();
     endtask
 
     // reset in mid-traffic, then a request in the first cycle after it
     task reset_mid_traffic();
-      quiet();
-      env.reset(3);
-      churn(3000, 80, 3, 30, 4);
+      fresh();
+      churn(2000, 80, 3, 30, 4);
       env.first_request = new();
-      foreach (env.first_request.count[c]) env.first_request.count[c] = (c == 3) ? 2 : 0;
-      env.reset(1 + $urandom_range(3));
-      env.agent.quiet();
-      env.await_answers(1, 10);
-      kl_tally::check(env.agent.last_answer == ANSWER_GRANTED, "request after reset granted");
-      churn(3000, 80, 3, 30, 4);
-      env.reset(2);
-      env.agent.quiet();
-      env.agent.request(0, 1);
-      env.await_answers(1, 10);
-      env.allocate(0, 1);
-      kl_tally::check(env.agent.allocated_log[0][0] == 0, "allocation after reset");
-    endtask
-
-    // a corrected list entry is reused intact, an uncorrectable one stops the class
-    task ecc();
-      int unsigned freed[$];
-      int unsigned taken[$];
-      int unsigned log_size;
-      int unsigned free_units;
-      int unsigned deferred_units;
+      env.first_request.count[3] = 2;
+      env.first_request.count[44] = 1;
       quiet();
-      env.reset(3);
-      env.run(2);
-      env.reserve_all(INJECT_CLASS);
-      env.allocate(INJECT_CLASS, CAPACITY[INJECT_CLASS]);
-      for (int unsigned i = 0; i < 3; i++) begin
-        freed.push_back(env.agent.allocated_log[INJECT_CLASS][i]);
-        env.agent.free_unit(INJECT_CLASS, freed[i], 1'b1);
-      end
-      env.await_frees(20);
-      env.inject(1);
-      env.corrected_pulses = 0;
-      env.flip();
-      env.run(10);
-      env.reserve(INJECT_CLASS, 3, ANSWER_GRANTED);
-      log_size = env.agent.allocated_log[INJECT_CLASS].size();
-      env.allocate(INJECT_CLASS, 3);
-      taken = env.agent.allocated_log[INJECT_CLASS][log_size:$];
-      kl_tally::check(same_units(freed, taken), "corrected entries reused intact");
-      kl_tally::check(env.corrected_pulses != 0, "corrections reported");
-
-      env.agent.free_unit(INJECT_CLASS, env.agent.allocated_log[INJECT_CLASS][3], 1'b1);
-      env.agent.free_unit(INJECT_CLASS, env.agent.allocated_log[INJECT_CLASS][4], 1'b1);
-      env.await_frees(20);
-      env.inject(2);
-      env.offer_exempt[INJECT_CLASS] = 1'b1;
-      env.fatal_settling = 1'b1;
-      env.flip();
-      env.run(10);
-      kl_tally::check(env.vif.fatal, "uncorrectable list entry is fatal");
-      env.fatal_expected = 1'b1;
-      env.fatal_settling = 1'b0;
-      kl_tally::check(!env.unit_valid[INJECT_CLASS], "a damaged entry is never offered");
-      env.read_counts(INJECT_CLASS, free_units, deferred_units);
-      kl_tally::check((free_units == 2) && (deferred_units == 0), "damaged entries stay counted");
-      env.reserve(2, 3, ANSWER_GRANTED);
-      env.allocate(2, 3);
+      env.reset(1 + $urandom_range(3));
+      env.await_ready();
+      env.settle();
+      kl_tally::check(env.agent.last_answer == ANSWER_GRANTED, "request after reset granted");
+      churn(2000, 80, 3, 30, 4);
+      quiet();
+      env.reset(2);
+      env.await_ready();
+      take_expect(5, 4 * 4);
     endtask
 
     task run_test(string name);
@@ -1050,14 +2092,18 @@ package kl_node_alloc_tb_pkg;
       errors_before = kl_tally::errors;
       void'($urandom(seed_offset + name.len() * 7919 + passed + failed));
       case (name)
-        "fill_and_drain": fill_and_drain();
-        "immediate_free": immediate_free();
-        "tag_reuse": tag_reuse();
+        "initial_counts": initial_counts();
+        "best_fit": best_fit();
+        "merge": merge();
+        "deferred_reuse": deferred_reuse();
+        "lending": lending();
+        "growing_node": growing_node();
+        "reserves": reserves();
+        "deferred_full": deferred_full();
         "reset_mid_traffic": reset_mid_traffic();
-        "ecc": ecc();
         "churn_idle_lookups": random_churn(0, 3, 30, 4);
         "churn_full_rate": random_churn(100, 5, 30, 4);
-        "churn_pressure": random_churn(90, 2, 8, 6);
+        "churn_pressure": random_churn(90, 1, 8, 8);
         "churn_fast_flips": random_churn(70, 40, 40, 3);
         default: kl_tally::check(1'b0, {"unknown test ", name});
       endcase
@@ -1073,21 +2119,28 @@ package kl_node_alloc_tb_pkg;
     task run_all();
       string names[$];
       names = '{
-          "fill_and_drain",
-          "immediate_free",
-          "tag_reuse",
+          "initial_counts",
+          "best_fit",
+          "merge",
+          "deferred_reuse",
+          "lending",
+          "growing_node",
+          "reserves",
+          "deferred_full",
           "reset_mid_traffic",
-          "ecc",
           "churn_idle_lookups",
           "churn_full_rate",
           "churn_pressure",
           "churn_fast_flips"
       };
       foreach (names[i]) run_test(names[i]);
-      $display("answers in churn: granted %0d, wait %0d, capacity %0d", answer_seen.exists(
-               ANSWER_GRANTED) ? answer_seen[ANSWER_GRANTED] : 0, answer_seen.exists(ANSWER_WAIT
-               ) ? answer_seen[ANSWER_WAIT] : 0, answer_seen.exists(ANSWER_CAPACITY
-               ) ? answer_seen[ANSWER_CAPACITY] : 0);
+      $display("answers: granted %0d, wait %0d, capacity %0d; %0d exact, %0d within a range",
+               env.answer_seen.exists(ANSWER_GRANTED) ? env.answer_seen[ANSWER_GRANTED] : 0,
+               env.answer_seen.exists(ANSWER_WAIT) ? env.answer_seen[ANSWER_WAIT] : 0,
+               env.answer_seen.exists(ANSWER_CAPACITY) ? env.answer_seen[ANSWER_CAPACITY] : 0,
+               env.answers_exact, env.answers_ranged);
+      $display("counts: %0d exact, %0d within a range; %0d carvings checked; %0d buffer returns",
+               env.counts_exact, env.counts_ranged, env.best_fit_checked, env.buffer_returns);
       $display("%0d checks, %0d failed checks", kl_tally::checks, kl_tally::errors);
       $display("%0d passed, %0d failed", passed, failed);
     endtask
