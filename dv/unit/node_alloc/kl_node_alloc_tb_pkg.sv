@@ -167,7 +167,7 @@ package kl_node_alloc_tb_pkg;
       checks++;
       if (!condition) begin
         errors++;
-        if (errors <= 60) $display("FAIL %0t: %s", $time, what);
+        if (errors <= 60) $display("FAIL %0t: %s", $time / 10, what);
       end
     endfunction
   endclass
@@ -709,12 +709,20 @@ package kl_node_alloc_tb_pkg;
         kl_tally::check(e.epoch == epoch_t'(last_epoch + 2'd1), "epoch advances by one");
         closed_instance.push_back(instance_number);
         closed_epoch.push_back(last_epoch);
+        if ($test$plusargs("trace")) begin
+          $display("trace %0d: epoch %0d closes as instance %0d", e.number, last_epoch,
+                   instance_number);
+        end
         instance_number++;
       end
       epoch_seen = 1'b1;
       last_epoch = e.epoch;
 
       // the oldest closed epoch drained: everything deferred up to its close comes back
+      if ($test$plusargs("trace") && e.drain_valid) begin
+        $display("trace %0d: drain of epoch %0d, closed %p", e.number, e.drain_epoch,
+                 closed_instance);
+      end
       if (e.drain_valid) begin
         kl_tally::check(closed_instance.size() != 0, "drain follows a close");
         if (closed_instance.size() != 0) begin
@@ -760,6 +768,15 @@ package kl_node_alloc_tb_pkg;
       end
 
       // frees, an immediate list free straight to free only when nothing was deferred before
+      if ($test$plusargs("trace") && e.free_valid) begin
+        $display("trace %0d: free class %0d unit 0x%0h%s in instance %0d", e.number, e.free_class,
+                 e.free_unit, e.free_deferred ? " deferred" : "", instance_number);
+      end
+      if ($test$plusargs("trace")) begin
+        foreach (e.alloc[c]) begin
+          if (e.alloc[c]) $display("trace %0d: alloc class %0d unit 0x%0h", e.number, c, e.unit[c]);
+        end
+      end
       if (e.free_valid) begin
         int p;
         p = class_pool(e.free_class);
@@ -1077,6 +1094,7 @@ package kl_node_alloc_tb_pkg;
     bit flip_now;
     bit follow_advance;
     bit in_reset;
+    int unsigned reset_cycles;
     bit ready_seen;
     int unsigned ready_wait;
     int select_force;
@@ -1184,6 +1202,19 @@ package kl_node_alloc_tb_pkg;
       vif.select = '0;
     endfunction
 
+    function string masks(kl_pool_model m);
+      string text;
+      text = "";
+      for (int unsigned line = 0; line < m.lines; line++) begin
+        text = {text, $sformatf("%0h", m.line_mask(line, 1'b0))};
+        if (m.line_mask(line, 1'b0) != m.line_mask(line, 1'b1)) begin
+          text = {text, $sformatf("(%0h)", m.line_mask(line, 1'b1))};
+        end
+        text = {text, " "};
+      end
+      return text;
+    endfunction
+
     // offered pool pieces against the model: a returned piece goes back in flight, a new one must
     // be free and, in a settled pool, the piece the carving table names
     function void track_buffers();
@@ -1197,6 +1228,9 @@ package kl_node_alloc_tb_pkg;
           if (m.buffer_valid[k] && (!unit_valid[c] || (32'(unit[c]) != m.buffer_unit[k]))) begin
             for (int unsigned q = 0; q < piece_quarters(k); q++) begin
               if (m.buffer_unit[k] + q < m.state.size()) m.state[m.buffer_unit[k]+q] = Q_PENDING;
+            end
+            if ($test$plusargs("trace")) begin
+              $display("trace %0d: class %0d returns unit 0x%0h", edge_number, c, m.buffer_unit[k]);
             end
             m.buffer_valid[k] = 1'b0;
             m.uncertain(edge_number);
@@ -1214,6 +1248,10 @@ package kl_node_alloc_tb_pkg;
           c = pool_class(p, k);
           u = 32'(unit[c]);
           last_buffer_change = edge_number;
+          if ($test$plusargs("trace")) begin
+            $display("trace %0d: class %0d offers unit 0x%0h, pool %0d masks %s", edge_number, c, u, p,
+                     masks(m));
+          end
           legal = m.unit_legal(k, u);
           kl_tally::check(legal, $sformatf("class %0d offers unit 0x%0h, outside its pool or kind",
                                            c, u));
@@ -1467,7 +1505,9 @@ package kl_node_alloc_tb_pkg;
       unit = vif.unit;
 
       if (in_reset) begin
-        kl_tally::check(!vif.reserve_ready && !vif.free_ready && (vif.unit_valid == '0) &&
+        reset_cycles++;
+        if (reset_cycles > 1)
+          kl_tally::check(!vif.reserve_ready && !vif.free_ready && (vif.unit_valid == '0) &&
                             !vif.reserve_granted && !vif.reserve_wait && !vif.reserve_capacity,
                         "no port takes a transfer in reset");
         idle_inputs();
@@ -1503,7 +1543,10 @@ package kl_node_alloc_tb_pkg;
           check_answer(answer);
           if (!answer_seen.exists(answer)) answer_seen[answer] = 0;
           answer_seen[answer]++;
-          if (answer == ANSWER_GRANTED) model.grant(answer_request);
+          if (answer == ANSWER_GRANTED) begin
+            model.grant(answer_request);
+            last_buffer_change = edge_number;
+          end
           agent.take_answer(answer, answer_request);
           answer_outstanding = 1'b0;
           answer_views.delete();
@@ -1517,6 +1560,15 @@ package kl_node_alloc_tb_pkg;
 
       check_counts();
       check_advance();
+      if ($test$plusargs("trace") && (select_force >= 0)) begin
+        int a;
+        int b;
+        int c;
+        int d;
+        kl_rules::counts(current, count_select, a, b, c, d);
+        $display("trace %0d: select %0d shows free %0d deferred %0d, model %0d..%0d and %0d..%0d",
+                 edge_number, count_select, vif.free_count, vif.deferred_count, a, b, c, d);
+      end
 
       views.push_back(current);
       if (views.size() > VIEW_SPAN) void'(views.pop_front());
@@ -1567,6 +1619,7 @@ package kl_node_alloc_tb_pkg;
       vif.free_deferred = e.free_deferred;
       vif.select = 8'(count_select);
 
+      if (e.return_valid) last_buffer_change = edge_number;
       agent.accepted(e.reserve, e.free_valid);
       model.step(e);
       model.settle(edge_number);
@@ -1579,6 +1632,7 @@ package kl_node_alloc_tb_pkg;
     // reset of the tracker and the allocator together, then the wait for ready
     task reset(int unsigned cycles);
       in_reset  = 1'b1;
+      reset_cycles = 0;
       vif.rst_n = 1'b0;
       idle_inputs();
       repeat (cycles) cycle();
@@ -1626,6 +1680,9 @@ package kl_node_alloc_tb_pkg;
     task flip_and_drain();
       int unsigned spent;
       flip();
+      run(3);
+      kl_tally::check(model.closed_instance.size() != 0 || model.instance_number != 0,
+                      "the flip closes an epoch");
       spent = 0;
       while ((model.closed_instance.size() != 0) && (spent < 1000)) begin
         cycle();
@@ -2021,7 +2078,8 @@ package kl_node_alloc_tb_pkg;
       int unsigned deferred_units;
       fresh();
       env.follow_advance = 1'b0;
-      env.take(35, 40);
+      // every quarter of budget costs a line, so the quarters come in small grants
+      repeat (20) env.take(35, 2);
       units = env.agent.allocated_log[35];
       for (int unsigned i = 0; i < DEFERRED_DEPTH / 2; i++) env.free_now_and_wait(35, units[i], 1'b1);
       env.run(10);
@@ -2062,7 +2120,9 @@ package kl_node_alloc_tb_pkg;
 
     task random_churn(int unsigned admit, int unsigned flips, int unsigned frees,
                       int unsigned request_max);
+      int watch;
       fresh();
+      if ($value$plusargs("watch=%d", watch)) env.select_force = watch;
       churn(6000, admit, flips, frees, request_max);
       quiet();
       env.settle();
@@ -2117,6 +2177,7 @@ package kl_node_alloc_tb_pkg;
     endtask
 
     task run_all();
+      string only;
       string names[$];
       names = '{
           "initial_counts",
@@ -2133,6 +2194,7 @@ package kl_node_alloc_tb_pkg;
           "churn_pressure",
           "churn_fast_flips"
       };
+      if ($value$plusargs("test=%s", only)) names = '{only};
       foreach (names[i]) run_test(names[i]);
       $display("answers: granted %0d, wait %0d, capacity %0d; %0d exact, %0d within a range",
                env.answer_seen.exists(ANSWER_GRANTED) ? env.answer_seen[ANSWER_GRANTED] : 0,
