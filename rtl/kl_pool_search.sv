@@ -20,6 +20,12 @@ module kl_pool_search
     input logic               i_release,
     input logic  [UNIT_W-1:0] i_unit,
 
+    // carving, in the cycle before the edge that writes the bitmaps
+    output logic              o_carve,
+    output kind_e             o_carve_kind,
+    output logic [UNIT_W-1:0] o_carve_unit,
+    input  logic              i_cancel,
+
     // result, registered at the edge that writes the bitmaps
     output logic                   o_done,
     output logic                   o_done_fill,
@@ -286,7 +292,7 @@ module kl_pool_search
     if (fill_r) begin
       quarter = carve_quarter(kind_r, category_r, old_mask);
       piece = piece_bits(kind_r, quarter);
-      new_mask = old_mask & ~piece;
+      new_mask = i_cancel ? old_mask : old_mask & ~piece;
       missed = (category_r == CATEGORY_NONE) || !line_match[slot] || missed_r;
     end else begin
       quarter = unit_r[1:0];
@@ -326,6 +332,11 @@ module kl_pool_search
   end
 
   assign line = LINE_INDEX_W'((word_number << SLOT_INDEX_W) | 32'(slot));
+
+  // A cancelled carve writes the line back unchanged, for a budget returned while it was in flight.
+  assign o_carve = stage_r[STAGES-1] && fill_r;
+  assign o_carve_kind = kind_r;
+  assign o_carve_unit = {line, quarter};
 
   // ram ports
   always_comb begin
@@ -492,6 +503,9 @@ module kl_pool_search
   a_own_line_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && !i_fill |-> (32'(i_unit[UNIT_W-1:2]) < LINES));
+
+  a_cancel_carve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> o_carve);
 
   a_fill_category :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
