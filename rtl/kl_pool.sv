@@ -201,9 +201,10 @@ module kl_pool
   assign free_kind = kind_e'(i_free_kind);
   assign o_ready = search_ready;
 
-  // frees: the queue takes immediate ones, the fifo deferred ones
+  // Frees: the queue takes immediate ones, the fifo deferred ones. The ready does not depend on
+  // whether the offered free is deferred, so a source may decide from the state alone.
   assign o_free_ready = search_ready && (queue_count_r != QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
-      !(i_free_deferred && ((stored_r == FIFO_FULL) || read_want));
+      (stored_r != FIFO_FULL) && !read_want;
   assign free_accept = i_free && o_free_ready;
   assign free_now = free_accept && !i_free_deferred;
   assign free_later = free_accept && i_free_deferred;
