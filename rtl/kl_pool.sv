@@ -169,11 +169,7 @@ module kl_pool
   category_e done_new_category;
   logic done_leaf;
   logic done_missed;
-  logic carve;
-  kind_e carve_kind;
-  logic [UNIT_W-1:0] carve_unit;
   logic cancel;
-  logic [KINDS-1:0] landing;
   logic search_corrected;
   logic search_uncorrectable;
 
@@ -271,9 +267,6 @@ module kl_pool
       .i_kind             (start_kind),
       .i_release          (start_release),
       .i_unit             (start_unit),
-      .o_carve            (carve),
-      .o_carve_kind       (carve_kind),
-      .o_carve_unit       (carve_unit),
       .i_cancel           (cancel),
       .o_done             (done),
       .o_done_fill        (done_fill),
@@ -360,13 +353,7 @@ module kl_pool
   end
 
   // buffers, filled at the edge that carves the piece
-  assign cancel = carve && (held_after[carve_kind] == '0);
-
-  always_comb begin
-    for (int unsigned k = 0; k < KINDS; k++) begin
-      landing[k] = carve && !cancel && (carve_kind == kind_e'(k));
-    end
-  end
+  assign cancel = done && done_fill && (held_after[done_kind] == '0);
 
   always_comb begin
     buffer_valid_nxt = buffer_valid_r;
@@ -375,7 +362,7 @@ module kl_pool
       if (i_alloc[k] || (take_give_back && (give_back_kind == kind_e'(k)))) begin
         buffer_valid_nxt[k] = 1'b0;
       end
-      if (carve && (carve_kind == kind_e'(k))) begin
+      if (done && done_fill && (done_kind == kind_e'(k))) begin
         buffer_valid_nxt[k] = !cancel;
         filling_nxt[k] = 1'b0;
       end
@@ -385,7 +372,7 @@ module kl_pool
 
   always_ff @(posedge i_clk) begin
     for (int unsigned k = 0; k < KINDS; k++) begin
-      if (carve && (carve_kind == kind_e'(k))) buffer_unit_r[k] <= carve_unit;
+      if (done && done_fill && (done_kind == kind_e'(k))) buffer_unit_r[k] <= done_unit;
     end
   end
 
@@ -428,9 +415,8 @@ module kl_pool
 
   // Budget per kind and the spare lines of the checks. A kind's budget not yet in its buffer is
   // held - buffered, and none when a return left the buffer over the budget. A fill in flight counts
-  // as buffered and is taken off the whole lines until its line counts, one edge after it lands in
-  // the buffer, so the spare counts never run ahead of the bitmaps. The grant selects between two
-  // sums formed without it, to keep it late.
+  // as buffered and is taken off the whole lines until it lands, so the spare counts never run ahead
+  // of the bitmaps. The grant selects between two sums formed without it, to keep it late.
   spare_t fit_leaf_option[2];
   spare_t fit_all_option[2];
   count_t held_option[2][KINDS];
@@ -442,8 +428,8 @@ module kl_pool
     spare_t in_flight_all;
     whole_leaf = spare_t'(whole_leaf_nxt);
     whole_all = spare_t'(whole_plain_nxt) + spare_t'(whole_leaf_nxt);
-    in_flight_leaf = HAS_LEAF ? spare_t'(filling_nxt[KINDS-1] || landing[KINDS-1]) : '0;
-    in_flight_all = spare_t'($countones(filling_nxt | landing));
+    in_flight_leaf = HAS_LEAF ? spare_t'(filling_nxt[KINDS-1]) : '0;
+    in_flight_all = spare_t'($countones(filling_nxt));
     for (int unsigned g = 0; g < 2; g++) begin
       spare_t open_leaf;
       spare_t open_all;
@@ -612,8 +598,6 @@ module kl_pool
   logic [COUNT_W-1:0] give_back_quarters;
   logic [FIFO_COUNT_W-1:0] closed_sum;
   logic [WIDE_W-1:0] budget_floor[KINDS];
-  logic [COUNT_W-1:0] landed_r;
-  logic [COUNT_W-1:0] landed_nxt;
 
   always_comb begin
     allocated_nxt = allocated_r;
@@ -628,10 +612,6 @@ module kl_pool
     queued = '0;
     for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       if (QUEUE_COUNT_W'(i) < queue_count_r) queued = queued + quarters_of(queue_kind_r[i]);
-    end
-    landed_nxt = '0;
-    for (int unsigned k = 0; k < KINDS; k++) begin
-      if (landing[k]) landed_nxt = quarters_of(kind_e'(k));
     end
     give_back_quarters = take_give_back ? quarters_of(give_back_kind) : '0;
     transit_nxt = transit_r + (take_free ? quarters_of(queue_kind_r[0]) : '0) + give_back_quarters;
@@ -650,22 +630,18 @@ module kl_pool
       fault_r <= 1'b0;
       allocated_r <= '0;
       transit_r <= '0;
-      landed_r <= '0;
     end else begin
       fault_r <= fault_r || o_uncorrectable;
       allocated_r <= allocated_nxt;
       transit_r <= transit_nxt;
-      landed_r <= landed_nxt;
     end
   end
 
-  // Queued and in-flight frees and give-backs are in transit between their owner and the bitmaps,
-  // and a landed piece is in its buffer one edge before the bitmap counts leave it.
+  // queued and in-flight frees and give-backs are in transit between their owner and the bitmaps
   a_conservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_r)
     (WIDE_W'(allocated_r) + WIDE_W'(quarters_r) + WIDE_W'(deferred_quarters_r) +
-     WIDE_W'(buffered) + WIDE_W'(queued) + WIDE_W'(transit_r)) ==
-     (WIDE_W'(CAPACITY_QUARTERS) + WIDE_W'(landed_r)));
+     WIDE_W'(buffered) + WIDE_W'(queued) + WIDE_W'(transit_r)) == WIDE_W'(CAPACITY_QUARTERS));
 
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_alloc & ~o_unit_valid) == '0);

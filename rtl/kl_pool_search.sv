@@ -20,13 +20,8 @@ module kl_pool_search
     input logic               i_release,
     input logic  [UNIT_W-1:0] i_unit,
 
-    // carving, in the cycle before the edge that writes the bitmaps
-    output logic              o_carve,
-    output kind_e             o_carve_kind,
-    output logic [UNIT_W-1:0] o_carve_unit,
-    input  logic              i_cancel,
-
-    // result, registered at the edge that writes the bitmaps
+    // result, in the cycle before the edge that writes the bitmaps, where a fill may be cancelled
+    input  logic                   i_cancel,
     output logic                   o_done,
     output logic                   o_done_fill,
     output kind_e                  o_done_kind,
@@ -135,17 +130,6 @@ module kl_pool_search
   logic [LINES_PER_WORD-1:0] leaf_lines_r;
   logic missed_r;
 
-  logic done_r;
-  logic done_fill_r;
-  kind_e done_kind_r;
-  logic done_release_r;
-  logic [UNIT_W-1:0] done_unit_r;
-  logic [3:0] done_old_mask_r;
-  logic [3:0] done_new_mask_r;
-  category_e done_old_category_r;
-  category_e done_new_category_r;
-  logic done_leaf_r;
-  logic done_missed_r;
 
   logic [CATEGORIES-1:0][GROUPS-1:0] summary_r;
   logic [CATEGORIES-1:0][GROUPS-1:0] summary_nxt;
@@ -333,11 +317,6 @@ module kl_pool_search
 
   assign line = LINE_INDEX_W'((word_number << SLOT_INDEX_W) | 32'(slot));
 
-  // A cancelled carve writes the line back unchanged, for a budget returned while it was in flight.
-  assign o_carve = stage_r[STAGES-1] && fill_r;
-  assign o_carve_kind = kind_r;
-  assign o_carve_unit = {line, quarter};
-
   // ram ports
   always_comb begin
     level1_en = 1'b0;
@@ -418,13 +397,11 @@ module kl_pool_search
       init_word_r <= '0;
       stage_r <= '0;
       summary_r <= INITIAL_SUMMARY;
-      done_r <= 1'b0;
     end else begin
       initializing_r <= initializing_nxt;
       init_word_r <= init_word_nxt;
       stage_r <= stage_nxt;
       summary_r <= summary_nxt;
-      done_r <= stage_r[STAGES-1];
     end
   end
 
@@ -448,31 +425,20 @@ module kl_pool_search
     if (stage_r[3]) begin
       leaf_lines_r <= leaf_lines;
     end
-    if (stage_r[STAGES-1]) begin
-      done_fill_r <= fill_r;
-      done_kind_r <= kind_r;
-      done_release_r <= release_r;
-      done_unit_r <= {line, quarter};
-      done_old_mask_r <= old_mask;
-      done_new_mask_r <= new_mask;
-      done_old_category_r <= old_category;
-      done_new_category_r <= new_category;
-      done_leaf_r <= leaf_lines_r[slot];
-      done_missed_r <= missed;
-    end
   end
 
-  assign o_done = done_r;
-  assign o_done_fill = done_fill_r;
-  assign o_done_kind = done_kind_r;
-  assign o_done_release = done_release_r;
-  assign o_done_unit = done_unit_r;
-  assign o_done_old_mask = done_old_mask_r;
-  assign o_done_new_mask = done_new_mask_r;
-  assign o_done_old_category = done_old_category_r;
-  assign o_done_new_category = done_new_category_r;
-  assign o_done_leaf = done_leaf_r;
-  assign o_done_missed = done_missed_r;
+  // A cancelled fill writes its line back unchanged, for a budget returned while it was in flight.
+  assign o_done = stage_r[STAGES-1];
+  assign o_done_fill = fill_r;
+  assign o_done_kind = kind_r;
+  assign o_done_release = release_r;
+  assign o_done_unit = {line, quarter};
+  assign o_done_old_mask = old_mask;
+  assign o_done_new_mask = new_mask;
+  assign o_done_old_category = old_category;
+  assign o_done_new_category = new_category;
+  assign o_done_leaf = leaf_lines_r[slot];
+  assign o_done_missed = missed;
 
   // a word is checked in the cycle its read data is used
   assign o_corrected = (stage_r[2] && (|level1_corrected)) || (stage_r[4] && mask_corrected);
@@ -504,8 +470,8 @@ module kl_pool_search
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start && !i_fill |-> (32'(i_unit[UNIT_W-1:2]) < LINES));
 
-  a_cancel_carve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> o_carve);
+  a_cancel_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cancel |-> (o_done && o_done_fill));
 
   a_fill_category :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
