@@ -169,6 +169,7 @@ module kl_pool
   category_e done_new_category;
   logic done_leaf;
   logic done_missed;
+  logic cancel;
   logic search_corrected;
   logic search_uncorrectable;
 
@@ -177,6 +178,7 @@ module kl_pool
   logic take_fill;
   logic take_release;
   logic take_give_back;
+  count_t held_after[KINDS];
   logic [KINDS-1:0] fill_want;
   logic [KINDS-1:0] give_back_want;
   kind_e fill_kind;
@@ -195,19 +197,29 @@ module kl_pool
   assign free_kind = kind_e'(i_free_kind);
   assign o_ready = search_ready;
 
-  // frees: the queue takes immediate ones, the fifo deferred ones
+  // Frees: the queue takes immediate ones, the fifo deferred ones. The ready does not depend on
+  // whether the offered free is deferred, so a source may decide from the state alone.
   assign o_free_ready = search_ready && (queue_count_r != QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
-      !(i_free_deferred && ((stored_r == FIFO_FULL) || read_want));
+      (stored_r != FIFO_FULL) && !read_want;
   assign free_accept = i_free && o_free_ready;
   assign free_now = free_accept && !i_free_deferred;
   assign free_later = free_accept && i_free_deferred;
 
-  // scheduling, frees first, then fills, releases and give-backs
+  // budget left after this edge's allocations and returns, without a grant
+  always_comb begin
+    for (int unsigned k = 0; k < KINDS; k++) begin
+      held_after[k] = held_r[k] - count_t'(i_alloc[k]) -
+          (i_return ? count_t'(i_return_count[k]) : '0);
+    end
+  end
+
+  // Scheduling, frees first, then fills, releases and give-backs. A fill starts and lands only
+  // while budget remains after the edge, so a return never leaves an unoffered piece carved.
   always_comb begin
     fill_want = '0;
     give_back_want = '0;
     for (int unsigned k = 0; k < KINDS; k++) begin
-      fill_want[k] = (held_r[k] != '0) && !buffer_valid_r[k] && !filling_r[k];
+      fill_want[k] = (held_after[k] != '0) && !buffer_valid_r[k] && !filling_r[k];
       give_back_want[k] = buffer_valid_r[k] && (held_r[k] == '0);
     end
     fill_kind = KIND_QUARTER;
@@ -255,6 +267,7 @@ module kl_pool
       .i_kind             (start_kind),
       .i_release          (start_release),
       .i_unit             (start_unit),
+      .i_cancel           (cancel),
       .o_done             (done),
       .o_done_fill        (done_fill),
       .o_done_kind        (done_kind),
@@ -339,7 +352,9 @@ module kl_pool
     end
   end
 
-  // buffers
+  // buffers, filled at the edge that carves the piece
+  assign cancel = done && done_fill && (held_after[done_kind] == '0);
+
   always_comb begin
     buffer_valid_nxt = buffer_valid_r;
     filling_nxt = filling_r;
@@ -348,7 +363,7 @@ module kl_pool
         buffer_valid_nxt[k] = 1'b0;
       end
       if (done && done_fill && (done_kind == kind_e'(k))) begin
-        buffer_valid_nxt[k] = 1'b1;
+        buffer_valid_nxt[k] = !cancel;
         filling_nxt[k] = 1'b0;
       end
       if (take_fill && (fill_kind == kind_e'(k))) filling_nxt[k] = 1'b1;
