@@ -1445,6 +1445,12 @@ package kl_node_alloc_tb_pkg;
       else counts_ranged++;
       lo = free_low;
       hi = free_high;
+      // Pieces in flight can land in any order, and a free aligned half appears and disappears as
+      // they do, so the half count is checked only in a settled pool.
+      if ((p >= 0) && !exact && (class_kind(count_select) == KIND_HALF)) begin
+        lo = 0;
+        hi = 1 << 30;
+      end
       kl_tally::check((int'(vif.free_count) >= lo) && (int'(vif.free_count) <= hi), $sformatf(
                       "select %0d free count %0d, expected %0d%s", count_select, vif.free_count,
                       lo, (lo == hi) ? "" : $sformatf("..%0d", hi)));
