@@ -226,28 +226,22 @@ module kl_free_list
     return_wide[RESERVE_W-1:0] = i_return_count;
   end
 
-  // A checked request fits and is covered only with the reserve left over for unchecked ones. The
-  // reserve is not charged for the budgets already granted, so their allocations can still reach
-  // into it. The reserve comes off the counts, not onto the request, to keep the adder off the
-  // request's path.
+  // A checked request is covered only with the reserve left over for unchecked ones, and that
+  // decides capacity. The reserve does not enter the fit, so budgets granted to checked requests
+  // can hold units of the reserve until they give them back. It comes off the counts, not onto
+  // the request, to keep the adder off the request's path.
   logic checked;
-  logic available_above;
   logic unallocated_above;
-  logic [COMPARE_W-1:0] available_spare;
   logic [COMPARE_W-1:0] unallocated_spare;
 
   assign checked = i_check && (request_wide != '0);
   if (RESERVE == 0) begin : g_no_reserve
-    assign available_above   = 1'b1;
     assign unallocated_above = 1'b1;
   end else begin : g_reserve
-    assign available_above   = available_wide >= COMPARE_W'(RESERVE);
     assign unallocated_above = unallocated_wide >= COMPARE_W'(RESERVE);
   end
-  assign available_spare = available_wide - COMPARE_W'(RESERVE);
   assign unallocated_spare = unallocated_wide - COMPARE_W'(RESERVE);
-  assign o_fits = checked ? (available_above && (available_spare >= request_wide)) :
-      (available_wide >= request_wide);
+  assign o_fits = available_wide >= request_wide;
   assign o_covers = checked ? (unallocated_above && (unallocated_spare >= request_wide)) :
       (unallocated_wide >= request_wide);
 
@@ -384,7 +378,7 @@ module kl_free_list
   a_check_leaves_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grant && i_check && (request_wide != '0) |->
-    (WIDE_W'(available_wide) >= (WIDE_W'(request_wide) + WIDE_W'(RESERVE))));
+    (WIDE_W'(unallocated_wide) >= (WIDE_W'(request_wide) + WIDE_W'(RESERVE))));
 
   a_grant_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_fits);

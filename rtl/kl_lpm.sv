@@ -130,7 +130,9 @@ module kl_lpm
   endfunction
 
   localparam stage_size_t STAGE_RESERVE = stage_reserves(LEVEL_RUN_LINES);
-  localparam stage_size_t STAGE_LEAF_RESERVE = stage_reserves(kl_change_pkg::LEVEL_LEAF_LINES);
+  // One level's leaf-backed lines only: a delete needs two levels' worth of a stage only when both
+  // of its levels there are fence nodes over leaf-backed lines, and then parks until they free.
+  localparam stage_size_t STAGE_LEAF_RESERVE = '{default: kl_change_pkg::LEVEL_LEAF_LINES};
   localparam stage_size_t STAGE_FENCE_RESERVE = stage_reserves(kl_change_pkg::LEVEL_FENCES);
 
   // The root keeps three rebuilds: the job being built and the two flips that may wait. A rebuild

@@ -134,9 +134,10 @@ module kl_node_alloc
   assign reserve_take = i_reserve_valid && o_reserve_ready;
   assign fits = (&stage_fits) && (&fence_fits) && root_fits && (&list_fits);
   assign covers = (&stage_covers) && (&fence_covers) && root_covers && (&list_covers);
-  // a request that fits is covered, checked or not, because the units not held by reservations
-  // never outnumber the free and deferred ones
-  assign grant = reserve_take && fits;
+  // The reserve enters only the capacity decision, against free and deferred units. A grant needs
+  // only the units that granted budgets do not hold, so adds in flight are not limited to the
+  // units above the reserve.
+  assign grant = reserve_take && fits && covers;
 
   // walk stages
   for (genvar s = 0; s < WALK_STAGES; s++) begin : g_stage
@@ -482,7 +483,8 @@ module kl_node_alloc
   ));
 
   a_fits_covered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserve_take && fits |-> covers);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserve_take && !i_reserve_check && fits |-> covers);
 
   a_answer_follows_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

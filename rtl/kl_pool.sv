@@ -108,8 +108,6 @@ module kl_pool
   // spare lines for the reservation checks, with and without the reserve
   spare_t fit_leaf_r;
   spare_t fit_all_r;
-  spare_t fit_leaf_checked_r;
-  spare_t fit_all_checked_r;
   spare_t cover_leaf_r;
   spare_t cover_all_r;
   spare_t cover_leaf_checked_r;
@@ -477,9 +475,9 @@ module kl_pool
   end
 
   assign checked = i_check && request_nonzero;
-  assign o_fits = search_ready && (checked ?
-      ((spare_t'(request_leaf) <= fit_leaf_checked_r) && (spare_t'(request_sum) <= fit_all_checked_r)) :
-      ((spare_t'(request_leaf) <= fit_leaf_r) && (spare_t'(request_sum) <= fit_all_r)));
+  // the reserve counts in the capacity decision only
+  assign o_fits = search_ready &&
+      ((spare_t'(request_leaf) <= fit_leaf_r) && (spare_t'(request_sum) <= fit_all_r));
   assign o_covers = search_ready && (checked ?
       ((spare_t'(request_leaf) <= cover_leaf_checked_r) &&
        (spare_t'(request_sum) <= cover_all_checked_r)) :
@@ -502,8 +500,6 @@ module kl_pool
       deferred_leaf_r <= '0;
       fit_leaf_r <= spare_t'(LEAF_LINES);
       fit_all_r <= spare_t'(LINES);
-      fit_leaf_checked_r <= spare_t'(LEAF_LINES) - spare_t'(LEAF_RESERVE);
-      fit_all_checked_r <= spare_t'(LINES) - spare_t'(RESERVE);
       cover_leaf_r <= spare_t'(LEAF_LINES);
       cover_all_r <= spare_t'(LINES);
       cover_leaf_checked_r <= spare_t'(LEAF_LINES) - spare_t'(LEAF_RESERVE);
@@ -534,8 +530,6 @@ module kl_pool
       deferred_leaf_r <= deferred_leaf_nxt;
       fit_leaf_r <= fit_leaf_nxt;
       fit_all_r <= fit_all_nxt;
-      fit_leaf_checked_r <= fit_leaf_nxt - spare_t'(LEAF_RESERVE);
-      fit_all_checked_r <= fit_all_nxt - spare_t'(RESERVE);
       cover_leaf_r <= cover_leaf_nxt;
       cover_all_r <= cover_all_nxt;
       cover_leaf_checked_r <= cover_leaf_nxt - spare_t'(LEAF_RESERVE);

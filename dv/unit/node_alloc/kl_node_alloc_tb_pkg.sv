@@ -576,8 +576,9 @@ package kl_node_alloc_tb_pkg;
         res = checked ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0;
         leaf_res = (checked && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0;
         if (every_memory || ((n_plain + n_leaf) != 0)) begin
-          if ((pv.hl - pv.ul) + n_leaf + leaf_res > pv.wl[in_flight]) fits = 1'b0;
-          if ((pv.hp - pv.up) + (pv.hl - pv.ul) + n_plain + n_leaf + res >
+          // the reserves enter the capacity decision only
+          if ((pv.hl - pv.ul) + n_leaf > pv.wl[in_flight]) fits = 1'b0;
+          if ((pv.hp - pv.up) + (pv.hl - pv.ul) + n_plain + n_leaf >
               pv.wf[in_flight] + pv.wl[in_flight]) begin
             fits = 1'b0;
           end
@@ -593,7 +594,7 @@ package kl_node_alloc_tb_pkg;
         n = int'(r.count[list_class(l)]);
         res = (r.check && (n != 0)) ? int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
             ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0)) : 0;
-        if ((every_memory || (n != 0)) && (lv.held + n + res > lv.free_units)) fits = 1'b0;
+        if ((every_memory || (n != 0)) && (lv.held + n > lv.free_units)) fits = 1'b0;
         if (n + res > lv.free_units + lv.deferred_units) covers = 1'b0;
       end
       if (!covers) return ANSWER_CAPACITY;
@@ -2035,11 +2036,13 @@ package kl_node_alloc_tb_pkg;
       fresh();
       env.reserve_one(3, 5, 1'b1, ANSWER_CAPACITY);
       env.reserve_one(3, 5, 1'b0, ANSWER_GRANTED);
+      // a checked request within the reserve is granted while the lines exist, and waits once
+      // budgets hold them
+      env.reserve_one(3, 1, 1'b1, ANSWER_GRANTED);
       env.reserve_one(3, 1, 1'b1, ANSWER_WAIT);
-      // the leaf reserve also guards a plain request of the pool
-      env.reserve_one(0, 1, 1'b1, ANSWER_WAIT);
+      env.reserve_one(0, 1, 1'b1, ANSWER_GRANTED);
       env.reserve_one(0, 1, 1'b0, ANSWER_GRANTED);
-      env.agent.return_budget(3, 5);
+      env.agent.return_budget(3, 6);
       env.settle();
       env.reserve_one(2, 14, 1'b1, ANSWER_NONE);
       env.reserve_one(2, 1, 1'b1, ANSWER_NONE);

@@ -223,9 +223,9 @@ package kl_pool_tb_pkg;
       need_plain = int'(request[0] + request[1] + request[2]);
       need_leaf = int'(request[3]);
       checked = check && ((need_plain + need_leaf) != 0);
-      fits = (open_leaf + need_leaf + (checked ? LEAF_RESERVE : 0) <= whole_leaf) &&
-          (open_plain + open_leaf + need_plain + need_leaf + (checked ? RESERVE : 0) <=
-           whole_plain + whole_leaf);
+      // the reserves enter the capacity decision only
+      fits = (open_leaf + need_leaf <= whole_leaf) &&
+          (open_plain + open_leaf + need_plain + need_leaf <= whole_plain + whole_leaf);
       covers = (need_leaf + (checked ? LEAF_RESERVE : 0) <= whole_leaf + deferred_leaf) &&
           (need_plain + need_leaf + (checked ? RESERVE : 0) <=
            whole_plain + whole_leaf + deferred_plain + deferred_leaf);
@@ -452,7 +452,7 @@ package kl_pool_tb_pkg;
           epoch_t'(model.closed_instance[0]) : open_epoch;
       vif.grant = 1'b0;
       #1;
-      grant = request_valid && vif.fits;
+      grant = request_valid && vif.fits && vif.covers;
       vif.grant = grant;
       free_accept = free_pending && vif.free_ready;
 
