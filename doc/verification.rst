@@ -825,6 +825,33 @@ the most change contexts busy at once (read through the backdoor).
        100 and 128 are deleted with ``NOT_FOUND``. Every added /20 is then deleted with ``OK``, the
        deletes are repeated with the refused adds and new absent prefixes (``NOT_FOUND``), and 40
        /20 adds must succeed, with unit audits after the fill, after the deletes and at the end.
+   * - ``delete_split_when_full``
+     - Three stage 1 quarter nodes in a compact VRF, each a /17 over three /19s with one result at
+       0, 32 and 64 (one run of 96 addresses). Fillers of three /19s with different results (half
+       nodes) under other /16s of four VRFs, eight /16s at a time, until an add is refused with
+       ``CAPACITY``, then the refused adds one at a time until one is refused alone. The middle /19
+       of every target is then deleted back to back, which splits the run and grows the node to a
+       half, with a next-hop write behind the deletes. Every command completes with ``OK`` within
+       the command watchdog (builds A and B). The three deletes hung on the fixed-class allocator.
+   * - ``txn_delete_when_full``
+     - Three stage 1 quarter nodes of a /17 and a /18, and fillers of one /17 each under /16s of
+       eight VRFs until a lone add is refused. A transaction then deletes the /18 of every target,
+       and its commit and a next-hop write follow back to back. Every command completes with
+       ``OK``, the staged deletes before the commit, and lookups see the deletes only after the
+       commit's flip (builds A and B). The second staged delete hung on the fixed-class allocator.
+   * - ``txn_delete_many_when_full``
+     - As ``txn_delete_when_full`` with 24 targets deleted in one transaction.
+   * - ``ipv6_delete_two_levels_when_full``
+     - An IPv6 compact VRF with six targets, each a /113 over three /115s with one result at level
+       13 under quarter nodes at levels 1 and 9, which both sit in stage 1. Stage 1 is filled by
+       /20 adds (level 1) and /84 adds (level 9) until a lone add is refused, and the six middle
+       /115s are deleted back to back. Every delete completes with ``OK``.
+   * - ``root_delete_when_full``
+     - Up to 400 compact VRFs, each with a /9, 16 spread /16s, three adjacent /16s with one result,
+       a /12 and a /14, added until the root node memory refuses an add alone. The middle /16 of
+       the three is then deleted in six VRFs back to back, which splits a root run. Every delete
+       completes with ``OK``. The command model accepts ``CAPACITY`` for root-level adds during the
+       fill only.
    * - ``root_512_runs``
      - 510 adjacent /16s with distinct leaves in a compact VRF, 512 runs. One more adjacent /16
        must fail with ``CAPACITY``, a /24 under one of the /16s (no new run) must succeed, a /24
