@@ -1585,13 +1585,14 @@ lines D_F and D_L, and a request of N_P plain and N_L leaf-backed units:
      - (H_L - U_L) + N_L <= W_L and (H_P - U_P) + (H_L - U_L) + N_P + N_L <= W_F + W_L
    * - Covers
      - N_L <= W_L + D_L and N_P + N_L <= W_F + W_L + D_F + D_L
-   * - Checked
-     - The pool's leaf-backed reserve is added on the left of the first inequality of each row, and
-       its line reserve on the left of the second
+   * - Covers, checked
+     - The pool's leaf-backed reserve is added on the left of the first covers inequality, and its
+       line reserve on the left of the second
 
 Every unit of a budget counts as a whole line, however small the piece. A list fits when its free
 units not held by budgets cover the request and covers when its free and deferred units do, with its
-reserve added when checked. A buffered piece has already taken its line, and a plain class lends
+reserve added when checked. The reserves enter only the covers terms, so they decide capacity, and a
+grant needs both fits and covers. A buffered piece has already taken its line, and a plain class lends
 category L only when F has no fitting piece, so every granted budget finds its units.
 
 An add or modify asks at issue with the check and its worst budget: per level on its path one
@@ -1608,9 +1609,11 @@ grant lets the level go on (a parked rebuild starts again from its warm read). `
 pool, a level whose node moves up a format step, or merges into a smaller one, asks for a piece that
 any whole free line of the stage can give.
 
-Every pool and fence list keeps a reserve that only unchecked requests draw on, one worst budget of
-a delete in that memory. Stages 1 to 6 count two levels, because an IPv6 path has a level of each
-pass there, and stages 7 and 8 one.
+Every pool and fence list keeps a reserve for unchecked requests, one worst budget of a delete in
+that memory. Stages 1 to 6 count two levels, because an IPv6 path has a level of each pass there,
+and stages 7 and 8 one. The leaf-backed reserve is one level's 16 lines in every stage, because a
+delete needs more only when two of its levels in one stage are fence nodes over leaf-backed lines,
+and a larger reserve at the testbench's 128 leaf-backed lines per stage refused adds that fit.
 
 .. list-table:: Reserves
    :header-rows: 1
@@ -1621,7 +1624,7 @@ pass there, and stages 7 and 8 one.
      - Fence reserve
    * - Stages 1 to 6
      - 68
-     - 32
+     - 16
      - 2
    * - Stages 7 and 8
      - 34
@@ -1636,10 +1639,13 @@ pass there, and stages 7 and 8 one.
      - none
      - none
 
-A checked request fits only when the whole free lines not held by budgets stay at or above the
-reserve, so adds never bring them below it. Once the budgets of granted changes have come back and
-deferred lines have drained, a memory therefore has at least its reserve in whole free lines, and
-a delete's ask is granted.
+A checked request is refused when its budget and the reserve exceed the whole free and deferred
+lines. Its budget may then hold lines of the reserve until its levels give back what they do not
+use, so a delete waits at most for granted changes, which never wait for units. What an add really
+takes is checked against the free lines less the reserve only at its own issue, so the adds in
+flight together can bring the free lines below the reserve by what they build. Once the budgets of
+granted changes have come back and deferred lines have drained, a memory has its reserve less that
+growth in whole free lines, and a delete's ask is granted.
 
 At the root the publisher asks with the check for an edit job that holds an add or a modify, and
 without it for a job whose members are all deletes. The root reserve is three rebuilds of at most
