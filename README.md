@@ -359,12 +359,21 @@ CSR unit (41,244 cells) is already over it.
   the result writer (`kl_result_writer`) for next-hop and ECMP writes. The top-level tests add,
   modify and delete IPv4 routes of every length under full-rate lookups and check every response
   against the versioned reference model.
-- Deletes never fail for lack of node units. A delete walks before it reserves, so a missing
-  prefix answers `NOT_FOUND` with every class full, reserves its old nodes' classes after the walk,
-  and parks a level that its budget does not cover until it has reserved the rest, while adds and
-  modifies leave a delete reserve in every walk class (`delete_after_fill`,
-  `delete_grows_node_when_full`, `delete_absent_when_full_ipv6`, `reserve_wait_alone`, the change
-  engine's unit tests `full` and `delete_park`, and the publisher's `root_publisher_retry`).
+- Run-line pools: the run lines of every walk stage, and the root run lines, are one pool shared by
+  quarter, half, line and leaf-backed line nodes, with a free mask per line, two levels of summary
+  bitmaps, best-fit carving through a five-edge search and a deferred FIFO released by epoch
+  (`kl_pool`, unit tests `pool` and `node_alloc`). A node that grows while its size's pieces are
+  used up takes a piece of any whole free line of its stage.
+- Deletes never complete with `CAPACITY` for node units. A delete walks before it reserves, so a
+  missing prefix answers `NOT_FOUND` with every pool full, asks its old nodes' classes after the
+  walk, and parks a level that its budget does not cover until it has reserved the rest. Adds and
+  modifies are refused with `CAPACITY` at issue when they would leave less than a reserve of one
+  delete's worst budget per memory, and the root publisher checks the root reserve for every job
+  that holds an add or a modify (`delete_after_fill`, `delete_grows_node_when_full`,
+  `delete_absent_when_full_ipv6`, `delete_split_when_full`, `txn_delete_when_full`,
+  `txn_delete_many_when_full`, `ipv6_delete_two_levels_when_full`, `root_delete_when_full`, the
+  change engine's unit tests `full` and `delete_park`, and the publisher's `root_publisher_retry`).
+  The cases in which a delete can still wait without bound are in the known issues.
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -666,19 +675,22 @@ CSR unit (41,244 cells) is already over it.
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- A delete waits for the units it needs for as long as they stay taken, and nothing bounds that
-  wait. The delete reserve keeps one level's units against adds only: an IPv6 delete whose levels k
-  and k + 8 both need units of stage k can need more, deletes that park together can use up a
-  class's reserve with the levels they have built and then wait for each other, and eight parked
-  deletes hold every context, so a change that would free a unit cannot issue. A staged delete
-  that needs units that only its own transaction's commit frees waits forever, because the commit
-  waits for it. The root classes have no delete reserve, so a delete whose root edit is answered
-  `RETRY` sends it again for as long as the root classes stay full. A delete answered `CAPACITY`
-  takes no waiter status, so changes granted before its next ask can take every unit freed
-  meanwhile. A delete that merges runs needs a unit of the smaller class, because the builder
-  always picks the smallest format, and waits while that class has none although its old class
-  would do. A parked delete holds its /16 lock, so later changes of that /16 wait in the waiting
-  set behind it. None of these cases has a test (design review rows 65 to 69).
+- A delete can still wait without bound when deletes themselves use up a memory's reserve, which
+  adds and modifies leave but deletes do not (design review rows 72 to 78). A delete that splits a
+  run grows its node, and one that turns a line node into a fence node takes a fence line, so
+  deletes alone can bring a fence list or a pool below what another delete asks for; the stage's
+  deletes whose levels are fence nodes then wait until a delete gives a fence line back. The
+  staged deletes of one transaction keep their new nodes until the commit, which waits for them,
+  so a transaction whose deletes need more than the reserve hangs; a fixed reserve cannot bound
+  this, and a transaction limit stated in the interface is the candidate fix. Parked deletes keep
+  the new nodes of the levels they have built, eight parked deletes hold every context, a delete
+  answered `CAPACITY` retries without waiter status, and a delete whose root edit is answered
+  `RETRY` sends it again while the root memory stays full. A delete that splits a run of a compact
+  root at 511 or 512 runs fails with `CAPACITY`, as can an overlay's delete during a long drain or a
+  transaction. The reserve decides capacity only, so the adds in flight together can take free
+  lines below it by what they build. Of these cases, only those within the reserve have tests
+  (`delete_split_when_full`, `txn_delete_when_full`, `txn_delete_many_when_full`,
+  `ipv6_delete_two_levels_when_full`, `root_delete_when_full`).
 - `ipv6_cmd_churn` seed 1 fails since the delete reserve, and seed 2 stays listed beside it. In the
   run of `make test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle
   watchdog at 4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a
