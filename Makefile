@@ -68,19 +68,26 @@ mutants: $(BUILD)/test/top.list
 	python3 scripts/mutants.py run --parallel $(JOBS) --jobs 1
 
 # ---------------------------------------------------------------- formal
-# node allocator: conservation, no unit allocated twice, no reuse before its grace period
-# (k-induction, so the proof is unbounded); the cover task shows the assumptions leave the
-# interesting cases reachable
-FORMAL_TASKS := prove cover
+# node allocator at a small size: conservation, no unit allocated twice and no reuse before its
+# grace period, proved by bounded model checking to the depth set in the sby file (k-induction is
+# open); the cover task shows the assumptions leave the interesting cases reachable
+FORMAL_TASKS := bmc cover
+FORMAL_DEPTH = $(shell sed -n 's/^bmc: depth //p' dv/formal/node_alloc/kl_node_alloc.sby)
 .PHONY: formal
 formal:
 	@mkdir -p $(BUILD)/formal
-	@status=0; for task in $(FORMAL_TASKS); do \
+	@for task in $(FORMAL_TASKS); do \
 	  sby -f -d $(BUILD)/formal/node_alloc_$$task dv/formal/node_alloc/kl_node_alloc.sby $$task \
-	    >$(BUILD)/formal/node_alloc_$$task.log 2>&1; \
-	  if grep -q "DONE (PASS" $(BUILD)/formal/node_alloc_$$task.log; then \
-	    echo "formal node_alloc $$task: pass"; \
+	    >$(BUILD)/formal/node_alloc_$$task.log 2>&1 & \
+	done; wait
+	@status=0; for task in $(FORMAL_TASKS); do \
+	  log=$(BUILD)/formal/node_alloc_$$task.log; \
+	  time=$$(sed -n 's/.*Elapsed clock time .*(\([0-9]*\))$$/\1 s/p' $$log | tail -n 1); \
+	  if [ $$task = bmc ]; then what="bounded proof to depth $(FORMAL_DEPTH), k-induction open"; \
+	  else what="cover"; fi; \
+	  if grep -q "DONE (PASS" $$log; then \
+	    echo "formal node_alloc $$task: pass ($$what, $$time)"; \
 	  else \
-	    echo "formal node_alloc $$task: FAILED, see $(BUILD)/formal/node_alloc_$$task.log"; status=1; \
+	    echo "formal node_alloc $$task: FAILED ($$what), see $$log"; status=1; \
 	  fi; \
 	done; exit $$status

@@ -1221,6 +1221,83 @@ blocks it takes at most one run per /16 of the blocks. Blocks that span up to ab
 therefore always fit, and one /8 takes at most 258 runs. The blocks placement is the random
 placement that such a table can have, and the random placement is kept to show the limit.
 
+Formal proof of the node allocator
+----------------------------------
+
+SymbiYosys checks ``kl_node_alloc`` in the harness ``kl_node_alloc_formal``
+(``dv/formal/node_alloc``), where every input is free except as the assumptions below restrict it.
+The harness connects the allocator to an epoch tracker and to the shadow ``kl_node_alloc_props``,
+which keeps every pool quarter and list unit that is out and the epochs that still hold a freed one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Value
+   * - Walk stages
+     - 1
+   * - Run lines of the stage's pool
+     - 3, of which 2 are leaf-backed
+   * - Root run lines
+     - 2
+   * - Fence lines, root fence lines, record numbers
+     - 2 each
+   * - Deferred fifo of a pool
+     - 4 entries
+   * - Reserve, leaf-backed reserve and fence reserve
+     - 1 each
+   * - Lookups in flight per epoch
+     - at most 2
+
+The environment admits and releases lookups, allocates only from a class's reservation and only a
+unit the allocator offers, returns no more than is reserved, and frees only a piece or unit that is
+out, with its own class. Under these assumptions the following are asserted at every cycle after
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - Single allocation
+     - An allocated piece's quarters or unit are not out already, and two kinds of a pool never take
+       a quarter of the same line at one edge
+   * - Reuse after the grace period
+     - No allocated quarter or unit is still held by an epoch that had lookups in flight when it
+       was freed deferred
+   * - Range
+     - An allocated piece lies in its pool, on a leaf-backed line for the leaf-backed kind, and is
+       aligned to its size
+   * - Conservation
+     - For a list, free, deferred and allocated units add up to its capacity. For a pool, the shown
+       free and deferred quarters and the quarters out add up to no more than its capacity,
+       because buffered and searching pieces are not shown
+
+``make formal`` runs two tasks of ``kl_node_alloc.sby`` side by side, each with a limit of 12
+minutes that fails the target when it is reached. The ``bmc`` task proves the properties with
+``abc bmc3`` for every trace of 16 cycles that starts with a reset cycle. This is a bounded proof.
+A pool piece that is allocated, freed and carved again needs more than 16 cycles, because the fill,
+the free and the second fill each pass the five-stage search one after the other, so for the pools
+the bounded proof checks first allocations only. The ``cover`` task (``smtbmc yices``, depth 18)
+reaches a reservation that waits, one refused for capacity, one refused by the reserve check, a
+quarter carved from a line whose other quarters are out, a free that makes a line whole again, and
+a leaf-backed line lent to the line kind. The run time grows steeply with the depth. On a loaded
+eight-core machine the ``bmc`` task took about 5 minutes, 2 of them for its last cycle.
+
+``kl_ram`` is replaced in the harness by ``kl_ram_model``, a flop array behind the same ports that
+stores the check bits and returns the data without decoding it. No word is flipped or poisoned in
+these runs, so the decoder would pass the data through unflagged. The error paths are covered by
+the ECC tests.
+
+Two goals are open. The ``prove`` task adds lemmas for k-induction that tie the free lists' counts
+and rings to their RAMs and the pools' budgets to the shadow, but its induction step fails at the
+pool conservation lemma. Closing it needs invariants that tie a pool's counts to its mask word,
+its level-1 word and summary, the search in flight and the entries of its deferred fifo. ``make
+formal`` does not run this task. ``abc pdr`` on the same properties without the lemmas did not
+finish within 10 minutes. Two cover points are dropped, a quarter that a lookup held given back to
+the bitmaps after its grace period and that quarter allocated again. A longer cover run reached
+neither in the 22 cycles after reset, and each further cycle costs minutes.
+
 Planned tests
 -------------
 

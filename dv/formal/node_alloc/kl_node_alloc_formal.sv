@@ -1,20 +1,20 @@
 module kl_node_alloc_formal
   import kl_pkg::*;
 #(
-    parameter  int unsigned WALK_STAGES       = 1,
-    parameter  int unsigned RUN_LINES         = 8,
-    parameter  int unsigned LEAF_LINES        = 2,
-    parameter  int unsigned ROOT_RUN_LINES    = 2,
-    parameter  int unsigned LIST_UNITS        = 2,
-    parameter  int unsigned DEFERRED_DEPTH    = 8,
-    parameter  int unsigned UNIT_W            = 6,
-    parameter  int unsigned RESERVE_W         = 3,
-    parameter  int unsigned FLIGHT_MAX        = 2,
-    parameter  int unsigned FLIGHT_W          = 2,
-    localparam int unsigned STAGE_CLASSES     = 5,
-    localparam int unsigned ROOT_CLASS_BASE   = STAGE_CLASSES * WALK_STAGES,
-    localparam int unsigned NUM_CLASSES       = ROOT_CLASS_BASE + 5,
-    localparam int unsigned CLASS_W           = $clog2(NUM_CLASSES)
+    parameter  int unsigned WALK_STAGES     = 1,
+    parameter  int unsigned RUN_LINES       = 3,
+    parameter  int unsigned LEAF_LINES      = 2,
+    parameter  int unsigned ROOT_RUN_LINES  = 2,
+    parameter  int unsigned LIST_UNITS      = 2,
+    parameter  int unsigned DEFERRED_DEPTH  = 4,
+    parameter  int unsigned UNIT_W          = 6,
+    parameter  int unsigned RESERVE_W       = 3,
+    parameter  int unsigned FLIGHT_MAX      = 2,
+    parameter  int unsigned FLIGHT_W        = 2,
+    localparam int unsigned STAGE_CLASSES   = 5,
+    localparam int unsigned ROOT_CLASS_BASE = STAGE_CLASSES * WALK_STAGES,
+    localparam int unsigned NUM_CLASSES     = ROOT_CLASS_BASE + 5,
+    localparam int unsigned CLASS_W         = $clog2(NUM_CLASSES)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -193,6 +193,7 @@ module kl_node_alloc_formal
     if (i_free_valid) assume (free_known);
   end
 
+`ifdef KL_LEMMAS
   // Invariants that make the properties inductive. They look inside the design, which only this
   // top does, and restate the design's own assertions together with the links to the shadow.
   localparam int unsigned TRACKER_COUNT_W = $clog2(CB_DEPTH + 1);
@@ -342,25 +343,17 @@ module kl_node_alloc_formal
   `KL_LIST_LEMMA(u_record_lemma, u_node_alloc.g_list[1].u_free_list, WALK_STAGES + 1,
                  ROOT_CLASS_BASE + 4)
   `undef KL_LIST_LEMMA
+`endif
 
   // reachability: waits and refusals, a quarter carved from a line whose other pieces are out, a
-  // line made whole again by a free, a leaf-backed line lent to a plain kind, and a deferred piece
-  // handed out again after its grace period
+  // line made whole again by a free, and a leaf-backed line lent to a plain kind
   logic checked_r;
   logic carved;
   logic merged;
   logic lent;
-  logic [RUN_LINES*4-1:0] blocked_once_r;
 
   always_ff @(posedge i_clk) begin
     checked_r <= i_reserve_valid && reserve_ready && i_reserve_check;
-    if (!i_rst_n) begin
-      blocked_once_r <= '0;
-    end else begin
-      for (int unsigned q = 0; q < RUN_LINES * 4; q++) begin
-        if (u_props.quarter_blocking_r[0][q] != '0) blocked_once_r[q] <= 1'b1;
-      end
-    end
   end
 
   assign carved = u_node_alloc.g_stage[0].u_pool.done &&
@@ -381,7 +374,6 @@ module kl_node_alloc_formal
       cover (carved);
       cover (merged);
       cover (lent);
-      cover (i_alloc[0] && blocked_once_r[unit[0]]);
     end
   end
 

@@ -51,7 +51,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on builds A and B (`BUILDS="0 1"`, the values of `BUILD_B`), with the waivers in `syn/lint_waivers.vlt` |
 | `make elab` | Yosys (read_slang) elaborates builds A and B at full size and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Unit testbenches (`dv/tests/unit.list`) and top-level tests of builds A and B (`dv/tests/top.list`, `dv/tests/top_b.list`), ending with a line `N passed, N failed`; tests listed as known issues are run and reported but do not fail the target |
-| `make formal` | SymbiYosys proof (k-induction) and cover run of the node allocator at a small size |
+| `make formal` | SymbiYosys bounded proof of the node allocator at a small size, for 16 cycles from reset (k-induction is open), and its cover run |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent is marked `equivalent` and has its `.eqy` file, or its `.sby` file and the script that runs it, in `dv/mutants/`, and the target runs that proof again and fails if it does not pass |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
 | `make capacity` | Node-memory lines, root lines and record numbers that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take in three IPv4 placements, with the pools' margins and reserves, against the full-size defaults of `kl_lpm` (about 20 seconds) |
@@ -369,7 +369,7 @@ CSR unit (41,244 cells) is already over it.
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
   scheduler, and the node allocator with its 45 classes, whose conservation, single allocation and
-  reuse after the grace period are proved at a small size (`make formal`).
+  reuse after the grace period are proved at a small size for 16 cycles from reset (`make formal`).
 - SECDED on every RAM, punt with the ECC-error flag on an uncorrectable word a lookup uses, and
   poison writes. A direct entry that the overlay drain reads uncorrectable is rebuilt from the
   shadow records (`ecc_drain`). Error counters and the last uncorrectable location in the CSRs,
@@ -825,3 +825,7 @@ CSR unit (41,244 cells) is already over it.
   by `i_rst_n` without a register, so that nothing transfers in a reset cycle, and a path runs from
   that input to them.
 - There is no coverage target yet, and the formal target covers only the node allocator.
+- The node allocator's formal proof is bounded to 16 cycles from reset, too few for a pool piece to
+  be allocated a second time. Its k-induction does not close, because a pool's counts are not yet
+  tied to its mask, summary and deferred-fifo state by lemmas, and the cover points for a quarter
+  given back and allocated again after its grace period are beyond the depth the cover run reaches.
