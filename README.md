@@ -691,6 +691,12 @@ CSR unit (41,244 cells) is already over it.
   lines below it by what they build. Of these cases, only those within the reserve have tests
   (`delete_split_when_full`, `txn_delete_when_full`, `txn_delete_many_when_full`,
   `ipv6_delete_two_levels_when_full`, `root_delete_when_full`).
+- `txn_delete_many_when_full` fails: the eighth of 24 staged deletes in one VRF completes with
+  `CAPACITY` (seed 1, edge 2,433,990), because every staged edit of a compact root that is a fence
+  node puts the replaced root lines (up to 33) on the transaction's chain beside its unlinked
+  units, and the chain of 271 entries then lacks room. The specification allows that refusal for
+  a staged change, which the rule that deletes never fail does not agree with (design review row
+  73). Its first seven deletes completed with `OK` with stage 1's pool full.
 - `ipv6_cmd_churn` seed 1 fails since the delete reserve, and seed 2 stays listed beside it. In the
   run of `make test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle
   watchdog at 4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a
