@@ -417,7 +417,7 @@ CSR unit (41,244 cells) is already over it.
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 955 (938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With deletes reserving after their walk and the delete reserve: 1,469 beside a loaded table and 1,474 over both families (both fail the target), 1,439 under one /16. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With the run-line pools and reserves that decide capacity only: 1,237 beside a loaded table, 1,526 over both families (fails the target), 1,518 under one /16. With deletes reserving after their walk on fixed classes: 1,469, 1,474 and 1,439. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
@@ -433,29 +433,26 @@ CSR unit (41,244 cells) is already over it.
 
 ## Known issues
 
-- The specification's reservation rule is not in the RTL. The node allocator section of
-  `doc/microarchitecture.rst` now states one run-line pool per stage with offered units carved
-  against held budgets, a reservation made before a change's first lock that is only granted or
-  answered wait, `CAPACITY` decided at issue on a change's worst net growth against a reserve of
-  eight worst-case reservations per memory (and per stage's leaf-backed lines apart), the owner
-  rule and the root share. The node-lock model runs these rules (`make model`: `nodes_reservations`
-  730,098 states in 50 s, `nodes_stage_full` 264,274 in 17 s, `nodes_failures` 741,476 in 46 s,
-  each run alone by its `make build/model/<run>` target, not as one `make model`) and
-  `make model-variants` fails as expected for each old rule (first lock then reserve, a place held
-  while waiting, no owner, no reserve, the root outside the reservation). The RTL still has fixed
-  classes, the old check (an add's or modify's reservation fails with `CAPACITY` unless free and
-  deferred units cover it) and, for adds and modifies, reservations of a quarter, a half, 16 lines
-  and 16 leaf-backed lines per level. In place of the reserve of eight worst-case reservations, an
-  add or modify must leave a delete reserve in every walk class it asks for (one quarter, half and
-  fence line and 16 lines and 16 leaf-backed lines per stage), not charged for the budgets already
-  granted, and deletes reserve after their walk (see the subsection on deletes in the
-  microarchitecture). The model found
-  three open faults in the rule as stated (design review rows 56 to 58): units that a change in
-  flight has taken and not yet published are missing from the supply while its growth is still
-  charged, so the check can refuse a change whose growth fits; a waiting reservation that is not
-  the owner can be overtaken without bound; and at the testbench's sizes (128 leaf-backed lines per
-  stage) the leaf-backed reserve of 256 lines refuses every add with a level in stages 1 to 6. The
-  message and pipeline models were not run again after this change.
+- The specification's reservation rule is only partly in the RTL. The node allocator section of
+  `doc/microarchitecture.rst` states one run-line pool per stage with offered units carved against
+  held budgets, a reservation made before a change's first lock that is only granted or answered
+  wait, `CAPACITY` decided at issue on a change's worst net growth against a reserve of eight
+  worst-case reservations per memory (and per stage's leaf-backed lines apart), the owner rule and
+  the root share. The node-lock model runs these rules (`make model`: `nodes_reservations` 730,098
+  states in 50 s, `nodes_stage_full` 264,274 in 17 s, `nodes_failures` 741,476 in 46 s, each run
+  alone by its `make build/model/<run>` target, not as one `make model`) and `make model-variants`
+  fails as expected for each old rule (first lock then reserve, a place held while waiting, no
+  owner, no reserve, the root outside the reservation). The RTL builds the pools, and the rule of
+  the microarchitecture's subsection Reservations in the pool allocator: adds and modifies reserve
+  a quarter, a half, 16 lines, 16 leaf-backed lines and a fence line per level at issue, checked
+  against a reserve of one delete's worst budget per memory that decides capacity only, budgets
+  rather than growth are compared, deletes reserve their old nodes' classes after their walk, there
+  is no owner rule, and the root publisher reserves its own root units with a check for jobs that
+  hold an add or a modify instead of a root share. The model found three open faults in the rule
+  as stated (design review rows 56 to 58), which the built rule does not meet either: units that a
+  change in flight has taken are missing from the supply, a waiting reservation that is not the
+  owner can be overtaken without bound, and at the testbench's sizes a leaf-backed reserve of eight
+  worst reservations refuses every add. The message and pipeline models were not run again.
 
 - Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask for
   ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences for
@@ -712,18 +709,13 @@ CSR unit (41,244 cells) is already over it.
   free than one level's budget of 16 while the capacity check, which counts deferred whole lines,
   still passes. That needs more than 16 whole leaf-backed lines deferred at once in a full stage,
   and the test has no such setup yet.
-- `cmd_burst_loaded` fails since deletes reserve after their walk: seed 1 takes 1,469 cycles per
-  change beside a loaded table, above the target of 1,440, against 1,367 before (`make test` of the
-  merge). Where the cycles go has not been probed. Candidates are the reservation that a delete
-  makes after its walk, the adds that wait because the check keeps the delete reserve out of the
-  free units, and the two cycles that every rebuild now spends on its budget check.
 - An add or modify whose root edit is in a job whose exact root reservation is refused fails with
   `CAPACITY` at publication, not at issue as the specification says, and a delete folded into the
   same job sends its edit again.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
-  `cmd_burst_mixed` fails: seed 1 takes 1,474 cycles per change with the delete mend (`make test` of
-  the merge), and took 1,453 before it, over 2,000 IPv4 and IPv6 changes
+  `cmd_burst_mixed` fails: seed 1 takes 1,526 cycles per change on the run-line pools (run alone on
+  the merge's design), 1,474 with the delete mend on fixed classes, and took 1,453 before it, over 2,000 IPv4 and IPv6 changes
   (2,906,479 cycles), above the target of 1,440, with no lookup slot lost beyond the write slot.
   It took 1,878 before ancestor copies had a path of their own, and 1,434 with that path before
   fences of several VRFs at the publisher and the overlay drain beside its other jobs were merged.
@@ -793,14 +785,15 @@ CSR unit (41,244 cells) is already over it.
   prefixes are placed at random inside one /8 of its own (at most 258 runs). `make capacity`
   lists the 72 VRFs and does not fail on them.
 - The capacity model counts the run-line pools, reserves and 512-run compact roots of the
-  specification. The allocator in this tree still divides a stage's run lines into fixed classes,
-  which do not hold the capacity shape at these sizes (the quarter classes of stages 4 to 8 run
-  out), until the pool allocator is built. The full-size defaults grew for stages 5 and 6 (12,288
+  specification, and the allocator now keeps those pools. The full-size defaults grew for stages 5 and 6 (12,288
   run lines), stage 3's leaf lines (a quarter of its run lines) and `RECORD_COUNT` (655,360).
   The synthesis results in this README were taken at the earlier sizes (8,192 run lines in
   stages 5 and 6, 4,096 leaf lines in stage 3, 524,288 records). `syn/config.mk` gives the unit
   runs the new sizes (`make synth-check-units` passes), but walk stages 3, 5 and 6, the allocator
-  and the units sized by the stages have not been synthesized at them.
+  and the units sized by the stages have not been synthesized at them. The node allocator's
+  synthesis rows are from its fixed classes: the pools (`kl_pool`, `kl_pool_search`) have not been
+  synthesized, and their write-back edge (mask RAM read, line choice, counters and fit sums in one
+  cycle) has not been timed.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
