@@ -688,6 +688,12 @@ CSR unit (41,244 cells) is already over it.
   lines below it by what they build. Of these cases, only those within the reserve have tests
   (`delete_split_when_full`, `txn_delete_when_full`, `txn_delete_many_when_full`,
   `ipv6_delete_two_levels_when_full`, `root_delete_when_full`).
+- `ipv6_delete_two_levels_when_full` is listed known because it has not been seen to end: filling
+  stage 1's pool of 1,024 lines with IPv6 quarter nodes takes about 4,000 adds under full-rate
+  lookups, and a run on the merge's design was still filling after 40 minutes on a loaded machine,
+  past the test runner's 30 minutes. On the fixed-class allocator it hung at its deletes (seed 1,
+  oldest delete queued at edge 863,456). The fills of `delete_split_when_full` (about 1,400 s
+  here) and `delete_after_fill` are near that limit too.
 - `txn_delete_many_when_full` fails: the eighth of 24 staged deletes in one VRF completes with
   `CAPACITY` (seed 1, edge 2,433,990), because every staged edit of a compact root that is a fence
   node puts the replaced root lines (up to 33) on the transaction's chain beside its unlinked
