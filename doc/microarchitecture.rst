@@ -1589,7 +1589,10 @@ lines D_F and D_L, and a request of N_P plain and N_L leaf-backed units:
      - The pool's leaf-backed reserve is added on the left of the first covers inequality, and its
        line reserve on the left of the second
 
-Every unit of a budget counts as a whole line, however small the piece. A list fits when its free
+A pool class's unit on the allocator's ports, in the change contexts' lists and on the
+transaction chains is {line, quarter} of its node (quarter 0 for a line node and a fence node's run
+line), and a fence line's or record number's unit is its number. Every unit of a budget counts as a
+whole line, however small the piece. A list fits when its free
 units not held by budgets cover the request and covers when its free and deferred units do, with its
 reserve added when checked. The reserves enter only the covers terms, so they decide capacity, and a
 grant needs both fits and covers. A buffered piece has already taken its line, and a plain class lends

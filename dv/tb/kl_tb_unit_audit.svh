@@ -317,17 +317,20 @@ class kl_tb_unit_audit;
 
   // A chain entry is a class and an alloc_unit_t: the node pointer of a piece, line or fence
   // line. A run line is counted by itself. Record numbers never go on a chain.
+  // a pool class's unit is {line, quarter} of its node, a list class's unit its number
   local function void take_chain_unit(int unsigned unit_class, int unsigned unit, string where);
     node_ptr_t pointer;
     int pool;
-    pointer = node_ptr_t'(unit[$bits(node_ptr_t)-1:0]);
+    pointer = '0;
+    pointer.line = LINE_W'(unit >> 2);
+    pointer.quarter = 2'(unit);
     pool = pool_of(unit_class);
     if (unit_class >= RECORD_CLASS) begin
       faults.push_back($sformatf("%s: class %0d on a chain", where, unit_class));
       return;
     end
     if (pool < 0) begin
-      void'(take_unit(unit_class, pointer.line, where));
+      void'(take_unit(unit_class, unit, where));
       return;
     end
     case (kind_of(unit_class))
