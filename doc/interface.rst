@@ -830,8 +830,8 @@ Every command taken from the FIFO posts exactly one completion of two words.
        lines of a stage) keeps for deletes, decided when the change is issued, or in the root node
        memory when its publication job reserves; a compact root or overlay that would need
        more than 512 runs; a staged change that finds too little room on its transaction's chain;
-       or in build B a host route's modify that finds no place for its new copy. A delete never
-       fails for lack of node units.
+       or in build B a host route's modify that finds no place for its new copy. A delete fails
+       for lack of node units only as the ordering row on a delete that needs units says.
    * - 0x5
      - ``TXN_ORDER``
      - Begin while a transaction is open, or commit without one.
@@ -912,8 +912,21 @@ Every rule below holds while lookups run at full rate.
    * - Two adds that meet near a node memory's reserve
      - An add completes with ``CAPACITY`` when its worst budget, together with the budgets that
        the changes in flight hold, would enter the memory's reserve at its issue. Which of the
-       two succeeds, or whether both do, depends on timing. A delete waits for units instead and
-       never completes with ``CAPACITY`` for them.
+       two succeeds, or whether both do, depends on timing.
+   * - A delete that needs more node units than a memory has free or waiting for their grace
+       period
+     - Waits aside with no effect, and later commands of other nodes and other VRFs keep being
+       processed. It is carried out again after a route change completes or units come back from
+       a grace period. At most 16 commands are held by changes in progress and deletes waiting
+       so, and while 16 are held no further route change starts. A waiting delete completes with
+       ``CAPACITY`` and no effect only when, for 64 consecutive cycles, no route change has been in
+       progress or due to start, no root publication has been pending, and no node unit or record
+       number has waited for its grace period. Every command that could start in that time would
+       have started, so nothing left can give units back. One waiting delete then fails, which one
+       is free, and the rule is applied again to the others. A delete inside a transaction builds
+       its new nodes beside the live ones, which the commit frees, so it can fail by this rule
+       when the table after the commit would fit. The commit then publishes the deletes staged
+       before it.
    * - A command pushed during initialization
      - Held in the FIFO and processed after the pass ends.
    * - A lookup request during initialization

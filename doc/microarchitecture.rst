@@ -1098,6 +1098,59 @@ bit of every VRF and family (2,048 bits), cleared by reset. A configuration that
 ``OK`` sets the enable bit of its VRF and family to the command's enable bit, and a command that
 fails leaves it unchanged.
 
+Deletes waiting for units
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A delete whose node units are not there gives up its context and waits in the aside set
+(``kl_cmd_aside``, 16 entries, ``ASIDE_ENTRIES``) while later commands run. Its context ends the
+change with the internal status ``RETRY`` when the allocator answers a level's ask with
+``CAPACITY`` or the publisher answers its root edit with ``RETRY``. Before that report the context
+frees every unit it built, which nothing can reach, and gives back its budget. The dispatcher posts
+no completion for it. The change goes into a free aside entry, and its lock moves from the context's
+row of the lock table to the entry's own row (rows 8 to 23) in the same edge, so later changes of
+its node stay behind it. A change of its VRF also counts as running for the fences, and a command
+that runs alone waits for the aside set to empty, as for a context.
+
+.. list-table:: Aside entry
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``valid``
+     - Entry in use
+   * - ``due``
+     - Units may have come back since the change last asked
+   * - ``change``
+     - The change as issued (tag, opcode, VRF, family, staged flag, length, address, result) and
+       the spill flag of build B
+
+A wake sets every entry's ``due`` bit. It is a drain report of the epoch tracker or a context
+reporting done with any status but ``RETRY``. A context remembers whether a wake came while it
+held its change, and that bit becomes the new entry's ``due`` bit, so a wake between the refusal
+and the report is not lost. The context's own frees after a refusal are not a wake, because they
+return the units the change held before it asked and a retry would be refused again. A due entry
+is issued to the lowest idle context before the waiting set and the head, its lock moving back to
+the context's row, and it walks and asks again from the start. Its staged flag is kept, because the
+commit of its VRF cannot pass it. Every route change takes an aside entry when it is set aside, so
+a change is issued from the head, the waiting set or the host register only while the busy contexts
+and the aside entries together are fewer than 16. While the set holds an entry and the allocator
+holds deferred units, the dispatcher asks the epoch tracker to close the open epoch, so deferred
+units come back without a flip.
+
+The set gives up one entry when, for 64 cycles (``ASIDE_QUIET``), it holds no due entry, every
+context is idle and holds no change, the issue register and the host register are empty,
+``i_publisher_idle`` is high and the allocator reports no deferred unit in any memory. Any route
+change that could issue in that time would have made a context busy, so nothing left can free a
+unit. The entry with the lowest index completes with ``CAPACITY``, its lock row is released, and
+the waiting set is examined again. A fatal status completes every entry with ``FATAL``, one a
+cycle. A change in progress never waits for an aside entry, because an entry holds no unit, no
+budget and no shared resource, only its lock.
+
+A waiting delete is therefore retried at most once per wake, and wakes end once no change runs and
+every grace period has ended. A transaction's staged deletes that need units that only its commit
+frees end with ``CAPACITY``, and the commit then runs. With 16 deletes aside and contexts idle, the
+next route change waits at the head until one of them fails or is issued.
+
 Lock table
 ^^^^^^^^^^
 
@@ -1607,10 +1660,12 @@ node also 16 lines and 16 leaf-backed lines. Every level compares what it is abo
 budget left in its classes, a copy before it asks for the copy path and a rebuild once the builder
 has given the new node's format and run lines. A level that needs more parks holding no shared
 unit, the context gives back the budget it has left and asks for exactly the level's need, and a
-grant lets the level go on (a parked rebuild starts again from its warm read). ``WAIT`` and
-``CAPACITY`` answers to a delete are retried after a pause. Because the run lines of a stage are one
-pool, a level whose node moves up a format step, or merges into a smaller one, asks for a piece that
-any whole free line of the stage can give.
+grant lets the level go on (a parked rebuild starts again from its warm read). A ``WAIT`` answer
+is asked again after a pause, and because the pool covers the ask with deferred units and the
+budgets of granted changes, the wait ends. A ``CAPACITY`` answer aborts the parked level, which
+frees its spare units, and the change is set aside as Deletes waiting for units describes. Because
+the run lines of a stage are one pool, a level whose node moves up a format step, or merges into a
+smaller one, asks for a piece that any whole free line of the stage can give.
 
 Every pool and fence list keeps a reserve for unchecked requests, one worst budget of a delete in
 that memory. Stages 1 to 6 count two levels, because an IPv6 path has a level of each pass there,
@@ -1653,17 +1708,13 @@ growth in whole free lines, and a delete's ask is granted.
 At the root the publisher asks with the check for an edit job that holds an add or a modify, and
 without it for a job whose members are all deletes. The root reserve is three rebuilds of at most
 32 run lines, a quarter and a half (the job being built and two flips that wait), and a root fence
-line each. When the exact root reservation of a checked job is refused, its deletes are answered
-``RETRY`` and its other members fail with ``CAPACITY``, and a delete answered ``RETRY`` sends the
-same edit again after a pause, holding its lock and nodes, in a job of its own or with other
-deletes.
+line each. When the exact root reservation of an edit job is refused, its deletes are answered
+``RETRY`` and its other members fail with ``CAPACITY``. A delete answered ``RETRY`` is set aside.
 
 The reserve is kept against adds, not against deletes. A delete that splits a run grows its node,
-and a staged delete keeps its new nodes until the commit frees the old ones. Deletes that together
-take more than a memory's reserve (growing nodes, turning line nodes into fence nodes, or staged in
-one transaction) wait until other changes give units back, which need not happen, and a parked
-delete keeps the new nodes of the levels it has built. These limits are in the README's known
-issues and the design review.
+and a staged delete keeps its new nodes until the commit frees the old ones, so deletes together
+can take more than a memory's reserve. Such a delete waits in the aside set, and it completes with
+``CAPACITY`` only when nothing left can give units back.
 
 Root publisher
 ~~~~~~~~~~~~~~
@@ -2567,17 +2618,11 @@ and when that epoch and every older one have drained, the list's safe pointer mo
 tail. List entries ahead of the safe pointer can be allocated, and deferred FIFO entries ahead of it
 are released into their pool.
 
-A change reserves its budget at issue, before its first lock, and the allocator answers ``GRANT``
-or ``WAIT`` as Node memory allocation describes. ``CAPACITY`` is returned when an add or modify is
-issued and its worst growth would enter a memory's reserve, by the root builder for a run list of
-more than 512 runs, and by the publisher for a staged edit whose chain lacks room. A reservation
-answered ``WAIT`` holds only the change's places and is offered again, and it is granted once
-deferred units or the budgets of granted changes come back. A delete is never refused for units.
-Whether two adds that meet near a memory's reserve both succeed can depend on their timing, because
-each is checked against the growth that admitted changes still hold charged. A deferred free is
+The allocator's answers, and the reserves that decide ``CAPACITY``, are given under Reservations in
+the pool allocator. ``CAPACITY`` is also returned by the root builder for a run list of more than
+512 runs, and by the publisher for a staged edit whose chain lacks room. A deferred free is
 presented no earlier than the edge that writes the flip which unlinked the unit. A unit that was
-never reachable (from a failed change) is freed at once. ``FREE_COUNT`` includes reserved,
-buffered and never-used units.
+never reachable (from a failed change) is freed at once.
 
 Decisions from the protocol models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
