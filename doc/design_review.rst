@@ -889,3 +889,88 @@ every job that holds an add or a modify.
      - The rows give the built rule: the worst budget against a reserve at issue, and for the root
        at publication.
      - None.
+
+Rows 80 to 89 come from the review of deletes set aside (the microarchitecture's subsection Deletes
+set aside and the interface's ordering row on a delete that needs units). It worked the inputs of
+deletes that grow nodes, of deletes that give units back behind them, and of a transaction's deletes
+at a full memory through the first text of that subsection, without reading the RTL. That text had
+no retry of every entry before a give-up, no bound on the time an entry waits, no overlay drain in
+the quiet condition, and posted a fatal status at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - 80
+     - The text read as if a delete under a fence node were set aside when its first ask of 16
+       leaf-backed lines was refused, so the deletes that give lines back were set aside too.
+     - High
+     - A ``CAPACITY`` answer to the first ask leaves the delete without budget, and each level
+       asks its exact need. Only a refused exact ask sets the delete aside. The text says so.
+     - ``delete_grow_then_give_when_full``.
+   * - 81
+     - With 16 changes held and a host route of build B in the host register waiting for a context,
+       the quiet condition never held, so nothing was given up.
+     - High
+     - A route waiting in the host register for a context counts as quiet, and the issue register
+       is defined as the change handed to the engine and not yet taken.
+     - Open: no test fills the aside set.
+   * - 82
+     - A delete set aside frees what it built, which is not a wake, so another entry that needs
+       exactly those units was given up while they were free.
+     - High
+     - After each wake, every entry is made due once more before the first give-up.
+     - Open: no test sets two deletes aside that need each other's units.
+   * - 83
+     - With ancestor locks, a delete set aside would keep the ancestor locks that a running change
+       asks for, and a level that waits on ``WAIT`` would hold them while a granted change waits.
+     - High
+     - Not a fault with locks per /16, where a change holds one lock from issue. Node-name locks
+       need an entry to keep only its first lock and a waiting level to hold no ancestor lock.
+     - Open, with node-name locks (row 78).
+   * - 84
+     - A fatal status completed aside entries at once, before an earlier change of their node, and
+       the aside set was not among the posters that the completion queue's room counts.
+     - High
+     - The entries complete once no context holds a change, and the set posts only in a cycle in
+       which neither the waiting set nor the head posts.
+     - Open: no test raises the fatal status with a delete set aside.
+   * - 85
+     - While changes of other VRFs keep a context busy the set is never quiet, so a staged delete's
+       commit waits for as long as they keep coming, and every completion retries the entries.
+     - High
+     - An entry is given up once three ticks of 2^20 cycles have passed since it was first set
+       aside, counted in its retries too. The retries on every completion remain.
+     - Open: no test runs changes of other VRFs beside an entry.
+   * - 86
+     - An overlay drain walk leaves the publisher idle, so a root-level delete set aside for root
+       lines was given up while the drain would free them.
+     - Medium
+     - The quiet condition also needs no overlay drain pending or open.
+     - Open.
+   * - 87
+     - Aside entries hold no sequence number, while the waiting set's modulo-128 compare assumes
+       that at most 25 commands hold one.
+     - Medium
+     - Entries are never compared by sequence. Their lock row alone keeps later changes of their
+       node behind them. The text says so.
+     - None.
+   * - 88
+     - The interface row named internal conditions and shared the word aside and the limit of 16
+       with the waiting set's row.
+     - Medium
+     - The row speaks of deletes set aside, gives one limit on changes in progress or set aside,
+       and states the give-up with the port-level conditions of route changes, publications,
+       drains and grace periods.
+     - None.
+   * - 89
+     - The sections on issue, fences, the lock table, the done order of the change contexts and the
+       reservation checks still described the design without the aside set.
+     - Low
+     - Each now names it once.
+     - None.

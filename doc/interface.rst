@@ -915,18 +915,22 @@ Every rule below holds while lookups run at full rate.
        two succeeds, or whether both do, depends on timing.
    * - A delete that needs more node units than a memory has free or waiting for their grace
        period
-     - Waits aside with no effect, and later commands of other nodes and other VRFs keep being
-       processed. It is carried out again after a route change completes or units come back from
-       a grace period. At most 16 commands are held by changes in progress and deletes waiting
-       so, and while 16 are held no further route change starts. A waiting delete completes with
-       ``CAPACITY`` and no effect only when, for 64 consecutive cycles, no route change has been in
-       progress or due to start, no root publication has been pending, and no node unit or record
-       number has waited for its grace period. Every command that could start in that time would
-       have started, so nothing left can give units back. One waiting delete then fails, which one
-       is free, and the rule is applied again to the others. A delete inside a transaction builds
-       its new nodes beside the live ones, which the commit frees, so it can fail by this rule
-       when the table after the commit would fit. The commit then publishes the deletes staged
-       before it.
+     - Set aside with no effect, and later commands of other nodes and other VRFs keep being
+       processed, while later commands of its node and VRF wait as for any command that has not
+       completed. It is carried out again after a route change completes or units come back from
+       a grace period. At most 16 route changes are in progress or set aside at once, and while 16
+       are, no further route change starts. A delete set aside completes with ``CAPACITY`` and no
+       effect only when no route change has been in progress, no root publication or overlay
+       drain has been pending, and no node unit or record number has waited for its grace period,
+       for 64 consecutive cycles after every delete set aside has been carried out once more
+       since the last route change completed or the last grace period ended. One delete set aside
+       then fails, which one is free, and the rule is applied again to the others. A delete also
+       completes with ``CAPACITY`` and no effect when it is set aside 2 x 2^20 to 3 x 2^20 cycles
+       (2,097,152 to 3,145,728) after it was first set aside, or is set aside when that time
+       ends, whatever runs beside it. A delete inside
+       a transaction builds its new nodes beside the live ones, which the commit frees, so it can
+       fail by this rule when the table after the commit would fit. The commit then publishes the
+       deletes staged before it that completed with ``OK``.
    * - A command pushed during initialization
      - Held in the FIFO and processed after the pass ends.
    * - A lookup request during initialization

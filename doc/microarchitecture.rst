@@ -1023,7 +1023,9 @@ and its ``i_context_busy`` bit is low. A change whose only obstacle is the lack 
 waits at the head, because every later change would need a context too. A change that is not first
 in the order of one of its nodes is placed in the waiting set, where it reserves nothing. Within one
 cycle the dispatcher issues at most one change, and a ready entry of the waiting set goes before the
-head. A change of a VRF with an open transaction is issued with its staged flag set. The dispatcher
+head, and a due entry of the aside set goes before both (see Deletes set aside), which also limits
+the changes issued while deletes wait aside. A change of a VRF with an open transaction is issued
+with its staged flag set. The dispatcher
 keeps the path, first level, tag and opcode of each context, and when the engine reports the context
 done it posts the completion with the engine's status and clears the context's locks.
 
@@ -1074,7 +1076,8 @@ Fences
 
 Transaction begin and commit are fences of their VRF. A fence always takes an entry of the waiting
 set, and keeps it from the head until its completion. It is sent to the publisher once every earlier
-command of its VRF has completed, which for a change inside a transaction is once it is staged. Every
+command of its VRF has completed, which for a change inside a transaction is once it is staged. A
+delete of the VRF in the aside set has not completed. Every
 later command of the VRF is behind the fence, so it waits aside until the begin completes or the
 commit has flipped. Commands of other VRFs keep issuing, and so do fences of other VRFs. A fence goes
 to the publisher through one request register, and a fence that finds the register taken is examined
@@ -1098,18 +1101,20 @@ bit of every VRF and family (2,048 bits), cleared by reset. A configuration that
 ``OK`` sets the enable bit of its VRF and family to the command's enable bit, and a command that
 fails leaves it unchanged.
 
-Deletes waiting for units
-^^^^^^^^^^^^^^^^^^^^^^^^^
+Deletes set aside
+^^^^^^^^^^^^^^^^^
 
 A delete whose node units are not there gives up its context and waits in the aside set
 (``kl_cmd_aside``, 16 entries, ``ASIDE_ENTRIES``) while later commands run. Its context ends the
-change with the internal status ``RETRY`` when the allocator answers a level's ask with
+change with the internal status ``RETRY`` when the allocator answers a level's exact ask with
 ``CAPACITY`` or the publisher answers its root edit with ``RETRY``. Before that report the context
-frees every unit it built, which nothing can reach, and gives back its budget. The dispatcher posts
-no completion for it. The change goes into a free aside entry, and its lock moves from the context's
-row of the lock table to the entry's own row (rows 8 to 23) in the same edge, so later changes of
-its node stay behind it. A change of its VRF also counts as running for the fences, and a command
-that runs alone waits for the aside set to empty, as for a context.
+aborts the parked level, frees every unit it built, which nothing can reach, and gives back its
+budget. The dispatcher posts no completion for it. The change goes into a free aside entry, and its
+lock moves from the context's row of the lock table to the entry's own row (rows 8 to 23) in the
+same edge, so later changes of its node stay behind it. With locks per /16 the row holds the
+change's only lock. A change of its VRF also counts as running for the fences, and a command that
+runs alone waits for the aside set to empty, as for a context. An entry holds no unit, no budget
+and no shared resource, so no change in a context waits for it.
 
 .. list-table:: Aside entry
    :header-rows: 1
@@ -1119,7 +1124,7 @@ that runs alone waits for the aside set to empty, as for a context.
    * - ``valid``
      - Entry in use
    * - ``due``
-     - Units may have come back since the change last asked
+     - The change is to be issued again
    * - ``change``
      - The change as issued (tag, opcode, VRF, family, staged flag, length, address, result) and
        the spill flag of build B
@@ -1127,29 +1132,43 @@ that runs alone waits for the aside set to empty, as for a context.
 A wake sets every entry's ``due`` bit. It is a drain report of the epoch tracker or a context
 reporting done with any status but ``RETRY``. A context remembers whether a wake came while it
 held its change, and that bit becomes the new entry's ``due`` bit, so a wake between the refusal
-and the report is not lost. The context's own frees after a refusal are not a wake, because they
-return the units the change held before it asked and a retry would be refused again. A due entry
-is issued to the lowest idle context before the waiting set and the head, its lock moving back to
-the context's row, and it walks and asks again from the start. Its staged flag is kept, because the
-commit of its VRF cannot pass it. Every route change takes an aside entry when it is set aside, so
-a change is issued from the head, the waiting set or the host register only while the busy contexts
-and the aside entries together are fewer than 16. While the set holds an entry and the allocator
-holds deferred units, the dispatcher asks the epoch tracker to close the open epoch, so deferred
-units come back without a flip.
+and the report is not lost. A change set aside is not a wake, although it frees what it built,
+because two refused deletes would otherwise wake each other without end. A due entry is issued to
+the lowest idle context before the waiting set and the head, its lock moving back to the context's
+row, and it walks and asks again from the start. Its staged flag is kept, because the commit of its
+VRF cannot pass it. Aside entries take no sequence number and are not compared with the waiting
+set, because their lock alone keeps them ahead of later changes of their node.
 
-The set gives up one entry when, for 64 cycles (``ASIDE_QUIET``), it holds no due entry, every
-context is idle and holds no change, the issue register and the host register are empty,
-``i_publisher_idle`` is high and the allocator reports no deferred unit in any memory. Any route
-change that could issue in that time would have made a context busy, so nothing left can free a
-unit. The entry with the lowest index completes with ``CAPACITY``, its lock row is released, and
-the waiting set is examined again. A fatal status completes every entry with ``FATAL``, one a
-cycle. A change in progress never waits for an aside entry, because an entry holds no unit, no
-budget and no shared resource, only its lock.
+Every change in a context can be set aside, so a change is issued from the head, the waiting set
+or the host register only while the held contexts and the aside entries together are fewer than 16.
+Otherwise the change waits where it is, and a waiting entry is marked blocked. While the set holds
+an entry and the allocator holds deferred units, the dispatcher asks the epoch tracker to close the
+open epoch, so deferred units come back without a flip.
 
-A waiting delete is therefore retried at most once per wake, and wakes end once no change runs and
-every grace period has ended. A transaction's staged deletes that need units that only its commit
-frees end with ``CAPACITY``, and the commit then runs. With 16 deletes aside and contexts idle, the
-next route change waits at the head until one of them fails or is issued.
+The set is quiet in a cycle when it holds no due entry, no context is busy or holds a change, the
+issue register (the change handed to the engine and not yet taken) is empty, the host register
+holds no route at the table, ``i_publisher_idle`` is high, the publisher has no overlay drain
+pending or open, and the allocator reports no deferred unit in any memory. A route change that
+could issue in such a cycle would make a context busy within a few cycles, so after 64 quiet cycles
+(``ASIDE_QUIET``) only the changes in the set could still free units. The first time after a wake,
+every entry is made due once more, which covers units that a change set aside freed. The next time,
+the entry with the lowest index completes with ``CAPACITY``, its lock row is released and the
+waiting set is examined again. A fatal status completes the entries with ``FATAL``, one a cycle once
+no context holds a change, so they complete after every earlier change. The set posts only in a
+cycle in which neither the waiting set nor the head posts, so the completion queue's room for three
+pushes beside its kept entries still holds.
+
+Every entry also has a two-bit age, which a tick of a free-running 20-bit counter raises. A context
+keeps the age of its change while it runs, so retries do not make a change young. A change issued
+from the head starts at age 0, and a change issued from the set keeps the entry's age. An entry of
+age 3 (``ASIDE_AGE_LIMIT``) is never issued again and completes with ``CAPACITY`` without waiting
+for a quiet set, the lowest such entry first. An entry therefore completes within 2 x 2^20 to
+3 x 2^20 cycles of being first set aside, even while changes of other VRFs keep the set from being
+quiet.
+
+A waiting delete is tried again once per wake, and the wakes end once no change runs and every
+grace period has ended. A transaction's staged deletes that need units that only its commit frees
+end with ``CAPACITY``, and the commit then runs.
 
 Lock table
 ^^^^^^^^^^
@@ -1178,7 +1197,8 @@ Lock key in the RTL
 ^^^^^^^^^^^^^^^^^^^
 
 The change contexts do not yet ask for ancestor locks, so the RTL locks per /16. Its lock table
-(``kl_node_locks``) holds one key per context from issue to the engine's done report, and the key
+(``kl_node_locks``) holds one key per context from issue to the engine's done report, and one per
+aside entry (24 rows), and the key
 (``lock_key_t`` in ``kl_update_pkg``) is the VRF, the family and address bits 127:112 for a change
 above /16, and the VRF alone for a change of length 16 or less, shared by both families. The
 waiting set (``kl_cmd_waiting``) and the lock table compare whole keys, so the node name of the
@@ -1545,7 +1565,8 @@ The publisher publishes edits in the order it accepted them and answers them in 
 engine reports contexts done in the order of those answers. Every published version therefore holds
 whole changes, and changes of one node complete in command order even when one flip publishes
 several of them. A change that ends without an edit (``EXISTS``, ``NOT_FOUND``, ``CAPACITY`` at
-issue, or ``HOST_MEMORY`` in the walk) takes its place in the same order when it ends, and is
+issue, ``HOST_MEMORY`` in the walk, or ``RETRY`` for a delete set aside) takes its place in the
+same order when it ends, and is
 reported only after every edit accepted before then has been answered. An earlier change of its node
 may have released its locks and still wait for its flip, and a completion posted before that flip
 would let a lookup admitted after it miss the earlier change.
@@ -1656,14 +1677,16 @@ quarter, one half, 16 lines, 16 leaf-backed lines and one fence line of the leve
 record numbers. A ``CAPACITY`` answer fails it. A delete reserves nothing before its walk, so a
 delete of a missing prefix ends with ``NOT_FOUND`` whatever the allocator holds. After the walk it
 asks once, without the check, for one unit of each old node's class on its path, and for a fence
-node also 16 lines and 16 leaf-backed lines. Every level compares what it is about to take with the
+node also 16 lines and 16 leaf-backed lines. A ``CAPACITY`` answer to that ask leaves the delete
+without budget, and each of its levels then asks for its exact need. Every level compares what it
+is about to take with the
 budget left in its classes, a copy before it asks for the copy path and a rebuild once the builder
 has given the new node's format and run lines. A level that needs more parks holding no shared
 unit, the context gives back the budget it has left and asks for exactly the level's need, and a
 grant lets the level go on (a parked rebuild starts again from its warm read). A ``WAIT`` answer
 is asked again after a pause, and because the pool covers the ask with deferred units and the
 budgets of granted changes, the wait ends. A ``CAPACITY`` answer aborts the parked level, which
-frees its spare units, and the change is set aside as Deletes waiting for units describes. Because
+frees its spare units, and the change is set aside as Deletes set aside describes. Because
 the run lines of a stage are one pool, a level whose node moves up a format step, or merges into a
 smaller one, asks for a piece that any whole free line of the stage can give.
 
@@ -2273,7 +2296,8 @@ Reservation checks
 
 A change reserves a budget of units at issue, before its first lock, and the allocator answers
 ``GRANT`` or ``WAIT``. A reservation never fails. Capacity is decided once, when an add or a modify
-is issued, on the worst growth of the change, and a delete is never refused. The budget covers the
+is issued, on the worst growth of the change, and a delete is refused only as Deletes set aside
+describes. The budget covers the
 worst plan of every level the change may touch before its publication, and its unused part of a
 level goes back as soon as that level's plan is known. The growth is charged at issue and released
 once, when the change is published or fails.
