@@ -224,6 +224,7 @@ module kl_change_context
 
   // level in progress
   logic level_start;
+  logic level_abort;
   logic [LEVEL_W-1:0] level_stage;
   logic [LINE_W-1:0] level_leaf_lines;
   logic [STRIDE_BITS-1:0] level_address;
@@ -327,6 +328,7 @@ module kl_change_context
       .i_sub_busy              (i_sub_busy),
       .i_window_busy           (i_window_busy),
       .o_level_start           (level_start),
+      .o_level_abort           (level_abort),
       .o_level_stage           (level_stage),
       .o_level_leaf_lines      (level_leaf_lines),
       .o_level_address         (level_address),
@@ -436,6 +438,7 @@ module kl_change_context
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_start              (level_start),
+      .i_abort              (level_abort),
       .i_stage              (level_stage),
       .i_leaf_lines         (level_leaf_lines),
       .i_address            (level_address),

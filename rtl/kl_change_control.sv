@@ -60,6 +60,7 @@ module kl_change_control
 
     // node builder of the current level
     output logic                             o_level_start,
+    output logic                             o_level_abort,
     output logic           [    LEVEL_W-1:0] o_level_stage,
     output logic           [     LINE_W-1:0] o_level_leaf_lines,
     output logic           [STRIDE_BITS-1:0] o_level_address,
@@ -144,7 +145,6 @@ module kl_change_control
     ST_LV_RETURN,
     ST_EDIT,
     ST_EDIT_WAIT,
-    ST_EDIT_PAUSE,
     ST_WRITE,
     ST_WRITE_WAIT,
     ST_FREE_UNLINKED,
@@ -212,6 +212,8 @@ module kl_change_control
   ask_e ask_kind_nxt;
   logic reserved_r;
   logic reserved_nxt;
+  logic abort_r;
+  logic abort_nxt;
   logic [RETRY_W-1:0] retry_r;
   logic [RETRY_W-1:0] retry_nxt;
   logic [1:0] write_step_r;
@@ -348,6 +350,7 @@ module kl_change_control
 
   // one node at a time, from the deepest level up
   assign o_level_start = (state_r == ST_LV_START);
+  assign o_level_abort = abort_r && (state_r == ST_LV_WAIT);
   assign o_level_stage = stage;
   assign o_level_leaf_lines = leaf_lines;
   assign o_level_address = byte_here;
@@ -403,6 +406,7 @@ module kl_change_control
     ask_nxt = ask_r;
     ask_kind_nxt = ask_kind_r;
     reserved_nxt = reserved_r;
+    abort_nxt = abort_r;
     retry_nxt = retry_r;
     write_step_nxt = write_step_r;
 
@@ -431,6 +435,7 @@ module kl_change_control
           empty_nxt = '0;
           status_nxt = STATUS_OK;
           reserved_nxt = 1'b0;
+          abort_nxt = 1'b0;
           state_nxt = ST_PREPARE;
         end
       end
@@ -459,11 +464,14 @@ module kl_change_control
             ASK_DELETE: state_nxt = ST_LV_START;
             default: state_nxt = ST_LV_WAIT;
           endcase
-        end else if (i_reserve_wait || (i_reserve_capacity && (ask_kind_r == ASK_LEVEL))) begin
-          // A parked level asks again after a refusal too, without becoming the engine's waiter,
-          // so the changes in flight go on and free what it lacks.
+        end else if (i_reserve_wait) begin
           retry_nxt = '1;
           state_nxt = ST_RESERVE_PAUSE;
+        end else if (i_reserve_capacity && (ask_kind_r == ASK_LEVEL)) begin
+          // Only later changes can give back what a refused level lacks, so the level is
+          // aborted and the delete set aside, holding nothing but its lock.
+          abort_nxt = 1'b1;
+          state_nxt = ST_LV_WAIT;
         end else if (i_reserve_capacity && (ask_kind_r == ASK_DELETE)) begin
           state_nxt = ST_LV_START;
         end else if (i_reserve_capacity) begin
@@ -504,9 +512,9 @@ module kl_change_control
       // A parked level first gives back the budget left, so that no parked change holds units
       // that another one waits for, and then asks for all that it needs.
       ST_LV_WAIT: begin
-        if (i_level_short && (remaining_r != '0)) begin
+        if (i_level_short && !abort_r && (remaining_r != '0)) begin
           state_nxt = ST_LV_RETURN;
-        end else if (i_level_short) begin
+        end else if (i_level_short && !abort_r) begin
           ask_nxt = '0;
           for (int unsigned k = 0; k < STAGE_CLASSES; k++) begin
             ask_nxt[stage_class(stage, k)] = i_level_shortfall[k];
@@ -546,19 +554,14 @@ module kl_change_control
             write_step_nxt = '0;
             state_nxt = ST_WRITE;
           end else if (i_edit_status == STATUS_RETRY) begin
-            retry_nxt = '1;
-            state_nxt = ST_EDIT_PAUSE;
+            status_nxt = STATUS_RETRY;
+            state_nxt  = ST_FAIL_FREE;
           end else begin
             status_nxt = i_edit_status;
             state_nxt  = ST_FAIL_FREE;
           end
         end
       end
-      ST_EDIT_PAUSE: begin
-        retry_nxt = retry_r - 1'b1;
-        if (retry_r == '0) state_nxt = ST_EDIT;
-      end
-
       // records follow the published version
       ST_WRITE: begin
         if (write_item) begin
@@ -716,12 +719,14 @@ module kl_change_control
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       reserved_r <= 1'b0;
+      abort_r <= 1'b0;
       retry_r <= '0;
       level_r <= '0;
       write_step_r <= '0;
     end else begin
       state_r <= state_nxt;
       reserved_r <= reserved_nxt;
+      abort_r <= abort_nxt;
       retry_r <= retry_nxt;
       level_r <= level_nxt;
       write_step_r <= write_step_nxt;
@@ -781,8 +786,15 @@ module kl_change_control
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == ST_EDIT_WAIT) && i_edit_done && (i_edit_status == STATUS_RETRY) |-> is_delete);
 
-  a_retry_not_posted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> (status_r != STATUS_RETRY));
+  // a delete set aside reports RETRY, which the dispatcher never posts
+  a_retry_delete_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid && (status_r == STATUS_RETRY) |-> is_delete);
+
+  a_abort_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    abort_r |-> (state_r == ST_LV_WAIT) || (state_r == ST_FAIL_FREE) || (state_r == ST_RETURN) ||
+      (state_r == ST_DONE) || (state_r == ST_IDLE));
 
   a_job_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |-> i_job_idle);

@@ -13,6 +13,7 @@ module kl_change_level
 
     // one node of the change, from its context
     input  logic                             i_start,
+    input  logic                             i_abort,
     input  logic                             i_record_new,
     input  logic           [    LEVEL_W-1:0] i_stage,
     input  logic           [     LINE_W-1:0] i_leaf_lines,
@@ -184,6 +185,7 @@ module kl_change_level
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_start              (i_start),
+      .i_abort              (i_abort),
       .i_stage              (i_stage),
       .i_leaf_lines         (i_leaf_lines),
       .i_address            (i_address),
@@ -280,6 +282,7 @@ module kl_change_level
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_start              (rebuild_start),
+      .i_abort              (i_abort),
       .i_record_new         (i_record_new),
       .i_stage              (i_stage),
       .i_address            (i_address),

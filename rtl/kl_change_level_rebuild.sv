@@ -15,6 +15,7 @@ module kl_change_level_rebuild
 
     // node of the level
     input  logic                             i_start,
+    input  logic                             i_abort,
     input  logic                             i_record_new,
     input  logic           [    LEVEL_W-1:0] i_stage,
     input  logic           [STRIDE_BITS-1:0] i_address,
@@ -471,8 +472,16 @@ module kl_change_level_rebuild
           state_nxt = ST_IDLE;
         end
       end
+      // an aborted rebuild leaves its spares to the level, which frees them
       ST_PARK: begin
-        if (!o_short) state_nxt = ST_WARM;
+        if (i_abort) begin
+          o_done = 1'b1;
+          o_fail = 1'b1;
+          o_status = STATUS_RETRY;
+          state_nxt = ST_IDLE;
+        end else if (!o_short) begin
+          state_nxt = ST_WARM;
+        end
       end
       default: state_nxt = ST_IDLE;
     endcase

@@ -16,6 +16,7 @@ module kl_change_level_sequence
 
     // one node of the change, from its context
     input  logic                                             i_start,
+    input  logic                                             i_abort,
     input  logic          [         LEVEL_W-1:0]             i_stage,
     input  logic          [          LINE_W-1:0]             i_leaf_lines,
     input  logic          [     STRIDE_BITS-1:0]             i_address,
@@ -493,8 +494,14 @@ module kl_change_level_sequence
       end
 
       // copy from node memory with one pointer replaced
+      // a parked copy holds nothing yet, so an abort ends it at once
       ST_CP_BUDGET: begin
-        if (!copy_short) state_nxt = ST_CP_GRANT;
+        if (i_abort) begin
+          status_nxt = STATUS_RETRY;
+          state_nxt  = ST_DONE;
+        end else if (!copy_short) begin
+          state_nxt = ST_CP_GRANT;
+        end
       end
       ST_CP_GRANT: begin
         builder_hold_nxt = 1'b1;

@@ -62,6 +62,11 @@ module kl_cmd_dispatch
     input logic   i_drain_valid,
     input epoch_t i_drain_epoch,
 
+    // deletes set aside, and whether any unit waits for its grace period
+    input  logic i_units_deferred,
+    input  logic i_publisher_draining,
+    output logic o_aside_waiting,
+
     // route changes stopped
     input logic i_fatal,
 
@@ -159,22 +164,30 @@ module kl_cmd_dispatch
   completion_t fence_cpl;
 
   // change contexts and their locks
+  logic [LOCK_ROWS-1:0] lock_held;
   logic [CONTEXTS-1:0] held;
   logic head_lock_held;
   logic wait_lock_held;
-  logic [CONTEXTS-1:0] lock_release;
-  logic [VRF_W-1:0] context_vrf_r[CONTEXTS];
-  logic [15:0] context_tag_r[CONTEXTS];
-  opcode_e context_opcode_r[CONTEXTS];
+  logic [LOCK_ROWS-1:0] lock_release;
+  logic lock_move;
+  logic [LOCK_ROW_W-1:0] lock_move_from;
+  logic [LOCK_ROW_W-1:0] lock_move_to;
+  change_t context_change_r[CONTEXTS];
+  logic [CONTEXTS-1:0] context_woken_r;
+  logic [CONTEXTS-1:0][ASIDE_AGE_W-1:0] context_age_r;
   logic [CONTEXTS-1:0] context_free;
   logic [CONTEXTS-1:0] context_active;
   logic [CONTEXTS-1:0] context_busy_r;
   logic [CONTEXT_W-1:0] free_index;
   logic any_free;
+  logic open_issue;
   logic issue_free;
   logic head_issue;
   logic wait_issue;
   logic issue_take;
+  logic issue_load;
+  change_t issue_next;
+  logic issue_next_spilled;
   waiting_command_t issue_source;
   logic unused_fence;
   logic unused_host;
@@ -204,6 +217,34 @@ module kl_cmd_dispatch
   logic [CONTEXTS-1:0] context_spilled_r;
   logic [SPILL_W-1:0] spill_count_r;
 
+  // deletes set aside
+  logic set_aside;
+  logic wake;
+  logic aside_room;
+  logic [ASIDE_INDEX_W-1:0] aside_free_index;
+  logic [ASIDE_INDEX_W:0] aside_count;
+  logic aside_due_valid;
+  logic [ASIDE_INDEX_W-1:0] aside_due_index;
+  change_t aside_due_change;
+  logic aside_due_spilled;
+  logic [ASIDE_AGE_W-1:0] aside_due_age;
+  logic [ASIDE_TICK_W-1:0] tick_count_r;
+  logic aside_tick;
+  logic aside_expired;
+  logic aside_issue;
+  logic aside_first_valid;
+  logic [ASIDE_INDEX_W-1:0] aside_first_index;
+  logic [15:0] aside_first_tag;
+  opcode_e aside_first_opcode;
+  logic aside_vrf_busy;
+  logic aside_quiet;
+  logic [$clog2(ASIDE_QUIET)-1:0] quiet_count_r;
+  logic aside_give_up;
+  logic aside_sweep;
+  logic sweep_done_r;
+  logic aside_push;
+  completion_t aside_cpl;
+
   // barriers
   logic changes_quiet;
   logic all_quiet;
@@ -225,6 +266,7 @@ module kl_cmd_dispatch
   logic [CPL_INDEX_W-1:0] fence_slot;
   logic [CPL_INDEX_W-1:0] wait_slot;
   logic [CPL_INDEX_W-1:0] head_slot;
+  logic [CPL_INDEX_W-1:0] aside_slot;
   logic cpl_room_done;
   logic cpl_room_push;
   logic cpl_pop;
@@ -287,30 +329,153 @@ module kl_cmd_dispatch
   // lock table
   assign done_take = i_done_valid && o_done_ready;
 
+  // A delete set aside keeps its lock in a row of its own, and takes it back to the context's row
+  // when issued again, so later changes of its node stay behind it throughout.
+  assign set_aside = done_take && (i_done_status == STATUS_RETRY);
+
   always_comb begin
     lock_release = '0;
-    if (done_take) lock_release[i_done_context] = 1'b1;
+    if (done_take && !set_aside) lock_release[LOCK_ROW_W'(i_done_context)] = 1'b1;
+    if (aside_push) lock_release[LOCK_ROW_W'(CONTEXTS)+LOCK_ROW_W'(aside_first_index)] = 1'b1;
+    lock_move = set_aside || aside_issue;
+    lock_move_from = LOCK_ROW_W'(CONTEXTS + aside_due_index);
+    lock_move_to = LOCK_ROW_W'(free_index);
+    if (set_aside) begin
+      lock_move_from = LOCK_ROW_W'(i_done_context);
+      lock_move_to   = LOCK_ROW_W'(CONTEXTS + aside_free_index);
+    end
   end
 
-  kl_node_locks u_locks (
+  kl_node_locks #(
+      .ROWS (LOCK_ROWS),
+      .ROW_W(LOCK_ROW_W)
+  ) u_locks (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_take_valid(issue_take),
-      .i_take_row  (free_index),
+      .i_take_row  (LOCK_ROW_W'(free_index)),
       .i_take_key  (issue_source.key),
       .i_release   (lock_release),
+      .i_move_valid(lock_move),
+      .i_move_from (lock_move_from),
+      .i_move_to   (lock_move_to),
       .i_head_key  (head_key_r),
       .o_head_held (head_lock_held),
       .i_wait_key  (candidate.key),
       .o_wait_held (wait_lock_held),
-      .o_held      (held)
+      .o_held      (lock_held)
   );
+
+  assign held = lock_held[CONTEXTS-1:0];
+
+  // deletes waiting for units
+  assign wake = i_drain_valid || (done_take && !set_aside);
+
+  kl_cmd_aside u_aside (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_insert        (set_aside),
+      .i_insert_change (context_change_r[i_done_context]),
+      .i_insert_spilled(context_spilled_r[i_done_context]),
+      .i_insert_due    (context_woken_r[i_done_context]),
+      .i_insert_age    (context_age_r[i_done_context]),
+      .o_free_index    (aside_free_index),
+      .o_count         (aside_count),
+      .i_wake          (wake || aside_sweep),
+      .i_tick          (aside_tick),
+      .o_expired       (aside_expired),
+      .o_due_valid     (aside_due_valid),
+      .o_due_index     (aside_due_index),
+      .o_due_change    (aside_due_change),
+      .o_due_spilled   (aside_due_spilled),
+      .o_due_age       (aside_due_age),
+      .i_due_take      (aside_issue),
+      .o_first_valid   (aside_first_valid),
+      .o_first_index   (aside_first_index),
+      .o_first_tag     (aside_first_tag),
+      .o_first_opcode  (aside_first_opcode),
+      .i_first_remove  (aside_push),
+      .i_vrf           (candidate.vrf),
+      .o_vrf_busy      (aside_vrf_busy)
+  );
+
+  assign o_aside_waiting = aside_first_valid;
+
+  // Every busy context may still set its change aside, so a new change needs a free entry for
+  // each held context besides its own.
+  assign aside_room = (32'($countones(held)) + 32'(aside_count)) < ASIDE_ENTRIES;
+
+  // A due entry goes before every other change. Its lock moves, so it waits for a cycle without
+  // a done report, which may move a lock too.
+  assign aside_issue = aside_due_valid && any_free && issue_free && !i_done_valid && !i_fatal;
+  assign open_issue = any_free && aside_room && !aside_due_valid;
+
+  // Nothing can give units back once no change runs or can start, no publication is pending and
+  // nothing is deferred, so one entry is given up after ASIDE_QUIET such cycles.
+  assign aside_quiet = aside_first_valid && !aside_due_valid && (held == '0) &&
+      (i_context_busy == '0) && !issue_valid_r &&
+      ((host_state_r == HOST_IDLE) || (host_state_r == HOST_ISSUE)) && i_publisher_idle &&
+      !i_publisher_draining && !i_units_deferred;
+
+  // A change set aside frees what it built without waking the others, so every entry is tried
+  // once more before the first give-up after a wake.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_count_r <= '0;
+      sweep_done_r  <= 1'b0;
+    end else begin
+      if (!aside_quiet || aside_push || aside_sweep) begin
+        quiet_count_r <= '0;
+      end else if (quiet_count_r != '1) begin
+        quiet_count_r <= quiet_count_r + 1'b1;
+      end
+      if (wake) sweep_done_r <= 1'b0;
+      else if (aside_sweep) sweep_done_r <= 1'b1;
+    end
+  end
+
+  assign aside_sweep = aside_quiet && (quiet_count_r == '1) && !sweep_done_r;
+  assign aside_give_up = aside_quiet && (quiet_count_r == '1) && sweep_done_r;
+
+  // A fatal status ends the entries once no context holds a change, after every earlier change.
+  assign aside_push = aside_first_valid &&
+      (aside_give_up || aside_expired || (i_fatal && (held == '0))) && cpl_room_push &&
+      !wait_push && !head_push;
+
+  // age ticks, counted for a change in a context too, so that retries do not make it young
+  assign aside_tick = (tick_count_r == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_count_r <= '0;
+    end else begin
+      tick_count_r <= tick_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned c = 0; c < CONTEXTS; c++) begin
+      if (issue_load && (free_index == CONTEXT_W'(c))) begin
+        context_age_r[c] <= aside_issue ? aside_due_age : '0;
+      end else if (aside_tick && (context_age_r[c] != ASIDE_AGE_W'(ASIDE_AGE_LIMIT))) begin
+        context_age_r[c] <= context_age_r[c] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    aside_cpl = '0;
+    aside_cpl.tag = aside_first_tag;
+    aside_cpl.opcode = aside_first_opcode;
+    aside_cpl.status = i_fatal ? STATUS_FATAL : STATUS_CAPACITY;
+  end
 
   // contexts
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
       context_free[c]   = !held[c] && !i_context_busy[c];
-      context_active[c] = (held[c] || i_context_busy[c]) && (context_vrf_r[c] == candidate.vrf);
+      context_active[c] = (held[c] || i_context_busy[c]) &&
+          (context_change_r[c].vrf == candidate.vrf);
     end
     any_free   = |context_free;
     free_index = '0;
@@ -319,7 +484,7 @@ module kl_cmd_dispatch
     end
   end
 
-  assign changes_quiet = (held == '0);
+  assign changes_quiet = (lock_held == '0);
   assign o_context_held = held;
   assign all_quiet = changes_quiet && (i_context_busy == '0) && i_publisher_idle;
   assign alone_quiet = all_quiet && waiting_empty;
@@ -337,7 +502,7 @@ module kl_cmd_dispatch
 
   // examination of the waiting candidate, which goes before the head
   assign candidate_change = candidate_valid && !candidate.fence;
-  assign candidate_vrf_busy = |context_active;
+  assign candidate_vrf_busy = (context_active != '0) || aside_vrf_busy;
   assign candidate_open = open_r[candidate.vrf];
   assign candidate_order_fault = ((candidate.opcode == OP_TXN_BEGIN) && candidate_open) ||
       ((candidate.opcode == OP_TXN_COMMIT) && !candidate_open);
@@ -374,7 +539,7 @@ module kl_cmd_dispatch
           candidate_remove = 1'b1;
           wait_host_load   = 1'b1;
         end
-      end else if (!any_free) begin
+      end else if (!open_issue) begin
         candidate_block = 1'b1;
       end else if (issue_free) begin
         candidate_remove = 1'b1;
@@ -399,7 +564,7 @@ module kl_cmd_dispatch
 
   // Any release, fence completion, context that falls idle or host route that leaves the table
   // clears every blocked bit, so the waiting entries are examined again oldest first.
-  assign unblock = done_take || fence_done || host_release ||
+  assign unblock = done_take || fence_done || host_release || aside_push || aside_issue ||
       ((context_busy_r & ~i_context_busy) != '0);
 
   always_ff @(posedge i_clk) begin
@@ -462,7 +627,7 @@ module kl_cmd_dispatch
               end else if (head_host_r) begin
                 head_host_load = 1'b1;
                 retire = 1'b1;
-              end else if (any_free && issue_free && !candidate_change) begin
+              end else if (open_issue && issue_free && !candidate_change) begin
                 head_issue = 1'b1;
                 retire = 1'b1;
               end
@@ -549,6 +714,7 @@ module kl_cmd_dispatch
 
   // issue register, held until the engine takes the change
   assign issue_take = head_issue || wait_issue || host_issue;
+  assign issue_load = issue_take || aside_issue;
 
   always_comb begin
     if (wait_issue) issue_source = candidate;
@@ -567,30 +733,50 @@ module kl_cmd_dispatch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
-    end else if (issue_take) begin
+    end else if (issue_load) begin
       issue_valid_r <= 1'b1;
     end else if (i_change_ready) begin
       issue_valid_r <= 1'b0;
     end
   end
 
+  // a due aside entry keeps the staged flag it was issued with
+  always_comb begin
+    issue_next = '{
+        tag: issue_source.tag,
+        opcode: issue_source.opcode,
+        vrf: issue_source.vrf,
+        family: issue_source.family,
+        staged: issue_staged,
+        length: issue_source.length,
+        address: issue_source.address,
+        result: issue_source.result
+    };
+    issue_next_spilled = issue_source.spilled;
+    if (aside_issue) begin
+      issue_next = aside_due_change;
+      issue_next_spilled = aside_due_spilled;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (issue_take) begin
+    if (issue_load) begin
       issue_context_r <= free_index;
-      issue_change_r <= '{
-          tag: issue_source.tag,
-          opcode: issue_source.opcode,
-          vrf: issue_source.vrf,
-          family: issue_source.family,
-          staged: issue_staged,
-          length: issue_source.length,
-          address: issue_source.address,
-          result: issue_source.result
-      };
-      context_vrf_r[free_index] <= issue_source.vrf;
-      context_tag_r[free_index] <= issue_source.tag;
-      context_opcode_r[free_index] <= issue_source.opcode;
-      context_spilled_r[free_index] <= issue_source.spilled;
+      issue_change_r <= issue_next;
+      context_change_r[free_index] <= issue_next;
+      context_spilled_r[free_index] <= issue_next_spilled;
+    end
+  end
+
+  // a wake while a context holds its change makes the change due if it is set aside
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      context_woken_r <= '0;
+    end else begin
+      for (int unsigned c = 0; c < CONTEXTS; c++) begin
+        if (issue_load && (free_index == CONTEXT_W'(c))) context_woken_r[c] <= 1'b0;
+        else if (wake) context_woken_r[c] <= 1'b1;
+      end
     end
   end
 
@@ -600,8 +786,8 @@ module kl_cmd_dispatch
     if (!i_rst_n) begin
       spill_count_r <= '0;
     end else if (done_take && context_spilled_r[i_done_context] && (i_done_status == STATUS_OK)) begin
-      if (context_opcode_r[i_done_context] == OP_ROUTE_ADD) spill_count_r <= spill_count_r + 1'b1;
-      else if (context_opcode_r[i_done_context] == OP_ROUTE_DELETE) begin
+      if (context_change_r[i_done_context].opcode == OP_ROUTE_ADD) spill_count_r <= spill_count_r + 1'b1;
+      else if (context_change_r[i_done_context].opcode == OP_ROUTE_DELETE) begin
         spill_count_r <= spill_count_r - 1'b1;
       end
     end
@@ -681,16 +867,18 @@ module kl_cmd_dispatch
   end
 
   // Completion queue. The engine, a fence, the waiting set and the head can each post in one
-  // cycle, and they are written in that order so that changes of one key keep command order.
+  // cycle, and they are written in that order so that changes of one key keep command order. A
+  // delete set aside posts nothing, and the aside set posts only when the waiting set and the
+  // head do not.
   assign o_done_ready = i_rst_n && cpl_room_done;
   assign cpl_pop = o_cpl_valid && i_cpl_ready;
-  assign cpl_pushes = CPL_COUNT_W'(done_take) + CPL_COUNT_W'(fence_done) +
-      CPL_COUNT_W'(wait_push) + CPL_COUNT_W'(head_push);
+  assign cpl_pushes = CPL_COUNT_W'(done_take && !set_aside) + CPL_COUNT_W'(fence_done) +
+      CPL_COUNT_W'(wait_push) + CPL_COUNT_W'(head_push) + CPL_COUNT_W'(aside_push);
 
   always_comb begin
     done_cpl = '0;
-    done_cpl.tag = context_tag_r[i_done_context];
-    done_cpl.opcode = context_opcode_r[i_done_context];
+    done_cpl.tag = context_change_r[i_done_context].tag;
+    done_cpl.opcode = context_change_r[i_done_context].opcode;
     done_cpl.status = i_done_status;
   end
 
@@ -706,15 +894,17 @@ module kl_cmd_dispatch
     end
   end
 
-  assign fence_slot = cpl_write_r + CPL_INDEX_W'(done_take);
+  assign fence_slot = cpl_write_r + CPL_INDEX_W'(done_take && !set_aside);
   assign wait_slot  = fence_slot + CPL_INDEX_W'(fence_done);
   assign head_slot  = wait_slot + CPL_INDEX_W'(wait_push);
+  assign aside_slot = head_slot + CPL_INDEX_W'(head_push);
 
   always_ff @(posedge i_clk) begin
-    if (done_take) cpl_entry_r[cpl_write_r] <= done_cpl;
+    if (done_take && !set_aside) cpl_entry_r[cpl_write_r] <= done_cpl;
     if (fence_done) cpl_entry_r[fence_slot] <= fence_cpl;
     if (wait_push) cpl_entry_r[wait_slot] <= wait_cpl;
     if (head_push) cpl_entry_r[head_slot] <= head_cpl;
+    if (aside_push) cpl_entry_r[aside_slot] <= aside_cpl;
   end
 
   assign o_cpl_valid = i_rst_n && (cpl_count_r != '0);
@@ -774,7 +964,7 @@ module kl_cmd_dispatch
             host_status = STATUS_FATAL;
             host_state_nxt = HOST_IDLE;
           end
-        end else if (any_free && issue_free && !wait_issue) begin
+        end else if (open_issue && issue_free && !wait_issue) begin
           host_issue = 1'b1;
           host_state_nxt = HOST_IDLE;
         end
@@ -902,8 +1092,24 @@ module kl_cmd_dispatch
 
   a_one_issue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {head_issue, wait_issue, host_issue}
+      {head_issue, wait_issue, host_issue, aside_issue}
   ));
+
+  a_aside_issue_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aside_issue |-> (!held[free_index] && !i_context_busy[free_index]));
+
+  // every held context can still set its change aside
+  a_aside_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'($countones(held)) + 32'(aside_count)) <= ASIDE_ENTRIES);
+
+  a_set_aside_delete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    set_aside |-> (context_change_r[i_done_context].opcode == OP_ROUTE_DELETE));
+
+  a_aside_push_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aside_push |-> !wait_push && !head_push);
 
   a_done_from_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> held[i_done_context]);
@@ -937,7 +1143,7 @@ module kl_cmd_dispatch
     for (genvar e = 0; e < WAIT_ENTRIES; e++) begin : g_entry
       a_fence_vrf_quiet :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (u_waiting.running_r[e] && held[c]) |-> (context_vrf_r[c] != u_waiting.entry_r[e].vrf));
+        (u_waiting.running_r[e] && held[c]) |-> (context_change_r[c].vrf != u_waiting.entry_r[e].vrf));
     end
   end
 

@@ -28,6 +28,7 @@ rtl/kl_csr.sv
 rtl/kl_cmd_check.sv
 rtl/kl_node_locks.sv
 rtl/kl_cmd_waiting.sv
+rtl/kl_cmd_aside.sv
 rtl/kl_cmd_dispatch.sv
 rtl/kl_result_writer.sv
 rtl/kl_line_queue.sv

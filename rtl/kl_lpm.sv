@@ -241,6 +241,7 @@ module kl_lpm
   logic [VRF_W-1:0] control_vrf;
   status_e control_status;
   logic publisher_idle;
+  logic publisher_draining;
   logic result_valid;
   logic result_ready;
   result_command_t result_command;
@@ -255,6 +256,8 @@ module kl_lpm
   logic host_step;
   logic publication;
   logic epoch_step;
+  logic units_deferred;
+  logic aside_waiting;
 
   // engine to publisher
   logic edit_valid;
@@ -485,8 +488,10 @@ module kl_lpm
 
   // A reservation told to wait also closes the epoch, because the deferred units it may be waiting
   // for drain only after their epoch closes, and no further flip may come to close it. A pool
-  // whose deferred fifo fills asks for the same.
-  assign epoch_step = publication || alloc_reserve_wait || alloc_advance;
+  // whose deferred fifo fills asks for the same, and so does a delete set aside while units are
+  // deferred.
+  assign epoch_step = publication || alloc_reserve_wait || alloc_advance ||
+      (aside_waiting && units_deferred);
 
   kl_epoch_tracker u_epoch_tracker (
     .i_clk          (i_clk),
@@ -872,6 +877,9 @@ module kl_lpm
     .i_epoch         (epoch),
     .i_drain_valid   (drain_valid),
     .i_drain_epoch   (drain_epoch),
+    .i_units_deferred(units_deferred),
+    .i_publisher_draining(publisher_draining),
+    .o_aside_waiting (aside_waiting),
     .i_fatal         (fatal_host_memory || fatal_record || fatal_free_list),
     .o_context_held  (context_held)
   );
@@ -970,6 +978,7 @@ module kl_lpm
     .o_control_vrf      (control_vrf),
     .o_control_status   (control_status),
     .o_idle             (publisher_idle),
+    .o_draining         (publisher_draining),
     .o_record_valid     (record_valid[CONTEXTS]),
     .i_record_ready     (record_ready[CONTEXTS]),
     .o_record_op        (record_op[CONTEXTS]),
@@ -1313,6 +1322,7 @@ module kl_lpm
     .i_drain_valid     (drain_valid),
     .i_drain_epoch     (drain_epoch),
     .o_advance_request (alloc_advance),
+    .o_deferred_any    (units_deferred),
     .o_ready           (),
     .i_reserve_valid   (alloc_reserve_valid),
     .o_reserve_ready   (alloc_reserve_ready),

@@ -29,6 +29,7 @@ module kl_node_alloc
     input  logic   i_drain_valid,
     input  epoch_t i_drain_epoch,
     output logic   o_advance_request,
+    output logic   o_deferred_any,
 
     // reservations
     output logic                                  o_ready,
@@ -93,6 +94,8 @@ module kl_node_alloc
   logic [31:0] deferred_count_r;
   logic [31:0] free_count_nxt;
   logic [31:0] deferred_count_nxt;
+  logic deferred_any_r;
+  logic deferred_any_nxt;
   logic corrected_r;
   logic fatal_r;
 
@@ -390,11 +393,13 @@ module kl_node_alloc
 
   assign o_advance_request = (|stage_advance) || root_advance;
 
-  // counts for the register file
+  // counts for the register file, and any deferred unit for the dispatcher
   always_comb begin
     free_count_nxt = '0;
     deferred_count_nxt = '0;
+    deferred_any_nxt = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (class_deferred[c] != '0) deferred_any_nxt = 1'b1;
       if (i_select == 8'(c)) begin
         free_count_nxt = class_free[c];
         deferred_count_nxt = class_deferred[c];
@@ -413,6 +418,7 @@ module kl_node_alloc
       capacity_r <= 1'b0;
       free_count_r <= '0;
       deferred_count_r <= '0;
+      deferred_any_r <= 1'b0;
       corrected_r <= 1'b0;
       fatal_r <= 1'b0;
     end else begin
@@ -424,6 +430,7 @@ module kl_node_alloc
       capacity_r <= reserve_take && !covers;
       free_count_r <= free_count_nxt;
       deferred_count_r <= deferred_count_nxt;
+      deferred_any_r <= deferred_any_nxt;
       corrected_r <= (|stage_corrected) || (|fence_corrected) || root_corrected ||
           (|list_corrected);
       fatal_r <= fatal_r || (|stage_uncorrectable) || (|fence_uncorrectable) ||
@@ -436,6 +443,7 @@ module kl_node_alloc
   assign o_reserve_capacity = capacity_r;
   assign o_free_count = free_count_r;
   assign o_deferred_count = deferred_count_r;
+  assign o_deferred_any = deferred_any_r;
   assign o_corrected = corrected_r;
   assign o_fatal = fatal_r;
 

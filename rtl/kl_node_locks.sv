@@ -14,6 +14,11 @@ module kl_node_locks
     input logic [KEY_W-1:0] i_take_key,
     input logic [ ROWS-1:0] i_release,
 
+    // a lock moved to another row, its key unchanged
+    input logic             i_move_valid,
+    input logic [ROW_W-1:0] i_move_from,
+    input logic [ROW_W-1:0] i_move_to,
+
     // compare ports
     input  logic [KEY_W-1:0] i_head_key,
     output logic             o_head_held,
@@ -44,6 +49,10 @@ module kl_node_locks
   // held bits
   always_comb begin
     held_nxt = held_r & ~i_release;
+    if (i_move_valid) begin
+      held_nxt[i_move_from] = 1'b0;
+      held_nxt[i_move_to]   = 1'b1;
+    end
     if (i_take_valid) held_nxt[i_take_row] = 1'b1;
   end
 
@@ -57,12 +66,18 @@ module kl_node_locks
 
   always_ff @(posedge i_clk) begin
     if (i_take_valid) key_r[i_take_row] <= i_take_key;
+    if (i_move_valid) key_r[i_move_to] <= key_r[i_move_from];
   end
 
   // assertions
 `ifndef SYNTHESIS
   a_take_free_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take_valid |-> !held_r[i_take_row]);
+
+  a_move_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_move_valid |-> held_r[i_move_from] && !held_r[i_move_to] && !i_release[i_move_from] &&
+      !(i_take_valid && (i_take_row == i_move_to)));
 
   a_release_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_release & ~held_r) == '0);

@@ -35,6 +35,7 @@ module kl_root_publisher
     output logic     [VRF_W-1:0] o_control_vrf,
     output status_e              o_control_status,
     output logic                 o_idle,
+    output logic                 o_draining,
 
     // record agent client (run-list records)
     output logic                               o_record_valid,
@@ -333,6 +334,7 @@ module kl_root_publisher
       .o_control_ready    (o_control_ready),
       .i_control          (i_control),
       .o_idle             (o_idle),
+      .o_draining         (o_draining),
       .o_state            (state),
       .o_job              (job),
       .o_edit             (edit),

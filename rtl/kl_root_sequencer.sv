@@ -20,6 +20,7 @@ module kl_root_sequencer
     output logic                         o_control_ready,
     input  control_t                     i_control,
     output logic                         o_idle,
+    output logic                         o_draining,
     output publisher_state_e             o_state,
     output job_e                         o_job,
     output root_edit_t                   o_edit,
@@ -277,6 +278,7 @@ module kl_root_sequencer
   assign fold_first = i_edit.prefix & ~(FULL_RANGE >> i_edit.length);
   assign control_take = i_control_valid && o_control_ready;
   assign o_idle = running_r && (state_r == STATE_IDLE) && !drain_job_ready && i_waiters_empty;
+  assign o_draining = drain_pending_r || drain_open_r;
 
   // Drain jobs go ahead of intake: the capture of a queued overlay once no drain is open, and the
   // publication once the walk is done and the vrf has no open transaction.

@@ -153,6 +153,20 @@ package kl_update_pkg;
   localparam int unsigned WAIT_INDEX_W = 4;
   localparam int unsigned SEQUENCE_W = 7;
 
+  // deletes set aside while they wait for units, each holding a row of the lock table after the
+  // contexts' rows, and the quiet cycles after which one of them is given up
+  localparam int unsigned ASIDE_ENTRIES = 16;
+  localparam int unsigned ASIDE_INDEX_W = 4;
+  localparam int unsigned ASIDE_QUIET = 64;
+
+  // A delete set aside is given up once ASIDE_AGE_LIMIT ticks of 2^ASIDE_TICK_W cycles have passed
+  // since it was first set aside, so it waits at most three ticks whatever runs beside it.
+  localparam int unsigned ASIDE_TICK_W = 20;
+  localparam int unsigned ASIDE_AGE_W = 2;
+  localparam int unsigned ASIDE_AGE_LIMIT = 3;
+  localparam int unsigned LOCK_ROWS = CONTEXTS + ASIDE_ENTRIES;
+  localparam int unsigned LOCK_ROW_W = 5;
+
   // a is older than b when b - a, modulo the sequence range, is below half of it
   function automatic logic older(logic [SEQUENCE_W-1:0] a, logic [SEQUENCE_W-1:0] b);
     logic [SEQUENCE_W-1:0] difference;

@@ -65,6 +65,9 @@ module kl_cmd_dispatch_tb;
       .i_epoch         (vif.epoch),
       .i_drain_valid   (vif.drain_valid),
       .i_drain_epoch   (vif.drain_epoch),
+      .i_units_deferred(1'b0),
+      .i_publisher_draining(1'b0),
+      .o_aside_waiting (),
       .i_fatal         (vif.fatal),
       .o_context_held  ()
   );
