@@ -53,6 +53,11 @@ interface kl_cmd_dispatch_if (
   logic release_valid;
   epoch_t release_epoch;
 
+  // deletes set aside
+  logic units_deferred;
+  logic publisher_draining;
+  logic aside_waiting;
+
   logic fatal;
 
 endinterface

@@ -2,7 +2,7 @@ module kl_cmd_dispatch_tb;
   import kl_pkg::*;
   import kl_cmd_dispatch_tb_pkg::*;
 
-  localparam int unsigned TIMEOUT_CYCLES = 3_000_000;
+  localparam int unsigned TIMEOUT_CYCLES = 8_000_000;
 
   logic clk;
   logic [NUM_EPOCHS-1:0] live;
@@ -65,9 +65,9 @@ module kl_cmd_dispatch_tb;
       .i_epoch         (vif.epoch),
       .i_drain_valid   (vif.drain_valid),
       .i_drain_epoch   (vif.drain_epoch),
-      .i_units_deferred(1'b0),
-      .i_publisher_draining(1'b0),
-      .o_aside_waiting (),
+      .i_units_deferred(vif.units_deferred),
+      .i_publisher_draining(vif.publisher_draining),
+      .o_aside_waiting (vif.aside_waiting),
       .i_fatal         (vif.fatal),
       .o_context_held  ()
   );

@@ -7,6 +7,14 @@ package kl_cmd_dispatch_tb_pkg;
   localparam int unsigned KEY_W = VRF_W + 2 + ROOT_BITS;
   // the head, the waiting set and the change offered to the engine
   localparam int unsigned HEAD_AND_WAITING = WAIT_ENTRIES + 2;
+  // changes held by contexts and deletes set aside together
+  localparam int unsigned IN_PROGRESS_LIMIT = 16;
+  // quiet cycles the model may count beyond the design's before a sweep or a give-up, and the
+  // latest a directed case accepts one
+  localparam int unsigned QUIET_SLACK = 4;
+  localparam int unsigned QUIET_LATE = ASIDE_QUIET + 16;
+  localparam longint unsigned TICK_CYCLES = 64'(1) << ASIDE_TICK_W;
+  localparam int RETRY_FOREVER = -1;
 
   typedef enum int {
     UNIT_NONE,
@@ -100,6 +108,27 @@ package kl_cmd_dispatch_tb_pkg;
     bit completed;
     bit accepted;
     longint unsigned accepted_edge;
+
+    // RETRY answers before the real status, and a fixed run time
+    int retry_left;
+    int unsigned run_delay;
+
+    // issues, and the aside set
+    int unsigned issue_count;
+    longint unsigned first_issue_edge;
+    longint unsigned last_issue_edge;
+    longint unsigned done_edge;
+    int unsigned aside_count;
+    longint unsigned first_aside_edge;
+    int unsigned aside_index;
+    bit due;
+    bit wake_while_held;
+    bit offered;
+    bit given_up;
+    int unsigned give_up_quiet_run;
+    longint unsigned give_up_edge;
+    longint unsigned completed_edge;
+    status_e completed_status;
   endclass
 
   // sequential model of the dispatcher's vrf state
@@ -457,6 +486,28 @@ package kl_cmd_dispatch_tb_pkg;
     int unsigned max_aside;
     int unsigned aside;
 
+    // aside set: deletes reported RETRY and neither issued again nor completed
+    kl_item aside_set[$];
+    int unsigned quiet_run;
+    bit swept;
+    int unsigned waiting_mismatch;
+    int unsigned last_sweep_quiet_run;
+    int unsigned wakes;
+    int unsigned drain_reports;
+    int unsigned sweeps;
+    int unsigned give_ups;
+    int unsigned reissues;
+    int unsigned max_in_progress;
+
+    // inputs held by the directed cases
+    logic [CONTEXTS-1:0] force_busy;
+    bit units_deferred;
+    bit publisher_draining;
+    bit publisher_hold;
+    bit flip_request;
+    int unsigned flip_percent;
+    longint unsigned last_drain_edge;
+
     function new(virtual kl_cmd_dispatch_if vif_handle);
       vif = vif_handle;
       gen = new();
@@ -477,6 +528,19 @@ package kl_cmd_dispatch_tb_pkg;
       max_running = 0;
       max_fences = 0;
       release_pending = 0;
+      wakes = 0;
+      drain_reports = 0;
+      sweeps = 0;
+      give_ups = 0;
+      reissues = 0;
+      max_in_progress = 0;
+      force_busy = '0;
+      units_deferred = 0;
+      publisher_draining = 0;
+      publisher_hold = 0;
+      flip_request = 0;
+      flip_percent = 60;
+      last_drain_edge = 0;
       clear();
     endfunction
 
@@ -504,6 +568,10 @@ package kl_cmd_dispatch_tb_pkg;
       flipped_ever = 0;
       fatal = 0;
       aside = 0;
+      aside_set.delete();
+      quiet_run = 0;
+      swept = 0;
+      waiting_mismatch = 0;
       gen.spec.reset();
     endfunction
 
@@ -528,6 +596,8 @@ package kl_cmd_dispatch_tb_pkg;
       vif.admit = 0;
       vif.release_valid = 0;
       vif.release_epoch = '0;
+      vif.units_deferred = 0;
+      vif.publisher_draining = 0;
       vif.fatal = 0;
     endfunction
 
@@ -587,10 +657,10 @@ package kl_cmd_dispatch_tb_pkg;
       end
       vif.done_valid = done_presenting;
       vif.done_context = CONTEXT_W'(done_context);
-      vif.done_status = done_presenting ? context_item[done_context].unit_status : STATUS_OK;
+      vif.done_status = done_presenting ? engine_status(context_item[done_context]) : STATUS_OK;
       flip = 0;
       foreach (context_state[c]) begin
-        vif.context_busy[c] = (context_state[c] != CONTEXT_IDLE);
+        vif.context_busy[c] = (context_state[c] != CONTEXT_IDLE) || force_busy[c];
         if ((context_state[c] == CONTEXT_RUN) && (context_flip_at[c] == edge_number)) flip = 1;
       end
 
@@ -599,7 +669,10 @@ package kl_cmd_dispatch_tb_pkg;
       vif.control_done = (publisher_jobs.size() != 0) && (publisher_due[0] <= edge_number);
       vif.control_vrf = vif.control_done ? publisher_jobs[0].cmd.vrf : VRF_W'($urandom());
       vif.control_status = vif.control_done ? publisher_jobs[0].unit_status : STATUS_OK;
-      vif.publisher_idle = (publisher_jobs.size() == 0) && (edge_number >= publisher_idle_at);
+      vif.publisher_idle = (publisher_jobs.size() == 0) && (edge_number >= publisher_idle_at) &&
+          !publisher_hold;
+      vif.publisher_draining = publisher_draining;
+      vif.units_deferred = units_deferred;
       foreach (publisher_flip_at[i]) if (publisher_flip_at[i] == edge_number) flip = 1;
 
       // result writer
@@ -607,7 +680,8 @@ package kl_cmd_dispatch_tb_pkg;
       vif.result_done = writer_busy && (writer_due == edge_number);
       vif.result_status = vif.result_done ? writer_item.unit_status : STATUS_OK;
 
-      vif.flip = flip;
+      vif.flip = flip || flip_request;
+      flip_request = 0;
       vif.fatal = fatal;
 
       // lookups: the earliest due one leaves
@@ -622,6 +696,11 @@ package kl_cmd_dispatch_tb_pkg;
       vif.release_valid = (release_index >= 0);
       vif.release_epoch = (release_index >= 0) ? flight[release_index].epoch : '0;
       vif.admit = (flight.size() < IN_FLIGHT_LIMIT) && chance(admit_percent);
+    endfunction
+
+    // a context answers RETRY while the case asks for more
+    function status_e engine_status(kl_item item);
+      return (item.retry_left != 0) ? STATUS_RETRY : item.unit_status;
     endfunction
 
     function bit is_fence_at_publisher(kl_item item);
@@ -657,8 +736,150 @@ package kl_cmd_dispatch_tb_pkg;
           fence_overtakes++;
         end
       end
+      foreach (aside_set[i]) begin
+        if (aside_set[i].seq < item.seq) begin
+          kl_tally::check(aside_set[i].key != item.key, $sformatf(
+                          "change %0d issued while change %0d of its key is set aside",
+                          item.seq,
+                          aside_set[i].seq
+                          ));
+        end
+      end
+      kl_tally::check(running + aside_set.size() < IN_PROGRESS_LIMIT, $sformatf(
+                      "change %0d issued with %0d changes held and %0d set aside",
+                      item.seq,
+                      running,
+                      aside_set.size()
+                      ));
       if (passed) overtakes++;
       if (!fatal) aside--;
+    endfunction
+
+    // quiet as the aside set sees it in this cycle
+    function bit aside_quiet();
+      if (aside_set.size() == 0) return 0;
+      foreach (aside_set[i]) if (aside_set[i].due) return 0;
+      return (running == 0) && (vif.context_busy == '0) && !vif.change_valid &&
+          vif.publisher_idle && !vif.publisher_draining && !vif.units_deferred;
+    endfunction
+
+    // a drain report or a done with any status but RETRY
+    function void wake();
+      foreach (aside_set[i]) aside_set[i].due = 1;
+      foreach (context_state[c]) begin
+        if (context_state[c] == CONTEXT_RUN) context_item[c].wake_while_held = 1;
+      end
+      swept = 0;
+      wakes++;
+    endfunction
+
+    // the specification leaves the choice of a free entry open, so the model takes the lowest, as
+    // a priority encoder would
+    function void set_aside(kl_item item);
+      bit taken[ASIDE_ENTRIES];
+      int unsigned index;
+      foreach (aside_set[i]) taken[aside_set[i].aside_index] = 1;
+      index = 0;
+      while ((index < ASIDE_ENTRIES - 1) && taken[index]) index++;
+      kl_tally::check(aside_set.size() < ASIDE_ENTRIES, $sformatf(
+                      "change %0d set aside with the set full", item.seq));
+      kl_tally::check(item.cmd.opcode == OP_ROUTE_DELETE, $sformatf(
+                      "change %0d set aside is not a delete", item.seq));
+      item.aside_index = index;
+      item.due = item.wake_while_held;
+      item.offered = 0;
+      if (item.aside_count == 0) item.first_aside_edge = edge_number;
+      item.aside_count++;
+      aside_set.push_back(item);
+    endfunction
+
+    // an entry is offered again after a wake, or with every other entry after a quiet spell
+    function void check_offer(kl_item item);
+      item.offered = 1;
+      kl_tally::check(!fatal, $sformatf(
+                      "change %0d set aside issued again after the fatal status", item.seq));
+      kl_tally::check(edge_number - item.first_issue_edge < 3 * TICK_CYCLES + 2, $sformatf(
+                      "change %0d set aside issued again past its age limit", item.seq));
+      if (!item.due) begin
+        kl_tally::check(quiet_run + QUIET_SLACK >= ASIDE_QUIET, $sformatf(
+                        "change %0d set aside issued again after %0d quiet cycles and no wake",
+                        item.seq,
+                        quiet_run
+                        ));
+        foreach (aside_set[i]) aside_set[i].due = 1;
+        last_sweep_quiet_run = quiet_run;
+        swept = 1;
+        sweeps++;
+      end
+    endfunction
+
+    // an entry completes FATAL once no context holds a change, or CAPACITY at its age limit or as
+    // the lowest entry after a retry of every entry and a quiet spell
+    function void check_give_up(kl_item item);
+      longint unsigned age;
+      age = edge_number - item.first_issue_edge;
+      item.given_up = 1;
+      item.give_up_edge = edge_number;
+      item.give_up_quiet_run = quiet_run;
+      if (fatal) begin
+        item.expected = STATUS_FATAL;
+        kl_tally::check(running == 0, $sformatf(
+                        "change %0d set aside completed while a context holds a change", item.seq));
+      end else begin
+        item.expected = STATUS_CAPACITY;
+        kl_tally::check(age <= 3 * TICK_CYCLES + 256, $sformatf(
+                        "change %0d set aside completed %0d cycles after its first issue",
+                        item.seq,
+                        age
+                        ));
+        if (age + 2 < 2 * TICK_CYCLES) begin
+          kl_tally::check(swept, $sformatf(
+                          "change %0d given up before every entry was issued again", item.seq));
+          kl_tally::check(quiet_run + QUIET_SLACK >= ASIDE_QUIET, $sformatf(
+                          "change %0d given up after %0d quiet cycles", item.seq, quiet_run));
+          foreach (aside_set[i]) begin
+            if (aside_set[i] == item) continue;
+            kl_tally::check(aside_set[i].aside_index > item.aside_index, $sformatf(
+                            "change %0d given up at entry %0d ahead of change %0d at entry %0d",
+                            item.seq,
+                            item.aside_index,
+                            aside_set[i].seq,
+                            aside_set[i].aside_index
+                            ));
+          end
+        end
+        give_ups++;
+      end
+      quiet_run = 0;
+    endfunction
+
+    // offers and completions of the set, and o_aside_waiting, as the design shows them
+    function void check_aside_outputs();
+      if (vif.change_valid) begin
+        foreach (aside_set[i]) begin
+          if ((aside_set[i].cmd.tag == vif.change.tag) && !aside_set[i].offered) begin
+            check_offer(aside_set[i]);
+          end
+        end
+      end
+      if (vif.cpl_valid) begin
+        foreach (aside_set[i]) begin
+          if (aside_set[i].cmd.tag == vif.cpl.tag) begin
+            check_give_up(aside_set[i]);
+            aside_set.delete(i);
+            break;
+          end
+        end
+      end
+
+      // a few cycles are allowed for the output to follow an insert or a removal
+      if (vif.aside_waiting != (aside_set.size() != 0)) waiting_mismatch++;
+      else waiting_mismatch = 0;
+      kl_tally::check(waiting_mismatch <= 4, $sformatf(
+                      "o_aside_waiting %0b with %0d changes set aside",
+                      vif.aside_waiting,
+                      aside_set.size()
+                      ));
     endfunction
 
     // a fence goes once no context runs a command of its vrf
@@ -671,6 +892,13 @@ package kl_cmd_dispatch_tb_pkg;
                           context_item[c].seq
                           ));
         end
+      end
+      foreach (aside_set[i]) begin
+        kl_tally::check(aside_set[i].cmd.vrf != item.cmd.vrf, $sformatf(
+                        "fence %0d handed over while change %0d of its vrf is set aside",
+                        item.seq,
+                        aside_set[i].seq
+                        ));
       end
       // after a fatal status, earlier changes complete FATAL and leave this queue only when taken
       foreach (engine_expected[i]) begin
@@ -694,6 +922,9 @@ package kl_cmd_dispatch_tb_pkg;
                       "%s %0d handed over while the publisher is busy", what, item.seq));
       kl_tally::check((publisher_jobs.size() == 0) && !writer_busy, $sformatf(
                       "%s %0d handed over while another runs alone", what, item.seq));
+      kl_tally::check(aside_set.size() == 0, $sformatf(
+                      "%s %0d handed over with %0d changes set aside", what, item.seq,
+                      aside_set.size()));
       // changes left behind by a fatal status are never issued
       while (fatal && (engine_expected.size() != 0) && (engine_expected[0].seq < item.seq)) begin
         void'(engine_expected.pop_front());
@@ -730,6 +961,14 @@ package kl_cmd_dispatch_tb_pkg;
       int unsigned c;
       kl_lookup lookup;
       longint unsigned due;
+      bit quiet;
+      bit again;
+      bit woken;
+
+      // the aside set before this edge
+      quiet = aside_quiet();
+      check_aside_outputs();
+      woken = 0;
 
       // command taken
       if (vif.cmd_valid && vif.cmd_ready) begin
@@ -753,6 +992,7 @@ package kl_cmd_dispatch_tb_pkg;
                           "change issued while a fence of its vrf is at the publisher");
         end
         item = null;
+        again = 0;
         foreach (engine_expected[i]) begin
           if (engine_expected[i].cmd.tag == vif.change.tag) begin
             item = engine_expected[i];
@@ -761,10 +1001,26 @@ package kl_cmd_dispatch_tb_pkg;
           end
         end
         if (item == null) begin
+          foreach (aside_set[i]) begin
+            if (aside_set[i].cmd.tag == vif.change.tag) begin
+              item = aside_set[i];
+              aside_set.delete(i);
+              again = 1;
+              break;
+            end
+          end
+        end
+        if (item == null) begin
           kl_tally::check(0, $sformatf("change %0h issued that no command asked for",
                                        vif.change.tag));
         end else begin
-          check_issue_order(item);
+          if (again) begin
+            kl_tally::check(item.offered, $sformatf(
+                            "change %0d set aside issued again unseen", item.seq));
+            reissues++;
+          end else begin
+            check_issue_order(item);
+          end
           kl_tally::check(
               (vif.change.opcode == item.cmd.opcode) &&
                               (vif.change.vrf == item.cmd.vrf) &&
@@ -789,10 +1045,17 @@ package kl_cmd_dispatch_tb_pkg;
             end
           end
           item.issued = 1;
+          if (item.issue_count == 0) item.first_issue_edge = edge_number;
+          item.last_issue_edge = edge_number;
+          item.issue_count++;
+          item.due = 0;
+          item.offered = 0;
+          item.wake_while_held = 0;
           context_state[c] = CONTEXT_RUN;
           context_item[c] = item;
-          context_due[c] = edge_number + 64'($urandom_range(delay_max, delay_min));
-          context_flip_at[c] = chance(60) ?
+          context_due[c] = edge_number + ((item.run_delay != 0) ? 64'(item.run_delay) :
+              64'($urandom_range(delay_max, delay_min)));
+          context_flip_at[c] = chance(flip_percent) ?
               context_due[c] - 64'($urandom_range(32'(context_due[c] - edge_number) - 1)) : 0;
           running++;
           if (running > max_running) max_running = running;
@@ -802,12 +1065,26 @@ package kl_cmd_dispatch_tb_pkg;
       // change done
       if (vif.done_valid && vif.done_ready) begin
         c = done_context;
-        context_item[c].unit_done = 1;
+        item = context_item[c];
+        item.unit_done = 1;
+        item.done_edge = edge_number;
         context_state[c] = CONTEXT_TAIL;
         context_tail_end[c] = edge_number + 64'($urandom_range(3));
         done_presenting = 0;
         running--;
+        if (vif.done_status == STATUS_RETRY) begin
+          if (item.retry_left > 0) item.retry_left--;
+          set_aside(item);
+        end else begin
+          woken = 1;
+        end
       end
+      if (vif.drain_valid) begin
+        drain_reports++;
+        last_drain_edge = edge_number;
+        woken = 1;
+      end
+      if (woken) wake();
       foreach (context_state[d]) begin
         if ((context_state[d] == CONTEXT_TAIL) && (context_tail_end[d] <= edge_number)) begin
           context_state[d] = CONTEXT_IDLE;
@@ -855,11 +1132,12 @@ package kl_cmd_dispatch_tb_pkg;
                 $sformatf("configure %0d fields", item.seq));
           end
           item.issued = 1;
+          item.last_issue_edge = edge_number;
           due = edge_number + 64'($urandom_range(30, 1));
           if ((publisher_due.size() != 0) && (due <= publisher_due[$])) due = publisher_due[$] + 1;
           publisher_jobs.push_back(item);
           publisher_due.push_back(due);
-          publisher_flip_at.push_back(chance(60) ?
+          publisher_flip_at.push_back(chance(flip_percent) ?
               edge_number + 64'($urandom_range(32'(due - edge_number), 1)) : 0);
           if (publisher_jobs.size() > max_fences) max_fences = publisher_jobs.size();
         end
@@ -889,6 +1167,7 @@ package kl_cmd_dispatch_tb_pkg;
                               (vif.result.address == item.cmd.address),
               $sformatf("result write %0d fields", item.seq));
           item.issued = 1;
+          item.last_issue_edge = edge_number;
           writer_item = item;
           writer_busy = 1;
           writer_due  = edge_number + 64'($urandom_range(40, 1));
@@ -923,6 +1202,9 @@ package kl_cmd_dispatch_tb_pkg;
         flight.push_back(lookup);
       end
       if (release_index >= 0) flight.delete(release_index);
+
+      quiet_run = quiet ? quiet_run + 1 : 0;
+      if (running + aside_set.size() > max_in_progress) max_in_progress = running + aside_set.size();
 
       // commands at the head or waiting aside
       if (!fatal) begin
@@ -990,6 +1272,8 @@ package kl_cmd_dispatch_tb_pkg;
                         "command %0d completed before command %0d", item.seq, oldest_open));
       end
       item.completed = 1;
+      item.completed_edge = edge_number;
+      item.completed_status = status_e'(cpl.status);
       completed++;
       while (items.exists(oldest_open) && items[oldest_open].completed) oldest_open++;
     endfunction
@@ -1095,6 +1379,13 @@ package kl_cmd_dispatch_tb_pkg;
       env.delay_min = 2;
       env.delay_max = 60;
       env.max_running = 0;
+      env.admit_percent = 90;
+      env.flip_percent = 60;
+      env.force_busy = '0;
+      env.units_deferred = 0;
+      env.publisher_draining = 0;
+      env.publisher_hold = 0;
+      env.max_in_progress = 0;
     endtask
 
     // each field check of the command table, transaction order and a disabled vrf
@@ -1352,6 +1643,376 @@ package kl_cmd_dispatch_tb_pkg;
       env.drain();
     endtask
 
+    // directed cases of the aside set, with no failure but RETRY, no flips and no back-pressure
+    task directed_start();
+      start();
+      env.gen.engine_fail_percent = 0;
+      env.gen.publisher_fail_percent = 0;
+      env.gen.writer_fail_percent = 0;
+      env.flip_percent = 0;
+      env.push_percent = 100;
+      env.cpl_ready_percent = 100;
+      env.change_ready_percent = 100;
+      env.unit_ready_percent = 100;
+      env.enable_all();
+      env.drain();
+    endtask
+
+    // a /24 change of one /16, answering RETRY retry times, each run taking delay cycles
+    function kl_item route(opcode_e opcode, int unsigned vrf, logic [15:0] prefix, int retry,
+                           int unsigned delay);
+      command_t c;
+      kl_item   item;
+      c = '0;
+      c.opcode = opcode;
+      c.vrf = VRF_W'(vrf);
+      c.length = 8'd24;
+      c.address[127:104] = {prefix, 8'h01};
+      if (opcode != OP_ROUTE_DELETE) c.result.index = 16'd9;
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.unit == UNIT_ENGINE, $sformatf("directed change %0d is good", item.seq));
+      item.retry_left = retry;
+      item.run_delay = delay;
+      env.add(item);
+      return item;
+    endfunction
+
+    function kl_item control(opcode_e opcode, int unsigned vrf);
+      command_t c;
+      kl_item   item;
+      c = '0;
+      c.opcode = opcode;
+      c.vrf = VRF_W'(vrf);
+      item = env.gen.make(c, 0);
+      kl_tally::check(item.unit == UNIT_PUBLISHER, $sformatf(
+                      "directed control %0d goes to the publisher", item.seq));
+      env.add(item);
+      return item;
+    endfunction
+
+    function kl_item next_hop_write();
+      command_t c;
+      kl_item   item;
+      c = '0;
+      c.opcode = OP_NEXT_HOP_WRITE;
+      c.operand_lo = 32'h0000_0003;
+      item = env.gen.make(c, 0);
+      env.add(item);
+      return item;
+    endfunction
+
+    task wait_completed(kl_item item, int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while (!item.completed && (waited < limit)) begin
+        env.cycle();
+        waited++;
+      end
+      kl_tally::check(item.completed, $sformatf(
+                      "command %0d not completed within %0d cycles", item.seq, limit));
+    endtask
+
+    task wait_set_aside(kl_item item, int unsigned count, int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while ((item.aside_count < count) && (waited < limit)) begin
+        env.cycle();
+        waited++;
+      end
+      kl_tally::check(item.aside_count >= count, $sformatf(
+                      "change %0d not set aside %0d times within %0d cycles", item.seq, count,
+                      limit));
+    endtask
+
+    task wait_issued(kl_item item, int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while ((item.issue_count == 0) && (waited < limit)) begin
+        env.cycle();
+        waited++;
+      end
+      kl_tally::check(item.issue_count != 0, $sformatf(
+                      "change %0d not issued within %0d cycles", item.seq, limit));
+    endtask
+
+    function void check_quiet_spell(int unsigned quiet, string what);
+      kl_tally::check((quiet + QUIET_SLACK >= ASIDE_QUIET) && (quiet <= QUIET_LATE), $sformatf(
+                      "%s after %0d quiet cycles, expected %0d", what, quiet, ASIDE_QUIET));
+    endfunction
+
+    // a delete set aside is issued again after another context's done, and a later change of its
+    // node waits for it; then a wake while a delete is held makes its entry due at once
+    task aside_wake();
+      kl_item hold, delete_item, later, commit, held_delete, waker;
+      int unsigned drains;
+      directed_start();
+      drains = env.drain_reports;
+      void'(control(OP_TXN_BEGIN, 1));
+      hold = route(OP_ROUTE_ADD, 5, 16'h0a01, 0, 400);
+      delete_item = route(OP_ROUTE_DELETE, 1, 16'h0a01, 1, 10);
+      later = route(OP_ROUTE_ADD, 1, 16'h0a01, 0, 10);
+      commit = control(OP_TXN_COMMIT, 1);
+      kl_tally::check(delete_item.staged && later.staged, "changes inside the transaction staged");
+      wait_set_aside(delete_item, 1, 2000);
+      kl_tally::check(!hold.unit_done, "delete set aside before the other change is done");
+      wait_completed(delete_item, 2000);
+      kl_tally::check(delete_item.issue_count == 2, $sformatf(
+                      "delete issued %0d times, expected 2", delete_item.issue_count));
+      kl_tally::check(
+          (delete_item.last_issue_edge > hold.done_edge) &&
+                      (delete_item.last_issue_edge <= hold.done_edge + 16), $sformatf(
+          "delete issued again at edge %0d, the wake at edge %0d",
+          delete_item.last_issue_edge,
+          hold.done_edge
+          ));
+      kl_tally::check(delete_item.completed_status == STATUS_OK, "delete completed OK");
+      env.drain();
+      kl_tally::check(later.first_issue_edge > delete_item.done_edge, $sformatf(
+                      "later change of the node issued at edge %0d, the delete done at edge %0d",
+                      later.first_issue_edge,
+                      delete_item.done_edge
+                      ));
+      kl_tally::check(commit.completed_edge > later.completed_edge, "commit after its changes");
+
+      held_delete = route(OP_ROUTE_DELETE, 1, 16'h0a02, 1, 200);
+      waker = route(OP_ROUTE_ADD, 5, 16'h0a02, 0, 30);
+      wait_completed(held_delete, 3000);
+      env.drain();
+      kl_tally::check(waker.done_edge < held_delete.first_aside_edge,
+                      "the wake came while the delete was held");
+      kl_tally::check(held_delete.issue_count == 2, $sformatf(
+                      "held delete issued %0d times, expected 2", held_delete.issue_count));
+      kl_tally::check(held_delete.last_issue_edge <= held_delete.first_aside_edge + 8, $sformatf(
+                      "delete woken while held issued again %0d cycles after it was set aside",
+                      held_delete.last_issue_edge - held_delete.first_aside_edge));
+      kl_tally::check(env.drain_reports == drains, "no drain report without flips");
+
+      // a drain report wakes the set, while deferred units keep it from being quiet
+      env.units_deferred = 1;
+      held_delete = route(OP_ROUTE_DELETE, 1, 16'h0a03, 1, 10);
+      wait_set_aside(held_delete, 1, 2000);
+      env.run(200);
+      kl_tally::check(held_delete.issue_count == 1, "delete waits for a wake");
+      env.flip_request = 1;
+      wait_completed(held_delete, 3000);
+      env.units_deferred = 0;
+      env.drain();
+      kl_tally::check(env.drain_reports > drains, "a drain report followed the flip");
+      kl_tally::check(
+          (held_delete.last_issue_edge > env.last_drain_edge) &&
+                      (held_delete.last_issue_edge <= env.last_drain_edge + 16), $sformatf(
+          "delete issued again at edge %0d, the drain report at edge %0d",
+          held_delete.last_issue_edge,
+          env.last_drain_edge
+          ));
+      kl_tally::check(held_delete.completed_status == STATUS_OK, "delete woken by a drain OK");
+    endtask
+
+    // two staged deletes that never get units, with nothing else running, are issued again once
+    // and then given up one per quiet spell, lowest entry first, and their commit and a write wait
+    task aside_give_up();
+      kl_item first, second, commit, write;
+      int unsigned drains;
+      int unsigned sweeps;
+      directed_start();
+      drains = env.drain_reports;
+      sweeps = env.sweeps;
+      void'(control(OP_TXN_BEGIN, 1));
+      first = route(OP_ROUTE_DELETE, 1, 16'h0a01, RETRY_FOREVER, 10);
+      second = route(OP_ROUTE_DELETE, 1, 16'h0a02, RETRY_FOREVER, 30);
+      commit = control(OP_TXN_COMMIT, 1);
+      write = next_hop_write();
+      wait_completed(second, 5000);
+      env.drain();
+      kl_tally::check((first.issue_count == 2) && (second.issue_count == 2), $sformatf(
+                      "deletes issued %0d and %0d times, expected 2 each",
+                      first.issue_count,
+                      second.issue_count
+                      ));
+      kl_tally::check(env.sweeps == sweeps + 1, $sformatf(
+                      "%0d retries of every entry, expected 1", env.sweeps - sweeps));
+      check_quiet_spell(env.last_sweep_quiet_run, "entries issued again");
+      kl_tally::check(first.given_up && second.given_up, "both deletes given up");
+      kl_tally::check(first.completed_status == STATUS_CAPACITY, "first delete CAPACITY");
+      kl_tally::check(second.completed_status == STATUS_CAPACITY, "second delete CAPACITY");
+      kl_tally::check(first.completed_edge < second.completed_edge,
+                      "lower entry given up first");
+      check_quiet_spell(first.give_up_quiet_run, "first delete given up");
+      check_quiet_spell(second.give_up_quiet_run, "second delete given up");
+      kl_tally::check(commit.last_issue_edge > second.give_up_edge - 4, $sformatf(
+                      "commit handed over at edge %0d, the last delete given up at edge %0d",
+                      commit.last_issue_edge,
+                      second.give_up_edge
+                      ));
+      kl_tally::check(commit.completed_status == STATUS_OK, "commit completed OK");
+      kl_tally::check(write.completed_edge > commit.completed_edge, "write after the commit");
+      kl_tally::check(write.completed_status == STATUS_OK, "write completed OK");
+      kl_tally::check(env.drain_reports == drains, "no drain report without flips");
+    endtask
+
+    // deferred units, an overlay drain, a busy context and a busy publisher each keep the set from
+    // being quiet, with gaps shorter than a quiet spell between them
+    task aside_quiet_broken();
+      kl_item delete_item;
+      longint unsigned released;
+      int unsigned drains;
+      directed_start();
+      drains = env.drain_reports;
+      env.units_deferred = 1;
+      delete_item = route(OP_ROUTE_DELETE, 1, 16'h0a01, RETRY_FOREVER, 10);
+      wait_set_aside(delete_item, 1, 2000);
+      env.run(500);
+      env.units_deferred = 0;
+      env.run(30);
+      env.publisher_draining = 1;
+      env.run(500);
+      env.publisher_draining = 0;
+      env.run(30);
+      env.force_busy[CONTEXTS-1] = 1;
+      env.run(500);
+      env.force_busy = '0;
+      env.run(30);
+      env.publisher_hold = 1;
+      env.run(500);
+      kl_tally::check((delete_item.issue_count == 1) && !delete_item.given_up, $sformatf(
+                      "delete issued %0d times and given up %0b while the set was not quiet",
+                      delete_item.issue_count,
+                      delete_item.given_up
+                      ));
+      env.publisher_hold = 0;
+      released = env.edge_number;
+      wait_completed(delete_item, 2000);
+      env.drain();
+      kl_tally::check(delete_item.issue_count == 2, $sformatf(
+                      "delete issued %0d times, expected 2", delete_item.issue_count));
+      check_quiet_spell(32'(delete_item.last_issue_edge - released), "entry issued again");
+      check_quiet_spell(delete_item.give_up_quiet_run, "delete given up");
+      kl_tally::check(delete_item.completed_status == STATUS_CAPACITY, "delete CAPACITY");
+      kl_tally::check(env.drain_reports == drains, "no drain report without flips");
+    endtask
+
+    // changes of another vrf keep the set from being quiet and wake it every few thousand cycles,
+    // and the delete still completes CAPACITY at its age limit
+    task aside_age();
+      kl_item delete_item;
+      kl_item background[$];
+      kl_item item;
+      int unsigned made;
+      int unsigned open_count;
+      longint unsigned waited;
+      longint unsigned age;
+      longint unsigned first_run;
+      directed_start();
+      delete_item = route(OP_ROUTE_DELETE, 1, 16'h0a01, RETRY_FOREVER, 10);
+      made = 0;
+      waited = 0;
+      while (!delete_item.completed && (waited < 3 * TICK_CYCLES + 100_000)) begin
+        open_count = 0;
+        foreach (background[i]) if (!background[i].completed) open_count++;
+        if ((open_count < 2) && (env.source.size() == 0)) begin
+          item = route(OP_ROUTE_ADD, 5, 16'h0b00 + 16'(made % 4), 0, $urandom_range(4000, 2000));
+          background.push_back(item);
+          made++;
+        end
+        while ((background.size() != 0) && background[0].completed) void'(background.pop_front());
+        env.cycle();
+        waited++;
+      end
+      kl_tally::check(delete_item.completed, "delete completed at its age limit");
+      env.drain();
+      age = delete_item.give_up_edge - delete_item.first_aside_edge;
+      first_run = delete_item.first_aside_edge - delete_item.first_issue_edge;
+      kl_tally::check(delete_item.completed_status == STATUS_CAPACITY, "delete CAPACITY");
+      kl_tally::check((age + first_run + 2 >= 2 * TICK_CYCLES) && (age <= 3 * TICK_CYCLES + 64),
+                      $sformatf("delete given up %0d cycles after it was first set aside", age));
+      kl_tally::check(delete_item.issue_count > 100, $sformatf(
+                      "delete issued %0d times on %0d wakes", delete_item.issue_count, made));
+      $display("  age limit: given up %0d cycles after first set aside, %0d issues, %0d changes beside",
+               age, delete_item.issue_count, made);
+    endtask
+
+    // with deletes set aside and another change held at a fatal status, the entries complete
+    // FATAL after the held change is done
+    task aside_fatal();
+      kl_item hold, first, second, later;
+      directed_start();
+      hold = route(OP_ROUTE_ADD, 5, 16'h0a01, 0, 600);
+      first = route(OP_ROUTE_DELETE, 1, 16'h0a01, RETRY_FOREVER, 10);
+      second = route(OP_ROUTE_DELETE, 1, 16'h0a02, RETRY_FOREVER, 10);
+      later = route(OP_ROUTE_ADD, 1, 16'h0a01, 0, 10);
+      wait_set_aside(first, 1, 2000);
+      wait_set_aside(second, 1, 2000);
+      env.run(20);
+      kl_tally::check(!hold.unit_done, "other change still held at the fatal status");
+      env.fatal = 1;
+      env.fatal_edge = env.edge_number + 1;
+      wait_completed(first, 3000);
+      wait_completed(second, 3000);
+      env.drain();
+      kl_tally::check((first.completed_status == STATUS_FATAL) &&
+                          (second.completed_status == STATUS_FATAL),
+                      "deletes set aside completed FATAL");
+      kl_tally::check((first.give_up_edge > hold.done_edge) && (second.give_up_edge > hold.done_edge),
+                      $sformatf(
+                      "deletes set aside completed at edges %0d and %0d, the held change done at %0d",
+                      first.give_up_edge,
+                      second.give_up_edge,
+                      hold.done_edge
+                      ));
+      kl_tally::check((first.issue_count == 1) && (second.issue_count == 1),
+                      "no delete issued again after the fatal status");
+      kl_tally::check(hold.completed_status == STATUS_OK, "held change completed with its status");
+      kl_tally::check(later.completed_edge > first.completed_edge, "later change after the delete");
+    endtask
+
+    // with nine deletes set aside and seven changes held, a seventeenth change waits with a
+    // context idle until one of them is done
+    task aside_limit();
+      kl_item deletes[$];
+      kl_item holds[$];
+      kl_item extra;
+      int unsigned waited;
+      directed_start();
+      env.units_deferred = 1;
+      for (int i = 0; i < 9; i++) begin
+        deletes.push_back(route(OP_ROUTE_DELETE, 1, 16'h1000 + 16'(i), RETRY_FOREVER, 10));
+      end
+      waited = 0;
+      while ((env.aside_set.size() < 9) && (waited < 3000)) begin
+        env.cycle();
+        waited++;
+      end
+      kl_tally::check(env.aside_set.size() == 9, "nine deletes set aside");
+      for (int i = 0; i < 7; i++) begin
+        holds.push_back(route(OP_ROUTE_ADD, 5, 16'h2000 + 16'(i), 0, 3000 + 100 * i));
+      end
+      foreach (holds[i]) wait_issued(holds[i], 2000);
+      kl_tally::check(env.running + env.aside_set.size() == IN_PROGRESS_LIMIT, $sformatf(
+                      "%0d held and %0d set aside", env.running, env.aside_set.size()));
+      extra = route(OP_ROUTE_ADD, 5, 16'h3000, 0, 10);
+      env.run(1000);
+      kl_tally::check(extra.issue_count == 0, "change issued with 16 in progress");
+      kl_tally::check(env.vif.context_busy != '1, "a context was idle for it");
+      wait_issued(extra, 5000);
+      kl_tally::check(extra.first_issue_edge > holds[0].done_edge, $sformatf(
+                      "change issued at edge %0d, the first held change done at edge %0d",
+                      extra.first_issue_edge,
+                      holds[0].done_edge
+                      ));
+      kl_tally::check(extra.first_issue_edge < holds[0].done_edge + 600, $sformatf(
+                      "change issued %0d cycles after one left",
+                      extra.first_issue_edge - holds[0].done_edge
+                      ));
+      kl_tally::check(env.max_in_progress == IN_PROGRESS_LIMIT, $sformatf(
+                      "at most %0d in progress", env.max_in_progress));
+      env.units_deferred = 0;
+      env.drain();
+      foreach (deletes[i]) begin
+        kl_tally::check(deletes[i].completed_status == STATUS_CAPACITY, $sformatf(
+                        "delete %0d CAPACITY", deletes[i].seq));
+      end
+    endtask
+
     task run_test(string name);
       int unsigned errors_before;
       errors_before = kl_tally::errors;
@@ -1367,6 +2028,12 @@ package kl_cmd_dispatch_tb_pkg;
         "reset_mid_traffic": reset_mid_traffic();
         "waiting_aside": waiting_aside();
         "fences": fences();
+        "aside_wake": aside_wake();
+        "aside_give_up": aside_give_up();
+        "aside_quiet_broken": aside_quiet_broken();
+        "aside_age": aside_age();
+        "aside_fatal": aside_fatal();
+        "aside_limit": aside_limit();
         default: kl_tally::check(0, {"unknown test ", name});
       endcase
       if (kl_tally::errors == errors_before) begin
@@ -1391,7 +2058,13 @@ package kl_cmd_dispatch_tb_pkg;
           "fatal",
           "reset_mid_traffic",
           "waiting_aside",
-          "fences"
+          "fences",
+          "aside_wake",
+          "aside_give_up",
+          "aside_quiet_broken",
+          "aside_fatal",
+          "aside_limit",
+          "aside_age"
       };
       foreach (names[i]) run_test(names[i]);
       $display("%0d barrier checks, %0d changes at most in parallel, %0d fatal completions",
@@ -1399,6 +2072,8 @@ package kl_cmd_dispatch_tb_pkg;
       $display("%0d changes passed a waiting one, %0d passed a fence, %0d at most aside",
                env.overtakes, env.fence_overtakes, env.max_aside);
       $display("%0d fences at most at the publisher together", env.max_fences);
+      $display("%0d wakes, %0d drain reports, %0d changes issued again, %0d retries of every entry, %0d given up",
+               env.wakes, env.drain_reports, env.reissues, env.sweeps, env.give_ups);
       $display("%0d checks, %0d failed checks", kl_tally::checks, kl_tally::errors);
       $display("%0d passed, %0d failed", passed, failed);
     endtask
