@@ -919,13 +919,14 @@ the quiet condition, and posted a fatal status at once.
      - High
      - A route waiting in the host register for a context counts as quiet, and the issue register
        is defined as the change handed to the engine and not yet taken.
-     - Open: no test fills the aside set.
+     - ``cmd_dispatch_1`` and ``_2`` (the limit of 16). No top-level test fills the aside set.
    * - 82
      - A delete set aside frees what it built, which is not a wake, so another entry that needs
        exactly those units was given up while they were free.
      - High
      - After each wake, every entry is made due once more before the first give-up.
-     - Open: no test sets two deletes aside that need each other's units.
+     - ``cmd_dispatch_1`` and ``_2`` (the retry of every entry before a give-up). No top-level
+       test sets aside two deletes that need each other's units.
    * - 83
      - With ancestor locks, a delete set aside would keep the ancestor locks that a running change
        asks for, and a level that waits on ``WAIT`` would hold them while a granted change waits.
@@ -939,20 +940,22 @@ the quiet condition, and posted a fatal status at once.
      - High
      - The entries complete once no context holds a change, and the set posts only in a cycle in
        which neither the waiting set nor the head posts.
-     - Open: no test raises the fatal status with a delete set aside.
+     - ``cmd_dispatch_1`` and ``_2``. No top-level test raises the fatal status with a delete set
+       aside.
    * - 85
      - While changes of other VRFs keep a context busy the set is never quiet, so a staged delete's
        commit waits for as long as they keep coming, and every completion retries the entries.
      - High
      - An entry is given up once three ticks of 2^20 cycles have passed since it was first set
        aside, counted in its retries too. The retries on every completion remain.
-     - Open: no test runs changes of other VRFs beside an entry.
+     - ``cmd_dispatch_1`` and ``_2`` (an entry given up by age while changes of another VRF wake it).
+       No top-level test runs for the age limit.
    * - 86
      - An overlay drain walk leaves the publisher idle, so a root-level delete set aside for root
        lines was given up while the drain would free them.
      - Medium
      - The quiet condition also needs no overlay drain pending or open.
-     - Open.
+     - ``cmd_dispatch_1`` and ``_2`` (the quiet spell held back by a drain).
    * - 87
      - Aside entries hold no sequence number, while the waiting set's modulo-128 compare assumes
        that at most 25 commands hold one.

@@ -525,6 +525,9 @@ package kl_change_engine_tb_pkg;
     bit context_used[CONTEXTS];
     change_t next_change;
     bit next_valid;
+    bit next_aside;
+    change_t aside[$];
+    int unsigned set_aside;
     int unsigned issued;
     int unsigned completed;
     int unsigned status_count[16];
@@ -687,6 +690,17 @@ package kl_change_engine_tb_pkg;
       change_t change;
       status_e want;
       change = running[c];
+      // a delete set aside has had no effect and is issued again
+      if (status == STATUS_RETRY) begin
+        if (change.opcode != OP_ROUTE_DELETE) error($sformatf("change %0d set aside", change.tag));
+        aside.push_back(change);
+        set_aside++;
+        context_used[c] = 1'b0;
+        host_failed[c] = 1'b0;
+        edit_failed[c] = 1'b0;
+        reserve_failed[c] = 1'b0;
+        return;
+      end
       want   = model_status(change);
       if (reserve_failed[c]) want = STATUS_CAPACITY;
       else if (host_failed[c]) want = STATUS_HOST_MEMORY;
@@ -935,9 +949,15 @@ package kl_change_engine_tb_pkg;
 
     task automatic drive();
       // change source
-      if (!next_valid && (issued < knobs.changes)) begin
+      // deletes set aside go again before new changes, as the dispatcher issues them
+      if (!next_valid && (aside.size() != 0)) begin
+        next_change = aside.pop_front();
+        next_valid  = 1'b1;
+        next_aside  = 1'b1;
+      end else if (!next_valid && (issued < knobs.changes)) begin
         next_change = random_change();
         next_valid  = 1'b1;
+        next_aside  = 1'b0;
       end
       vif.change_valid = 1'b0;
       if (next_valid && !key_busy(next_change)) begin
@@ -1138,7 +1158,7 @@ package kl_change_engine_tb_pkg;
         host_failed[vif.change_context] = 1'b0;
         edit_failed[vif.change_context] = 1'b0;
         reserve_failed[vif.change_context] = 1'b0;
-        issued++;
+        if (!next_aside) issued++;
         next_valid = 1'b0;
       end
       if (vif.done_valid && vif.done_ready) begin
@@ -1399,6 +1419,7 @@ package kl_change_engine_tb_pkg;
                reserve_refusals);
       $display("reservations of deletes %0d, of which refused %0d, root edits answered retry %0d",
                delete_asks, delete_refusals, edit_retries);
+      $display("deletes set aside and issued again %0d", set_aside);
     endtask
   endclass
 
