@@ -55,13 +55,13 @@ $(TOP_B_BIN): $(RTL) $(wildcard dv/tb/*) dv/tb/tb.f
 
 $(BUILD)/test/top_b.list: dv/tests/top_b.list
 	@mkdir -p $(@D)
-	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
+	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known" || $$3 == "long") ? $$3 : "-"; \
 	  printf "top_b_%s_%s %s $(TOP_B_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
 	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
 
 $(BUILD)/test/%.list: dv/tests/%.list
 	@mkdir -p $(@D)
-	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known") ? "known" : "-"; \
+	awk '!/^[[:space:]]*(#|$$)/ { known = ($$3 == "known" || $$3 == "long") ? $$3 : "-"; \
 	  printf "top_%s_%s %s $(TOP_BIN) +TEST=%s +SEED=%s +verilator+rand+reset+2 +verilator+seed+%s\n", \
 	  $$1, $$2, known, $$1, $$2, $$2 }' $< >$@
 

@@ -8,13 +8,13 @@ module kl_cmd_aside
     input logic i_rst_n,
 
     // a delete set aside by its context
-    input  logic                     i_insert,
-    input  change_t                  i_insert_change,
-    input  logic                     i_insert_spilled,
-    input  logic                     i_insert_due,
-    input  logic [  ASIDE_AGE_W-1:0] i_insert_age,
-    output logic [ASIDE_INDEX_W-1:0] o_free_index,
-    output logic [      COUNT_W-1:0] o_count,
+    input  logic                        i_insert,
+    input  change_t                     i_insert_change,
+    input  logic                        i_insert_spilled,
+    input  logic                        i_insert_due,
+    input  logic    [  ASIDE_AGE_W-1:0] i_insert_age,
+    output logic    [ASIDE_INDEX_W-1:0] o_free_index,
+    output logic    [      COUNT_W-1:0] o_count,
 
     // units may have come back, or one more try of every entry before one is given up
     input logic i_wake,
@@ -24,19 +24,19 @@ module kl_cmd_aside
     output logic o_expired,
 
     // lowest due entry, issued again
-    output logic                     o_due_valid,
-    output logic [ASIDE_INDEX_W-1:0] o_due_index,
-    output change_t                  o_due_change,
-    output logic                     o_due_spilled,
-    output logic [  ASIDE_AGE_W-1:0] o_due_age,
-    input  logic                     i_due_take,
+    output logic                        o_due_valid,
+    output logic    [ASIDE_INDEX_W-1:0] o_due_index,
+    output change_t                     o_due_change,
+    output logic                        o_due_spilled,
+    output logic    [  ASIDE_AGE_W-1:0] o_due_age,
+    input  logic                        i_due_take,
 
     // entry completed without being issued again: the lowest expired one, else the lowest
-    output logic                     o_first_valid,
-    output logic [ASIDE_INDEX_W-1:0] o_first_index,
-    output logic         [     15:0] o_first_tag,
-    output opcode_e                  o_first_opcode,
-    input  logic                     i_first_remove,
+    output logic                        o_first_valid,
+    output logic    [ASIDE_INDEX_W-1:0] o_first_index,
+    output logic    [             15:0] o_first_tag,
+    output opcode_e                     o_first_opcode,
+    input  logic                        i_first_remove,
 
     // vrf of a fence under examination
     input  logic [VRF_W-1:0] i_vrf,

@@ -473,7 +473,7 @@ module kl_cmd_dispatch
   // contexts
   always_comb begin
     for (int unsigned c = 0; c < CONTEXTS; c++) begin
-      context_free[c]   = !held[c] && !i_context_busy[c];
+      context_free[c] = !held[c] && !i_context_busy[c];
       context_active[c] = (held[c] || i_context_busy[c]) &&
           (context_change_r[c].vrf == candidate.vrf);
     end
@@ -786,7 +786,8 @@ module kl_cmd_dispatch
     if (!i_rst_n) begin
       spill_count_r <= '0;
     end else if (done_take && context_spilled_r[i_done_context] && (i_done_status == STATUS_OK)) begin
-      if (context_change_r[i_done_context].opcode == OP_ROUTE_ADD) spill_count_r <= spill_count_r + 1'b1;
+      if (context_change_r[i_done_context].opcode == OP_ROUTE_ADD)
+        spill_count_r <= spill_count_r + 1'b1;
       else if (context_change_r[i_done_context].opcode == OP_ROUTE_DELETE) begin
         spill_count_r <= spill_count_r - 1'b1;
       end
@@ -1101,8 +1102,9 @@ module kl_cmd_dispatch
 
   // every held context can still set its change aside
   a_aside_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'($countones(held)) + 32'(aside_count)) <= ASIDE_ENTRIES);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'($countones(
+      held
+  )) + 32'(aside_count)) <= ASIDE_ENTRIES);
 
   a_set_aside_delete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # run every line of the given test lists in parallel and print one tally line
-# list line: <name> <known|-> <command ...>
+# list line: <name> <known|long|-> <command ...>; a known issue runs for at most KNOWN_TIMEOUT
+# seconds, and a long test starts early so that it does not end the run alone
 set -u
 jobs=${JOBS:-2}
 logdir=${LOGDIR:-build/test/logs}
 limit=${TEST_TIMEOUT:-1800}
+known_limit=${KNOWN_TIMEOUT:-600}
 mkdir -p "$logdir"
 rm -f "$logdir"/*.log "$logdir"/*.status
 
@@ -13,7 +15,9 @@ run_one() {
   shift 2
   local log="$LOGDIR/$name.log"
   local start=$SECONDS
-  timeout "$TEST_TIMEOUT" bash -c "$*" >"$log" 2>&1
+  local seconds=$TEST_TIMEOUT
+  [ "$known" = known ] && seconds=$KNOWN_TIMEOUT
+  timeout "$seconds" bash -c "$*" >"$log" 2>&1
   local rc=$?
   local verdict=pass
   if [ $rc -ne 0 ]; then
@@ -29,11 +33,12 @@ run_one() {
   printf '%-40s %-5s %6ss%s\n' "$name" "$verdict" "$took" "$([ "$known" = known ] && echo ' (known issue)')"
 }
 export -f run_one
-export LOGDIR="$logdir" TEST_TIMEOUT="$limit"
+export LOGDIR="$logdir" TEST_TIMEOUT="$limit" KNOWN_TIMEOUT="$known_limit"
 
-# known issues start first, because several of them run to the time limit
-grep -hEv '^\s*(#|$)' "$@" | awk '$2 == "known" { print; next } { rest[n++] = $0 }
-  END { for (i = 0; i < n; i++) print rest[i] }' | while read -r name known cmd; do
+# known issues and long tests start first, because they run longest
+grep -hEv '^\s*(#|$)' "$@" | awk '$2 == "known" { print; next } $2 == "long" { long[l++] = $0; next }
+  { rest[n++] = $0 } END { for (i = 0; i < l; i++) print long[i]; for (i = 0; i < n; i++) print rest[i] }' |
+  while read -r name known cmd; do
   printf '%s\0%s\0%s\0' "$name" "$known" "$cmd"
 done | xargs -0 -n 3 -P "$jobs" bash -c 'run_one "$@"' _
 

@@ -50,7 +50,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on builds A and B (`BUILDS="0 1"`, the values of `BUILD_B`), with the waivers in `syn/lint_waivers.vlt` |
 | `make elab` | Yosys (read_slang) elaborates builds A and B at full size and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches (`dv/tests/unit.list`) and top-level tests of builds A and B (`dv/tests/top.list`, `dv/tests/top_b.list`), ending with a line `N passed, N failed`; tests listed as known issues are run and reported but do not fail the target |
+| `make test` | Unit testbenches (`dv/tests/unit.list`) and top-level tests of builds A and B (`dv/tests/top.list`, `dv/tests/top_b.list`), ending with a line `N passed, N failed`; tests listed as known issues are run for at most 600 seconds (`KNOWN_TIMEOUT`) and reported but do not fail the target, and every other test has 1,800 seconds (`TEST_TIMEOUT`) |
 | `make formal` | SymbiYosys bounded proof of the node allocator at a small size, for 16 cycles from reset (k-induction is open), and its cover run |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent is marked `equivalent` and has its `.eqy` file, or its `.sby` file and the script that runs it, in `dv/mutants/`, and the target runs that proof again and fails if it does not pass |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
@@ -364,16 +364,20 @@ CSR unit (41,244 cells) is already over it.
   bitmaps, best-fit carving through a five-edge search and a deferred FIFO released by epoch
   (`kl_pool`, unit tests `pool` and `node_alloc`). A node that grows while its size's pieces are
   used up takes a piece of any whole free line of its stage.
-- Deletes never complete with `CAPACITY` for node units. A delete walks before it reserves, so a
+- Deletes that find too few node units are set aside. A delete walks before it reserves, so a
   missing prefix answers `NOT_FOUND` with every pool full, asks its old nodes' classes after the
-  walk, and parks a level that its budget does not cover until it has reserved the rest. Adds and
-  modifies are refused with `CAPACITY` at issue when they would leave less than a reserve of one
-  delete's worst budget per memory, and the root publisher checks the root reserve for every job
-  that holds an add or a modify (`delete_after_fill`, `delete_grows_node_when_full`,
-  `delete_absent_when_full_ipv6`, `delete_split_when_full`, `txn_delete_when_full`,
-  `txn_delete_many_when_full`, `ipv6_delete_two_levels_when_full`, `root_delete_when_full`, the
-  change engine's unit tests `full` and `delete_park`, and the publisher's `root_publisher_retry`).
-  The cases in which a delete can still wait without bound are in the known issues.
+  walk, and parks a level that its budget does not cover until it has reserved the rest. When that
+  exact ask, or its root edit, is refused, the delete frees what it built and gives up its context,
+  and the dispatcher keeps it and its lock in an aside set of 16 (`kl_cmd_aside`) while later
+  commands run. It is issued again after a completion or a grace period. It completes with
+  `CAPACITY` only when nothing running or pending can give units back, or after 2 x 2^20 to
+  3 x 2^20 cycles, as the interface's ordering rules state. Adds and modifies are refused with
+  `CAPACITY` at issue when they would leave less than a reserve of one delete's worst budget per
+  memory, and the root publisher checks the root reserve for every job that holds an add or a
+  modify (`delete_after_fill`, `delete_grows_node_when_full`, `delete_absent_when_full_ipv6`,
+  `delete_split_when_full`, `txn_delete_when_full`, `root_delete_when_full`, the change engine's
+  unit tests `full` and `delete_park`, the dispatcher's unit tests `cmd_dispatch_1` and `_2`, and
+  the publisher's `root_publisher_retry`).
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -429,7 +433,7 @@ CSR unit (41,244 cells) is already over it.
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +428.9 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 65 rows: 57 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 2 whose line is gone (M16, M41), 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 65 rows: 56 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 3 whose line is gone (M16, M41, M64), 1 does not build | `make mutants` |
 
 ## Known issues
 
