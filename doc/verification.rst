@@ -208,9 +208,9 @@ of the VRF before the next one. The run count of an overlay depends on how far i
 so a route change of a direct-root VRF that the model expects to succeed may also complete with
 ``CAPACITY``. Where a test injects host-memory errors, every route change may also complete with
 ``HOST_MEMORY``. Where a test fills a node-memory class, an add or modify above /16 may also
-complete with ``CAPACITY`` (a delete never does), and the test checks the status itself. The model
-follows such an unforeseen failure only when no later change of the same prefix was queued before
-it completed.
+complete with ``CAPACITY``, and where a test stages deletes in a full memory, so may a staged
+delete. The test checks the status itself. The model follows such an unforeseen failure only when
+no later change of the same prefix was queued before it completed.
 
 A command that the model expects to succeed becomes an uncertain change when it is queued, which is
 before its push is written, so the change opens no later than the push. It becomes certain at the
@@ -840,7 +840,30 @@ the most change contexts busy at once (read through the backdoor).
        ``OK``, the staged deletes before the commit, and lookups see the deletes only after the
        commit's flip (builds A and B). The second staged delete hung on the fixed-class allocator.
    * - ``txn_delete_many_when_full``
-     - As ``txn_delete_when_full`` with 24 targets deleted in one transaction.
+     - As ``txn_delete_when_full`` with 24 targets deleted in one transaction. A staged delete may
+       also complete with ``CAPACITY`` and no effect, for lack of room on the transaction's chain
+       or because its new nodes do not fit beside the live ones, and the commit must then publish
+       the others.
+   * - ``delete_grow_then_give_when_full``
+     - VRFs 1 and 2 with compact roots and host memory at 8 to 40 cycles. In 40 /16s of VRF 1 a
+       /23 over a /25 at 0 and /24s from 2 to 15 (a stage 1 line node of 15 runs whose first
+       entry holds a child with leaf), and in 16 more a /23 over a /25 at 0 and /24s at 2, 4 and so
+       on up to 16 with one result (a fence node whose run line 0 is leaf-backed). Fillers of
+       eleven routes, a /23 over a /25 at 0 and at 16 and /24s at 2 to 14 (19 runs over two
+       leaf-backed run lines), go under fresh /16s of both VRFs, one route of eight fillers in
+       turn, until an add is refused, and the refused adds then go one at a time until one is
+       refused alone. With host memory at 50 to 400 cycles, the /24 at 3 of every line node is
+       deleted, which grows it to a fence node that needs one more leaf-backed line, and the /25
+       of every fence node, which gives its leaf-backed line back, and a next-hop write follow
+       back to back. Every command completes with ``OK`` within the command watchdog, followed by
+       sweeps of the changed clusters and a unit audit (build B).
+   * - ``txn_delete_leaf_when_full``
+     - The setup and fill of ``delete_grow_then_give_when_full`` with 18 targets in VRF 1, each
+       the filler's routes and a /24 at 18 (20 runs). One transaction deletes the /24 at 18 of
+       every target, and its commit and a next-hop write follow back to back. The begin, the
+       commit and the write complete with ``OK``. Each staged delete completes before the commit,
+       with ``OK`` or with ``CAPACITY`` and no effect, and lookups after the commit see exactly
+       the deletes that completed with ``OK`` (build B).
    * - ``ipv6_delete_two_levels_when_full``
      - An IPv6 compact VRF with six targets, each a /113 over three /115s with one result at level
        13 under quarter nodes at levels 1 and 9, which both sit in stage 1. Stage 1 is filled by

@@ -97,6 +97,7 @@ class kl_tb_command_model;
   bit host_memory_possible;
   bit class_capacity_possible;
   bit root_capacity_possible;
+  bit staged_delete_capacity_possible;
 
   // after the fatal stop, route changes may complete FATAL, published or not; each stays open
   // until the test settles it
@@ -548,6 +549,9 @@ class kl_tb_command_model;
       command.allowed[STATUS_CAPACITY] = 1;
     if (root_capacity_possible && command.is_route() && command.opcode != OP_ROUTE_DELETE
         && command.length <= ROOT_BITS && command.expected == STATUS_OK)
+      command.allowed[STATUS_CAPACITY] = 1;
+    if (staged_delete_capacity_possible && command.opcode == OP_ROUTE_DELETE
+        && command.txn != null && command.expected == STATUS_OK)
       command.allowed[STATUS_CAPACITY] = 1;
     command.barrier = command.is_result() && command.expected == STATUS_OK;
   endfunction

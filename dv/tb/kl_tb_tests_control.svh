@@ -793,6 +793,14 @@ class kl_tb_tests;
         kl_tb_test_root_delete_when_full test = new(env);
         return test;
       end
+      "delete_grow_then_give_when_full": begin
+        kl_tb_test_delete_grow_then_give_when_full test = new(env);
+        return test;
+      end
+      "txn_delete_leaf_when_full": begin
+        kl_tb_test_txn_delete_leaf_when_full test = new(env);
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -72,6 +72,20 @@ virtual class kl_tb_full_test extends kl_tb_node_test;
       kl_tb_report::note($sformatf("every one of %0d adds pushed alone completed OK", retry.size()));
   endtask
 
+  // A fill by fill_to_refusal that must end in a refusal, then every add probed with no further
+  // refusal allowed
+  task fill_stage1(kl_tb_command adds[$], int unsigned every, output kl_tb_command filled[$]);
+    int unsigned first_capacity;
+    bit lone_refused;
+    fill_to_refusal(adds, every, filled, first_capacity, lone_refused);
+    if (first_capacity == 0)
+      kl_tb_report::fail($sformatf("%0d adds fitted, so stage 1 was not filled", filled.size()));
+    note_stage1("stage 1 at the refusal");
+    env.model.commands.class_capacity_possible = 0;
+    probe_all(filled, 1);
+    wait_directed();
+  endtask
+
   // pushed back to back, then every one expected OK
   task run_ok(string label, kl_tb_command list[$]);
     issue_all(list);
@@ -88,6 +102,58 @@ virtual class kl_tb_full_test extends kl_tb_node_test;
                          list[i].completed
                          ));
     end
+  endtask
+
+  // A transaction of the deletes on one VRF, then its commit and a next-hop write, pushed back to
+  // back. The begin, the commit and the write must complete with OK, and every delete with OK
+  // before the commit. With refusals set a staged delete may instead complete with CAPACITY, which
+  // the model takes as no effect, so the commit publishes the others. Gives the refused deletes.
+  task run_staged(string label, int unsigned vrf, kl_tb_command deletes[$], bit refusals,
+                  output int unsigned refused);
+    kl_tb_command list[$];
+    kl_tb_command commit;
+    int unsigned late;
+    list.push_back(transaction_command(OP_TXN_BEGIN, vrf));
+    foreach (deletes[j]) list.push_back(deletes[j]);
+    commit = transaction_command(OP_TXN_COMMIT, vrf);
+    list.push_back(commit);
+    list.push_back(next_hop_command(1, ACTION_FORWARD));
+    env.model.commands.staged_delete_capacity_possible = refusals;
+    issue_all(list);
+    env.model.commands.staged_delete_capacity_possible = 0;
+
+    // probed while staged
+    probe_all(deletes, 2);
+    kl_tb_report::note($sformatf(
+                       "%s: %0d commands pushed by edge %0d", label, list.size(), env.cycle));
+    wait_all(list);
+    refused = 0;
+    foreach (list[i]) begin
+      if (refusals && list[i].opcode == OP_ROUTE_DELETE && list[i].status == STATUS_CAPACITY)
+        refused++;
+      else expect_status(list[i], STATUS_OK);
+      kl_tb_report::note($sformatf(
+                         "%s: %s pushed at edge %0d, completed at edge %0d with %s",
+                         label,
+                         list[i].show(),
+                         list[i].pushed,
+                         list[i].completed,
+                         kl_tb_command::status_name(
+                             list[i].status
+                         )
+                         ));
+    end
+    late = 0;
+    foreach (deletes[j]) if (deletes[j].completed > commit.completed) late++;
+    if (late > 0)
+      kl_tb_report::fail($sformatf(
+                         "%0d staged deletes completed after their transaction's commit", late));
+    kl_tb_report::note($sformatf(
+                       "%s: %0d of %0d staged deletes refused with CAPACITY",
+                       label,
+                       refused,
+                       deletes.size()
+                       ));
   endtask
 
 endclass
@@ -139,8 +205,6 @@ class kl_tb_test_delete_split_when_full extends kl_tb_full_test;
     kl_tb_command filled[$];
     kl_tb_command list[$];
     int unsigned vrfs[$];
-    int unsigned first_capacity;
-    bit lone_refused;
     env.watchdog = 12000000;
     for (int unsigned v = 0; v < VRFS; v++) begin
       configure_vrf(FIRST_VRF + v, ACTION_PUNT);
@@ -163,17 +227,7 @@ class kl_tb_test_delete_split_when_full extends kl_tb_full_test;
         for (int unsigned k = g; k < g + GROUP; k++)
           adds.push_back(route_command(OP_ROUTE_ADD, filler_vrf(k), filler(k, r), 19,
                                        routes.result()));
-    fill_to_refusal(adds, 300, filled, first_capacity, lone_refused);
-    if (first_capacity == 0)
-      kl_tb_report::fail($sformatf(
-                         "%0d filler adds fitted, so stage 1 was not filled within %0d VRFs' root runs",
-                         filled.size(),
-                         VRFS
-                         ));
-    note_stage1("stage 1 at the refusal");
-    env.model.commands.class_capacity_possible = 0;
-    probe_all(filled, 1);
-    wait_directed();
+    fill_stage1(adds, 300, filled);
 
     // the middle /19s out: 32 to 63 takes the cover, so the run splits in three
     for (int unsigned j = 0; j < TARGETS; j++)
@@ -211,6 +265,7 @@ class kl_tb_test_txn_delete_when_full extends kl_tb_full_test;
   localparam kl_tb_result_t STAGED = RESULT_W'(2);
 
   int unsigned targets = 3;
+  bit refusals;
 
   function new(kl_tb_env env);
     super.new(env);
@@ -243,13 +298,9 @@ class kl_tb_test_txn_delete_when_full extends kl_tb_full_test;
   virtual task body();
     kl_tb_command adds[$];
     kl_tb_command filled[$];
-    kl_tb_command list[$];
     kl_tb_command deletes[$];
-    kl_tb_command commit;
     int unsigned vrfs[$];
-    int unsigned first_capacity;
-    int unsigned late;
-    bit lone_refused;
+    int unsigned refused;
     env.watchdog = 12000000;
     for (int unsigned v = 0; v < VRFS; v++) begin
       configure_vrf(FIRST_VRF + v, ACTION_PUNT);
@@ -268,46 +319,12 @@ class kl_tb_test_txn_delete_when_full extends kl_tb_full_test;
     // fillers eight /16s at a time
     for (int unsigned k = 0; k < VRFS * per_vrf(); k++)
       adds.push_back(route_command(OP_ROUTE_ADD, filler_vrf(k), filler(k), 17, routes.result()));
-    fill_to_refusal(adds, 200, filled, first_capacity, lone_refused);
-    if (first_capacity == 0)
-      kl_tb_report::fail($sformatf(
-                         "%0d filler adds fitted, so stage 1 was not filled within %0d VRFs' root runs",
-                         filled.size(),
-                         VRFS
-                         ));
-    note_stage1("stage 1 at the refusal");
-    env.model.commands.class_capacity_possible = 0;
-    probe_all(filled, 1);
-    wait_directed();
+    fill_stage1(adds, 200, filled);
 
-    // every /18 deleted in one transaction, probed while it is staged
-    list.push_back(transaction_command(OP_TXN_BEGIN, FIRST_VRF));
-    for (int unsigned j = 0; j < targets; j++) begin
+    // every /18 deleted in one transaction
+    for (int unsigned j = 0; j < targets; j++)
       deletes.push_back(route_command(OP_ROUTE_DELETE, FIRST_VRF, target(j, 128), 18));
-      list.push_back(deletes[j]);
-    end
-    commit = transaction_command(OP_TXN_COMMIT, FIRST_VRF);
-    list.push_back(commit);
-    list.push_back(next_hop_command(1, ACTION_FORWARD));
-    issue_all(list);
-    for (int unsigned j = 0; j < targets; j++) probe(FIRST_VRF, target(j, 128), 18, 2);
-    kl_tb_report::note($sformatf(
-                       "staged deletes: %0d commands pushed by edge %0d", list.size(), env.cycle));
-    wait_all(list);
-    late = 0;
-    foreach (list[i]) begin
-      expect_status(list[i], STATUS_OK);
-      kl_tb_report::note($sformatf(
-                         "staged deletes: %s pushed at edge %0d, completed at edge %0d",
-                         list[i].show(),
-                         list[i].pushed,
-                         list[i].completed
-                         ));
-    end
-    foreach (deletes[j]) if (deletes[j].completed > commit.completed) late++;
-    if (late > 0)
-      kl_tb_report::fail($sformatf(
-                         "%0d staged deletes completed after their transaction's commit", late));
+    run_staged("staged deletes", FIRST_VRF, deletes, refusals, refused);
     note_stage1("stage 1 after the commit");
 
     // every address of the changed clusters against the model
@@ -323,11 +340,15 @@ class kl_tb_test_txn_delete_when_full extends kl_tb_full_test;
 
 endclass
 
+// As txn_delete_when_full with 24 targets in one transaction. A staged delete may complete with
+// CAPACITY and no effect, for lack of room on the transaction's chain or because its new nodes do
+// not fit beside the live ones, and the commit must then publish the others.
 class kl_tb_test_txn_delete_many_when_full extends kl_tb_test_txn_delete_when_full;
 
   function new(kl_tb_env env);
     super.new(env);
-    targets = 24;
+    targets  = 24;
+    refusals = 1;
   endfunction
 
 endclass
@@ -522,6 +543,219 @@ class kl_tb_test_root_delete_when_full extends kl_tb_full_test;
     foreach (chosen[i]) begin
       probe(chosen[i], ipv4(10, 0, 0, 0), 9, 4);
       for (int unsigned t = 0; t < 3; t++) probe(chosen[i], ipv4(10, TRIPLE + t, 0, 0), 16, 4);
+    end
+    wait_directed();
+    stop_traffic();
+    audit_units("at the end");
+  endtask
+
+endclass
+
+// Stage 1 fence nodes of VRFs 1 and 2 over two run lines that each hold a child with leaf, so that
+// every filler takes two leaf-backed lines. Host memory answers in 8 to 40 cycles until the fill
+// has ended and in 50 to 400 after it.
+virtual class kl_tb_leaf_fill_test extends kl_tb_full_test;
+
+  localparam int unsigned VRF = 1;
+  localparam int unsigned OTHER_VRF = 2;
+  localparam int unsigned TARGET_FIRST = 10 * 256;
+  localparam int unsigned FILLER_FIRST = 20 * 256;
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned LEAF_ROUTES = 11;
+  localparam int unsigned MOST_FILLERS = TB_STAGE_LEAF_LINES / 2;
+
+  function new(kl_tb_env env);
+    super.new(env);
+  endfunction
+
+  function bit [ADDR_W-1:0] under(int unsigned node, int unsigned third);
+    return ipv4(node / 256, node % 256, third, 0);
+  endfunction
+
+  // next hops 1 to 15
+  function int unsigned hop(int unsigned k);
+    return 1 + k % 13;
+  endfunction
+
+  // Route r of a leaf node: a /23 over a /25 at 0 and at 16 with the /24s at 2, 4 and so on up to
+  // 14 between them (19 runs), and as route 11 a /24 at 18.
+  function kl_tb_command leaf_route(int unsigned vrf, int unsigned node, int unsigned r,
+                                    int unsigned next_hop);
+    case (r)
+      0: return route_command(OP_ROUTE_ADD, vrf, under(node, 0), 23, RESULT_W'(next_hop + 1));
+      1: return route_command(OP_ROUTE_ADD, vrf, under(node, 0), 25, RESULT_W'(next_hop + 2));
+      9: return route_command(OP_ROUTE_ADD, vrf, under(node, 16), 23, RESULT_W'(next_hop + 1));
+      10: return route_command(OP_ROUTE_ADD, vrf, under(node, 16), 25, RESULT_W'(next_hop + 2));
+      11: return route_command(OP_ROUTE_ADD, vrf, under(node, 18), 24, RESULT_W'(next_hop));
+      default: return route_command(OP_ROUTE_ADD, vrf, under(node, 2 * (r - 1)), 24,
+                                    RESULT_W'(next_hop));
+    endcase
+  endfunction
+
+  // fillers in fresh /16s of the two VRFs in turn, beside each other within each VRF's root
+  function int unsigned filler_vrf(int unsigned k);
+    return k % 2 == 0 ? VRF : OTHER_VRF;
+  endfunction
+
+  function int unsigned filler_node(int unsigned k);
+    return FILLER_FIRST + k / 2;
+  endfunction
+
+  task start_fill_test();
+    env.host.read_latency_min  = 8;
+    env.host.read_latency_max  = 40;
+    env.host.write_latency_min = 8;
+    env.host.write_latency_max = 40;
+    configure_vrf(VRF, ACTION_PUNT);
+    configure_vrf(OTHER_VRF, ACTION_PUNT);
+    start_traffic('{VRF, OTHER_VRF}, 100, 100);
+  endtask
+
+  // Fillers eight at a time, one route of each in turn, pushed without a pause until an add is
+  // refused, then the refused adds alone until one is refused alone. Host memory is slow from then
+  // on.
+  task fill_leaf_lines(output kl_tb_command filled[$]);
+    kl_tb_command adds[$];
+    for (int unsigned g = 0; g < MOST_FILLERS; g += GROUP)
+      for (int unsigned r = 0; r < LEAF_ROUTES; r++)
+        for (int unsigned k = g; k < g + GROUP; k++)
+          adds.push_back(leaf_route(filler_vrf(k), filler_node(k), r, hop(k)));
+    fill_stage1(adds, GROUP * LEAF_ROUTES, filled);
+    env.host.read_latency_min  = 50;
+    env.host.read_latency_max  = 400;
+    env.host.write_latency_min = 50;
+    env.host.write_latency_max = 400;
+  endtask
+
+endclass
+
+// Line nodes of 15 runs that a delete of their /24 at 3 grows to a fence node whose run line 0 is
+// leaf-backed, and fence nodes whose delete of the /25 at 0 gives their leaf-backed line back.
+// After the fill the growing deletes, which need more leaf-backed lines than are free, are pushed
+// ahead of the giving deletes and a next-hop write, back to back.
+class kl_tb_test_delete_grow_then_give_when_full extends kl_tb_leaf_fill_test;
+
+  localparam int unsigned GROWS = 40;
+  localparam int unsigned GIVES = 16;
+  localparam int unsigned GROW_ROUTES = 16;
+  localparam int unsigned GIVE_ROUTES = 10;
+  localparam int unsigned SPLIT = 3;
+
+  localparam kl_tb_result_t GIVE_RESULT = RESULT_W'(5);
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{"cmd.ROUTE_ADD.OK", "cmd.ROUTE_ADD.CAPACITY", "cmd.ROUTE_DELETE.OK"};
+  endfunction
+
+  function int unsigned grow_node(int unsigned j);
+    return TARGET_FIRST + j;
+  endfunction
+
+  function int unsigned give_node(int unsigned k);
+    return TARGET_FIRST + GROWS + k;
+  endfunction
+
+  // a /23 over a /25 at 0, /24s from 2 to 15 with results 1, 1, 1, 2, 1, 2 and so on
+  function kl_tb_command grow_route(int unsigned j, int unsigned r);
+    if (r == 0) return route_command(OP_ROUTE_ADD, VRF, under(grow_node(j), 0), 23, RESULT_W'(3));
+    if (r == 1) return route_command(OP_ROUTE_ADD, VRF, under(grow_node(j), 0), 25, RESULT_W'(4));
+    return route_command(OP_ROUTE_ADD, VRF, under(grow_node(j), r), 24,
+                         RESULT_W'(r < 5 || r % 2 == 0 ? 1 : 2));
+  endfunction
+
+  // a /23 over a /25 at 0 and /24s at 2, 4 and so on up to 16, all of one result
+  function kl_tb_command give_route(int unsigned k, int unsigned r);
+    if (r < 2)
+      return route_command(OP_ROUTE_ADD, VRF, under(give_node(k), 0), r == 0 ? 23 : 25,
+                           GIVE_RESULT);
+    return route_command(OP_ROUTE_ADD, VRF, under(give_node(k), 2 * (r - 1)), 24, GIVE_RESULT);
+  endfunction
+
+  virtual task body();
+    kl_tb_command filled[$];
+    kl_tb_command list[$];
+    env.watchdog = 12000000;
+    start_fill_test();
+
+    // grow and give nodes, one route of each in turn
+    for (int unsigned r = 0; r < GROW_ROUTES; r++)
+      for (int unsigned j = 0; j < GROWS; j++) issue(grow_route(j, r));
+    for (int unsigned r = 0; r < GIVE_ROUTES; r++)
+      for (int unsigned k = 0; k < GIVES; k++) issue(give_route(k, r));
+    env.commands.wait_idle();
+    note_stage1("grow and give nodes built");
+
+    fill_leaf_lines(filled);
+
+    for (int unsigned j = 0; j < GROWS; j++)
+      list.push_back(route_command(OP_ROUTE_DELETE, VRF, under(grow_node(j), SPLIT), 24));
+    for (int unsigned k = 0; k < GIVES; k++)
+      list.push_back(route_command(OP_ROUTE_DELETE, VRF, under(give_node(k), 0), 25));
+    list.push_back(next_hop_command(1, ACTION_FORWARD));
+    run_ok("grow then give deletes", list);
+    note_stage1("stage 1 after the deletes");
+
+    // every address of the changed clusters against the model
+    for (int unsigned j = 0; j < GROWS; j++) begin
+      sweep(VRF, under(grow_node(j), 0), 1);
+      probe(VRF, under(grow_node(j), SPLIT), 24, 2);
+    end
+    for (int unsigned k = 0; k < GIVES; k++) begin
+      sweep(VRF, under(give_node(k), 0), 1);
+      probe(VRF, under(give_node(k), 0), 25, 4);
+    end
+    wait_directed();
+    stop_traffic();
+    audit_units("at the end");
+  endtask
+
+endclass
+
+// Fence nodes of 20 runs over two leaf-backed run lines in VRF 1. After the fill one transaction
+// deletes the /24 at 18 of every target, whose staged copy needs two leaf-backed lines beside the
+// live node, and its commit and a next-hop write follow back to back.
+class kl_tb_test_txn_delete_leaf_when_full extends kl_tb_leaf_fill_test;
+
+  localparam int unsigned TARGETS = 18;
+  localparam int unsigned DELETED = 18;
+
+  function new(kl_tb_env env);
+    super.new(env);
+    required = '{
+        "cmd.ROUTE_ADD.OK",
+        "cmd.ROUTE_ADD.CAPACITY",
+        "cmd.ROUTE_DELETE.OK",
+        "cmd.TXN_COMMIT.OK"
+    };
+  endfunction
+
+  virtual task body();
+    kl_tb_command filled[$];
+    kl_tb_command deletes[$];
+    int unsigned refused;
+    env.watchdog = 12000000;
+    start_fill_test();
+
+    // targets: the filler's routes and the /24 at 18, one route of each in turn
+    for (int unsigned r = 0; r <= LEAF_ROUTES; r++)
+      for (int unsigned j = 0; j < TARGETS; j++)
+        issue(leaf_route(VRF, TARGET_FIRST + j, r, hop(j)));
+    env.commands.wait_idle();
+    note_stage1("targets built");
+
+    fill_leaf_lines(filled);
+
+    for (int unsigned j = 0; j < TARGETS; j++)
+      deletes.push_back(route_command(OP_ROUTE_DELETE, VRF, under(TARGET_FIRST + j, DELETED), 24));
+    run_staged("staged deletes", VRF, deletes, 1, refused);
+    note_stage1("stage 1 after the commit");
+
+    // every address of the changed clusters against the model, each /24 present or not as its
+    // delete completed
+    for (int unsigned j = 0; j < TARGETS; j++) begin
+      sweep(VRF, under(TARGET_FIRST + j, 0), 1);
+      probe(VRF, under(TARGET_FIRST + j, DELETED), 24, 4);
     end
     wait_directed();
     stop_traffic();
