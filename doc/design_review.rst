@@ -833,28 +833,28 @@ every job that holds an add or a modify.
        stage-1 level waited for a fence line that nothing frees.
      - High
      - Deletes ask their old classes, so only a delete whose level is or becomes a fence node waits
-       for a fence line, until another delete turns a fence node back into a line. Open: choosing
-       formats and counting capacity from unmerged entries, so that a delete never grows a node, is
-       a candidate.
-     - Open. ``delete_split_when_full`` covers a growth that the reserve holds.
+       for a fence line, until another delete turns a fence node back into a line. A delete whose
+       exact ask is refused is set aside (rows 80 to 89), so later deletes run and give units back,
+       and it fails with ``CAPACITY`` only when nothing can.
+     - ``delete_split_when_full`` (a growth that the reserve holds) and
+       ``delete_grow_then_give_when_full`` (growing deletes beyond the reserve).
    * - 73
      - Staged deletes keep both versions of every node they change until the commit, so a
        transaction of deletes at a full memory takes more than any fixed reserve, and its commit
        waits for the delete that waits for units. A staged change short of chain room fails with
        ``CAPACITY``.
      - High
-     - Open. A transaction budget taken at the begin and sized with the chain, with the limit
-       stated in the interface, is a candidate, and needs the customer's view of a transaction
-       limit.
-     - ``txn_delete_when_full`` and ``txn_delete_many_when_full`` cover transactions within the
-       reserve. The unbounded case is open.
+     - A staged delete whose new nodes find no units is set aside, and completes with
+       ``CAPACITY`` and no effect once nothing can give units back (rows 80 to 89), as the
+       interface states. The commit then publishes the deletes staged before it.
+     - ``txn_delete_when_full``, ``txn_delete_many_when_full`` and ``txn_delete_leaf_when_full``.
    * - 74
      - An unchecked request can be answered ``CAPACITY`` while units held by changes in flight would
        cover it later, and a delete so answered is not the engine's waiter.
      - Medium
-     - A delete retries ``CAPACITY`` after a pause (row 69). Answering ``WAIT`` with ownership is
-       the candidate fix.
-     - Open, as row 69.
+     - A delete answered ``CAPACITY`` for its exact ask is set aside and issued again after a wake
+       (rows 80 to 89), so it holds no context while units held by changes in flight come back.
+     - ``change_engine_delete_park_1``, ``cmd_dispatch_1`` and ``_2``.
    * - 75
      - An add folded with a delete into one root job skipped the root check, so mixed jobs could
        take the root reserve that deletes need.
@@ -901,10 +901,10 @@ the quiet condition, and posted a fatal status at once.
    :header-rows: 1
    :widths: 4 34 8 30 24
 
-   * - Row
+   * - No.
      - Failing case
      - Severity
-     - Fix or reason for none
+     - Fix
      - Covered by
    * - 80
      - The text read as if a delete under a fence node were set aside when its first ask of 16

@@ -1351,6 +1351,9 @@ completion.
      - From the change engine, one request per context held until granted (see the lock port)
    * - ``i_publisher_idle``, ``i_context_busy``, ``i_fatal``
      - Levels
+   * - ``i_units_deferred``, ``i_publisher_draining``, ``o_aside_waiting``
+     - Levels: the allocator holds a deferred unit, the publisher has an overlay drain pending or
+       open, and the aside set holds a delete (which with ``i_units_deferred`` closes the epoch)
 
 Result writer
 ~~~~~~~~~~~~~
@@ -1869,7 +1872,8 @@ the record again once, and a second failure ends the edit with ``FATAL``. A reco
 The publisher's own memories report ECC events with memory numbers 44 (descriptor copy), 45 (builder
 list) and 46 (chains), and a direct entry that the drain reads with an error reports memory 3 with
 ``{root, entry}`` as its line. ``o_idle`` is high while no job is in progress, ready or waiting
-for its flip. The walk of a drain does not hold it low.
+for its flip. The walk of a drain does not hold it low. ``o_draining`` is high while a drain is
+pending or open.
 
 ``kl_root_publisher`` holds only the connections of its parts: the job sequencer
 (``kl_root_sequencer``), the flip waiters with the reports and the free port
@@ -2513,6 +2517,10 @@ Ports
      - Out
      - 1
      - Close the open epoch (a waiting reservation or a nearly full deferred FIFO).
+   * - ``o_deferred_any``
+     - Out
+     - 1
+     - Some class holds a deferred unit (registered), for the dispatcher's aside set.
    * - ``i_select``, ``o_free_count``, ``o_deferred_count``
      - In, out
      - 8, 32, 32

@@ -418,7 +418,7 @@ CSR unit (41,244 cells) is already over it.
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 955 (938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 975 with deletes set aside (995 on the run-line pools before that, 955 on fixed classes, 938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
 | Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With the run-line pools and reserves that decide capacity only: 1,237 beside a loaded table, 1,526 over both families (fails the target), 1,518 under one /16. With deletes reserving after their walk on fixed classes: 1,469, 1,474 and 1,439. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
@@ -433,7 +433,7 @@ CSR unit (41,244 cells) is already over it.
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +428.9 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
-| Mutants | 30 rows, at most two waived | 65 rows: 56 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 3 whose line is gone (M16, M41, M64), 1 does not build | `make mutants` |
+| Mutants | 30 rows, at most two waived | 69 rows: 59 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 3 whose line is gone (M16, M41, M64), 2 do not build (M23, M69) | `make mutants` |
 
 ## Known issues
 
@@ -676,28 +676,28 @@ CSR unit (41,244 cells) is already over it.
   quarters freed, line-node growth refused, a quarter rebuilt) have not run. A full run requests
   up to 4,104 quarter nodes, about 1,600 cycles each on this design, which may not fit in the
   test runner's 30 minutes on a loaded machine.
-- A delete can still wait without bound when deletes themselves use up a memory's reserve, which
-  adds and modifies leave but deletes do not (design review rows 72 to 78). A delete that splits a
-  run grows its node, and one that turns a line node into a fence node takes a fence line, so
-  deletes alone can bring a fence list or a pool below what another delete asks for; the stage's
-  deletes whose levels are fence nodes then wait until a delete gives a fence line back. The
-  staged deletes of one transaction keep their new nodes until the commit, which waits for them,
-  so a transaction whose deletes need more than the reserve hangs; a fixed reserve cannot bound
-  this, and a transaction limit stated in the interface is the candidate fix. Parked deletes keep
-  the new nodes of the levels they have built, eight parked deletes hold every context, a delete
-  answered `CAPACITY` retries without waiter status, and a delete whose root edit is answered
-  `RETRY` sends it again while the root memory stays full. A delete that splits a run of a compact
-  root at 511 or 512 runs fails with `CAPACITY`, as can an overlay's delete during a long drain or a
-  transaction. The reserve decides capacity only, so the adds in flight together can take free
-  lines below it by what they build. Of these cases, only those within the reserve have tests
-  (`delete_split_when_full`, `txn_delete_when_full`, `txn_delete_many_when_full`,
-  `ipv6_delete_two_levels_when_full`, `root_delete_when_full`).
+- Deletes set aside for units (design review rows 80 to 89). While changes of other VRFs keep a
+  context busy, a delete set aside is issued again after every completion, which near a full memory
+  costs contexts and record reads, and it completes with `CAPACITY` only at its age limit of
+  2 x 2^20 to 3 x 2^20 cycles, with the later commands of its VRF and node waiting as long. With 16
+  changes in progress or set aside no further route change starts, so a delete that would give
+  units back can wait behind the set, and a delete set aside can then fail by the quiet rule
+  although the later delete would have freed what it needs. With node-name locks an entry will have
+  to keep only its first lock (row 83). No top-level test reaches the age limit, the limit of 16, a
+  fatal status with deletes set aside, or two deletes set aside that need each other's units; the
+  dispatcher's unit tests `cmd_dispatch_1` and `_2` do. A delete that splits a run of a compact root
+  at 511 or 512 runs fails with `CAPACITY`, as the interface states for a run list past 512 runs, as
+  can an overlay's delete during a long drain or a transaction (row 76). The reserve decides
+  capacity only, so the adds in flight together can take free lines below it by what they build,
+  and deletes then wait aside for them.
 - `ipv6_delete_two_levels_when_full` is listed known because it has not been seen to end: filling
   stage 1's pool of 1,024 lines with IPv6 quarter nodes takes about 4,000 adds under full-rate
   lookups, and a run on the merge's design was still filling after 40 minutes on a loaded machine,
-  past the test runner's 30 minutes. On the fixed-class allocator it hung at its deletes (seed 1,
-  oldest delete queued at edge 863,456). The fills of `delete_split_when_full` (about 1,400 s
-  here) and `delete_after_fill` are near that limit too.
+  past the test runner's 30 minutes, and as a known issue it now runs for 600 seconds in
+  `make test`. On the fixed-class allocator it hung at its deletes (seed 1, oldest delete queued at
+  edge 863,456). The fills of `delete_split_when_full` (1,200 to 1,450 s here) and
+  `delete_after_fill` are near the 1,800 seconds of a test too, so they are marked long and start
+  first.
 - `txn_delete_many_when_full` fails: the eighth of 24 staged deletes in one VRF completes with
   `CAPACITY` (seed 1, edge 2,433,990), because every staged edit of a compact root that is a fence
   node puts the replaced root lines (up to 33) on the transaction's chain beside its unlinked
