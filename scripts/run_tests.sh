@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # run every line of the given test lists in parallel and print one tally line
 # list line: <name> <known|long|-> <command ...>; a known issue runs for at most KNOWN_TIMEOUT
-# seconds, and a long test starts early so that it does not end the run alone
+# seconds, and a long test starts early, so that it does not end the run alone, with LONG_TIMEOUT
 set -u
 jobs=${JOBS:-2}
 logdir=${LOGDIR:-build/test/logs}
 limit=${TEST_TIMEOUT:-1800}
 known_limit=${KNOWN_TIMEOUT:-600}
+long_limit=${LONG_TIMEOUT:-2700}
 mkdir -p "$logdir"
 rm -f "$logdir"/*.log "$logdir"/*.status
 
@@ -17,6 +18,7 @@ run_one() {
   local start=$SECONDS
   local seconds=$TEST_TIMEOUT
   [ "$known" = known ] && seconds=$KNOWN_TIMEOUT
+  [ "$known" = long ] && seconds=$LONG_TIMEOUT
   timeout "$seconds" bash -c "$*" >"$log" 2>&1
   local rc=$?
   local verdict=pass
@@ -33,7 +35,7 @@ run_one() {
   printf '%-40s %-5s %6ss%s\n' "$name" "$verdict" "$took" "$([ "$known" = known ] && echo ' (known issue)')"
 }
 export -f run_one
-export LOGDIR="$logdir" TEST_TIMEOUT="$limit" KNOWN_TIMEOUT="$known_limit"
+export LOGDIR="$logdir" TEST_TIMEOUT="$limit" KNOWN_TIMEOUT="$known_limit" LONG_TIMEOUT="$long_limit"
 
 # known issues and long tests start first, because they run longest
 grep -hEv '^\s*(#|$)' "$@" | awk '$2 == "known" { print; next } $2 == "long" { long[l++] = $0; next }

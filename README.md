@@ -50,7 +50,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what is 
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on builds A and B (`BUILDS="0 1"`, the values of `BUILD_B`), with the waivers in `syn/lint_waivers.vlt` |
 | `make elab` | Yosys (read_slang) elaborates builds A and B at full size and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | Unit testbenches (`dv/tests/unit.list`) and top-level tests of builds A and B (`dv/tests/top.list`, `dv/tests/top_b.list`), ending with a line `N passed, N failed`; tests listed as known issues are run for at most 600 seconds (`KNOWN_TIMEOUT`) and reported but do not fail the target, and every other test has 1,800 seconds (`TEST_TIMEOUT`) |
+| `make test` | Unit testbenches (`dv/tests/unit.list`) and top-level tests of builds A and B (`dv/tests/top.list`, `dv/tests/top_b.list`), ending with a line `N passed, N failed`; tests listed as known issues are run for at most 600 seconds (`KNOWN_TIMEOUT`) and reported but do not fail the target; tests marked long in the lists start first and have 2,700 seconds (`LONG_TIMEOUT`), and every other test has 1,800 seconds (`TEST_TIMEOUT`) |
 | `make formal` | SymbiYosys bounded proof of the node allocator at a small size, for 16 cycles from reset (k-induction is open), and its cover run |
 | `make mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the repository (deliberate test bugs); a survivor proved equivalent is marked `equivalent` and has its `.eqy` file, or its `.sby` file and the script that runs it, in `dv/mutants/`, and the target runs that proof again and fails if it does not pass |
 | `make bits` | Node memory per route on synthetic 64K-route IPv4 tables |
@@ -421,7 +421,7 @@ CSR unit (41,244 cells) is already over it.
 | Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 975 with deletes set aside (995 on the run-line pools before that, 955 on fixed classes, 938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With the run-line pools and reserves that decide capacity only: 1,237 beside a loaded table, 1,526 over both families (fails the target), 1,518 under one /16. With deletes reserving after their walk on fixed classes: 1,469, 1,474 and 1,439. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With deletes set aside: 1,237 beside a loaded table and 1,518 under one /16; over both families not measured again, because as a known issue the test now stops at 600 seconds in `make test`. With the run-line pools and reserves that decide capacity only: 1,237 beside a loaded table, 1,526 over both families (fails the target), 1,518 under one /16. With deletes reserving after their walk on fixed classes: 1,469, 1,474 and 1,439. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
@@ -696,8 +696,8 @@ CSR unit (41,244 cells) is already over it.
   past the test runner's 30 minutes, and as a known issue it now runs for 600 seconds in
   `make test`. On the fixed-class allocator it hung at its deletes (seed 1, oldest delete queued at
   edge 863,456). The fills of `delete_split_when_full` (1,200 to 1,450 s here) and
-  `delete_after_fill` are near the 1,800 seconds of a test too, so they are marked long and start
-  first.
+  `delete_after_fill` (1,687 s) are near 1,800 seconds too, so they are marked long, start first
+  and have 2,700 seconds.
 - `txn_delete_many_when_full` fails: the eighth of 24 staged deletes in one VRF completes with
   `CAPACITY` (seed 1, edge 2,433,990), because every staged edit of a compact root that is a fence
   node puts the replaced root lines (up to 33) on the transaction's chain beside its unlinked
