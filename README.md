@@ -375,9 +375,10 @@ CSR unit (41,244 cells) is already over it.
   `CAPACITY` at issue when they would leave less than a reserve of one delete's worst budget per
   memory, and the root publisher checks the root reserve for every job that holds an add or a
   modify (`delete_after_fill`, `delete_grows_node_when_full`, `delete_absent_when_full_ipv6`,
-  `delete_split_when_full`, `txn_delete_when_full`, `root_delete_when_full`, the change engine's
-  unit tests `full` and `delete_park`, the dispatcher's unit tests `cmd_dispatch_1` and `_2`, and
-  the publisher's `root_publisher_retry`).
+  `delete_split_when_full`, `txn_delete_when_full`, `txn_delete_many_when_full`,
+  `delete_grow_then_give_when_full`, `txn_delete_leaf_when_full`, `root_delete_when_full`, the
+  change engine's unit tests `full` and `delete_park`, the dispatcher's unit tests
+  `cmd_dispatch_1` and `_2`, and the publisher's `root_publisher_retry`).
 - Every cluster of an 8-bit stride fits: a fence node takes one entry per run, and the leaf of a
   child with a covering match of its own sits in the stage's leaf memory.
 - The shadow record agent with its AXI4 master and 32-record write-back cache, the write-slot
@@ -698,12 +699,6 @@ CSR unit (41,244 cells) is already over it.
   edge 863,456). The fills of `delete_split_when_full` (1,200 to 1,450 s here) and
   `delete_after_fill` (1,687 s) are near 1,800 seconds too, so they are marked long, start first
   and have 2,700 seconds.
-- `txn_delete_many_when_full` fails: the eighth of 24 staged deletes in one VRF completes with
-  `CAPACITY` (seed 1, edge 2,433,990), because every staged edit of a compact root that is a fence
-  node puts the replaced root lines (up to 33) on the transaction's chain beside its unlinked
-  units, and the chain of 271 entries then lacks room. The specification allows that refusal for
-  a staged change, which the rule that deletes never fail does not agree with (design review row
-  73). Its first seven deletes completed with `OK` with stage 1's pool full.
 - `ipv6_cmd_churn` seed 1 fails since the delete reserve, and seed 2 stays listed beside it. In the
   run of `make test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle
   watchdog at 4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a
