@@ -150,8 +150,10 @@ module kl_cmd_aside
   a_remove_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first_remove |-> o_first_valid);
 
+  // an expired entry is never due, so an issue and a give-up in one cycle leave different entries
   a_one_leaves :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_due_take && i_first_remove));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_due_take && i_first_remove |-> (o_due_index != o_first_index));
 
   a_deletes_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
