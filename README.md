@@ -492,8 +492,10 @@ CSR unit (41,244 cells) is already over it.
   A waiting reservation is served before any new one, and a wait closes the epoch (see the epochs
   section of the microarchitecture). With the waiting set, the per-VRF fences, the record agent's
   beat-state RAM and the error paths merged (`make test`, seed 1 unless named), `ipv6_cmd_full_rate`
-  and `ipv6_cmd_backpressure` fail at edge 2,674,322 on an add of a /128 that completes with
-  `CAPACITY` where the model expects `OK`, and `ipv6_cmd_flip_every_slot` stops on the command watchdog
+  and `ipv6_cmd_backpressure` failed at edge 2,674,322 on an add of a /128 that completed with
+  `CAPACITY` where the model expects `OK`. With deletes set aside `ipv6_cmd_backpressure` passes
+  (2,706,569 edges, 594 s in `make test`) and is off the known list, while `ipv6_cmd_full_rate`
+  reaches the 600 seconds of a known issue without an outcome. `ipv6_cmd_flip_every_slot` stops on the command watchdog
   (no completion for 30,000 cycles with 73 commands outstanding, the oldest an add of a /107 queued
   at edge 67,003). Whether those `CAPACITY` completions come from the quarter classes of the next
   entry has not been probed. Runs with the probing plusargs of the verification document show slow
