@@ -46,9 +46,11 @@ KL_UNIT_host_generation = kl_host_generation ENTRIES 4 GENERATION_BITS 18
 KL_UNIT_host_table = kl_host_table LINES 8192 GENERATION_BITS 18 QUERIES 4
 KL_UNIT_csr_b = kl_csr NUM_ECC_SOURCES 48 BUILD_B 1
 
-# the 45 class sizes that kl_lpm computes: five per walk stage, four root classes, record numbers
-KL_UNIT_node_alloc = kl_node_alloc NUM_CLASSES 45 UNIT_W 20 RESERVE_W 6 \
-  CAPACITY '{43008,43008,53760,12288,24576,14336,14336,17920,4096,8192,12288,12288,15360,8192,4096,14336,14336,17920,4096,4096,5376,5376,6720,1536,1024,5376,5376,6720,1536,1024,3584,3584,4480,1024,1024,3584,3584,4480,1024,1024,8192,8192,10240,2048,649216}
+# the allocator's pools take the stage sizes and the reserves that kl_lpm computes, and the
+# record units that kl_lpm leaves to allocation
+KL_UNIT_node_alloc = kl_node_alloc ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384 $(KL_STAGE_SIZES) \
+  RECORD_UNITS 649216 STAGE_RESERVE '{68,68,68,68,68,68,34,34} STAGE_LEAF_RESERVE '{8{16}} \
+  STAGE_FENCE_RESERVE '{2,2,2,2,2,2,1,1} ROOT_RESERVE 102 ROOT_FENCE_RESERVE 3 UNIT_W 20 RESERVE_W 6
 
 KL_UNIT_SPEC = $(KL_UNIT_$(patsubst unit_%,%,$(FLOW_VARIANT)))
 

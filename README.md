@@ -44,7 +44,8 @@ software.
 ## Building and testing
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what is missing and runs
-`make lint`, `make elab`, `make capacity`, `make formal`, `make test` and `make mutants`.
+`make lint`, `make elab`, `make synth-check-units`, `make capacity`, `make formal`, `make test`
+and `make mutants`.
 
 | Target | What it runs |
 | --- | --- |
