@@ -68,10 +68,10 @@ The full-size design is synthesized one unit at a time (`make synth`). A whole-d
 size (`make synth-flat`) does not finish on a shared 8-core machine: it was stopped after 45 minutes
 in gate mapping. Each unit run uses the same `syn/config.mk` and `syn/constraint.sdc`, with the sizes
 that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself only connects the
-units. A synthesis step peaks below 1 GB (1.7 GB for the change engine). A unit is timed at the slow
-corner after pre-placement buffering, with ideal clocks and wires, on data paths only: the reset
-input reaches every register through a tree that is not buffered before placement, so its paths
-are left to the layout run. Every unit gets the block's clock and port budgets.
+units. A unit is timed at the slow corner after pre-placement buffering, with ideal clocks and
+wires, on data paths only: the reset input reaches every register through a tree that is not
+buffered before placement, so its paths are left to the layout run. Every unit gets the block's
+clock and port budgets.
 
 | Constraint | Value |
 | --- | --- |
@@ -81,21 +81,21 @@ are left to the layout run. Every unit gets the block's clock and port budgets.
 | Input minimum delay | 30 ps |
 | Output minimum delay | -30 ps, so outputs must hold until 30 ps after the edge |
 
-The synthesis figures in this README, apart from the epoch tracker's, were taken at a period of
-2,780 ps with the earlier budgets (695 ps maximum each way, 30 ps input minimum, -10 ps output
-minimum) and no clock uncertainty. They have not been run again at 2,777.8 ps with the budgets
-above, because a unit run takes up to two hours. On the same netlists the shorter period and the
-setup uncertainty take at most 102.2 ps from a setup slack, which would leave the worst unit (node
-allocator, +250.5 ps) with about +148 ps, but a new synthesis can map differently. The epoch
-tracker's run at the present constraints lost 101.7 ps on the same path.
-
 Before the runs, `make synth-check-units` elaborates `kl_lpm` in both builds and fails unless every
-instance in it is one of the unit runs, with the same value of every parameter. Build B adds the
-two host-route units and gives the CSR unit and the command dispatcher other parameters, so those
-two have a second run each (`csr_b`, `cmd_dispatch_b`). A unit fails when its synthesis or timing
-step ends in an error or runs longer than `SYN_TIMEOUT` seconds (7,200 unless given), when its
-report lacks a section, a cell count or a slack figure, or when its worst data setup slack is
-negative. `make synth` runs every unit and fails when any of them fails.
+instance in it is one of the unit runs, with the same value of every parameter; CI runs it too.
+Build B adds the two host-route units and gives the CSR unit and the command dispatcher other
+parameters, so those two have a second run each (`csr_b`, `cmd_dispatch_b`). A unit fails when its
+synthesis or timing step ends in an error or runs longer than `SYN_TIMEOUT` seconds (7,200 unless
+given), when its report lacks a section, a cell count or a slack figure, or when its worst data
+setup slack is negative. `make synth` runs every unit and fails when any of them fails.
+
+The figures below are from one run of every unit of `make synth` on the current RTL at the
+constraints above (each unit by its `make synth-unit-<unit>` target, up to seven side by side on an
+8-core machine that was also running CI). 27 of the 28 units pass. The node allocator fails: its
+worst data setup slack is -1,071.6 ps (see the known issues), so `make synth` fails on it. The
+longest runs took 97 minutes (node allocator), 84 minutes (change engine) and 62 minutes (record
+agent) of flow synthesis on that loaded machine, at most 3.3 GB (change engine), and the write-slot
+scheduler took 51 minutes in all, 42 of them in the timing step.
 
 The units pass tokens and addresses to each other without a register, so a path between two units is
 timed in two halves against the port budgets. Its setup slack is at least the driving unit's worst
@@ -105,156 +105,87 @@ path's hold slack is at least the sum of the two halves' hold slacks, and both h
 more give a path that holds. Each half takes the clock uncertainty that the real path takes once, so
 both bounds are low by one uncertainty. Port loads and drivers are not modelled in these halves. The
 unit runs report setup only, before placement and with ideal clocks, so hold between units at the
-fast corner is not shown yet (see the known issues). The first lookup-side runs were made before the
-update side was wired into `kl_lpm`, so the 1K-line breakdown below counts a build whose write-slot
-ports were tied off. Those runs gave each walk stage the module's default leaf memory of 512 lines
-instead of the size that `kl_lpm` gave it then (12,288 lines in stage 1, 4,096 in stages 2 to 4 and
-1,024 in stages 5 to 8), which `make synth-check-units` now catches, and the walk stages have been
-run again with their own sizes. The rows of the result stage, front end and completion buffer are
-from those first runs, and their RTL has not changed since.
+fast corner is not shown yet (see the known issues).
 
-| Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack (2,780 ps, no uncertainty) | Worst path, logic cells (with buffers) |
+| Unit (`make synth-unit-<unit>`) | Standard cells | Macros | Worst data setup slack | Worst data path, cells after its start: logic (with buffers) |
 | --- | --- | --- | --- | --- |
-| Root stage (`root_stage`) | 199,668 | 1,352 | +557.1 ps | `u_root_run_ram.line_r[1232]` to `o_token[55]`, 24 (33) |
-| Walk stage 1 (`walk1`) | 97,996 | 1,032 | +533.4 ps | `u_run_ram.line_r[466]` to `o_token[42]`, 24 (36) |
-| Walk stage 2 (`walk2`) | 43,945 | 344 | +518.5 ps | `u_run_ram.line_r[526]` to `o_token[20]`, 24 (35) |
-| Walk stage 3 (`walk3`) | 41,848 | 312 | +517.2 ps | `u_run_ram.line_r[361]` to `o_token[34]`, 24 (36) |
-| Walk stage 4 (`walk4`) | 42,213 | 312 | +481.8 ps | `u_run_ram.line_r[498]` to `o_token[45]`, 25 (37) |
-| Walk stage 5 (`walk5`) | 30,868 | 192 | +530.5 ps | `u_run_ram.line_r[368]` to `o_token[53]`, 24 (37) |
-| Walk stage 6 (`walk6`) | 31,173 | 192 | +529.0 ps | `u_run_ram.line_r[529]` to `o_token[51]`, 23 (36) |
-| Walk stage 7 (`walk7`) | 30,869 | 192 | +565.0 ps | `u_run_ram.line_r[497]` to `o_token[48]`, 24 (34) |
-| Walk stage 8 (`walk8`) | 30,962 | 192 | +535.8 ps | `u_run_ram.line_r[165]` to `o_token[41]`, 24 (34) |
-| Result stage (`result_stage`) | 35,517 | 288 | +1,119.1 ps | `u_ecmp_boundary_ram.line_r[544]` to a `u_next_hop_ram` macro, 23 (37) |
-| Front end (`front_end`) | 855 | 0 | +1,201.7 ps | `i_cb_free` to `o_admit`, 3 (7) |
-| Completion buffer (`completion_buffer`) | 15,682 | 0 | +1,512.9 ps | `i_write_index[2]` to `entry_r[76][7]`, 8 (17) |
-| Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,449.1 ps (2,777.8 ps, present constraints) | `count_r[2][3]` to `o_live[0]`, 9 (13) |
-| CSR unit (`csr`) | 41,244 | 16 | +1,347.8 ps | `i_unit_leaks[0]` to `counter_r[1][125]`, 16 (20) |
-| Sum of the lookup side | 643,159 | 4,424 | | |
-| Command dispatcher with its waiting set (`cmd_dispatch`) | 54,195 | 0 | +888.4 ps | `i_context_busy[0]` to `o_cmd_ready`, 11 (15) |
-| Result writer (`result_writer`) | 14,663 | 0 | +1,583.0 ps | `state_r[1]` to `o_slot_req[1610]`, 2 (14) |
-| Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,105.6 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
-| Allocator multiplexer (`alloc_mux`) | 1,134 | 0 | +1,165.1 ps | `i_free_valid[0]` to `o_free_class[0]`, 3 (8) |
-| Write-slot scheduler (`slot_scheduler`) | 204,993 | 152 | +731.7 ps | `i_req[5131]` to `o_req_ready[2]`, 10 (18) |
-| Scrubber (`scrubber`) | 8,880 | 0 | +1,202.2 ps | `i_rsp[1682]` to `phase_r[12]`, 15 (26) |
-| Record agent (`record_agent`) | 63,783 | 21 | +305.8 ps | `u_writer.order_head_r[0]` to a `u_slots.u_state_ram` macro, 33 (61) |
-| Root publisher with the root builder (`root_publisher`) | 130,436 | 156 | +985.9 ps | `i_record_rsp_status[0]` to a `u_builder` list RAM macro, 12 (27) |
-| Node allocator, 45 classes (`node_alloc`) | 167,791 | 819 | +186.1 ps (2,777.8 ps, present constraints) | `i_drain_valid` to `g_class[44].u_free_list.o_deferred[20]`, 27 (44) |
-| Change context, one of eight (`change_context`) | 41,691 | 2 | +428.9 ps (2,777.8 ps, present constraints) | `u_control.level_r[0]` to `o_free_unit[19]`, 9 (43) |
-| Change engine as one run (`change_engine`) | 375,158 | 76 | +424.7 ps | `i_unit_valid[6]` to `o_alloc[37]`, 14 (27) |
-| Change engine without its contexts, with the cluster builder (`change_engine_rest`) | 108,144 | 60 | +263.0 ps | `g_context[0].u_context` (`o_copy_request`) to `g_context[0].u_context` (`i_line_valid`), 6 (31) |
-| Change engine, eight contexts and the rest | 396,296 | 76 | +263.0 ps | as the row above |
-| Host-route generations, build B (`host_generation`) | 3,402 | 0 | +536.1 ps | `i_flip_vrf[1]` to `o_publish_generation[17]`, 15 (21) |
-| Host-route table, build B (`host_table`) | 62,125 | 102 | +977.5 ps | `i_slot[3]` to a `g_way[0].u_way_ram` macro, 13 (29) |
-| CSR unit, build B (`csr_b`) | 41,528 | 16 | +1,369.5 ps | `i_unit_leaks[0]` to `counter_r[1][124]`, 16 (22) |
-| Command dispatcher, build B (`cmd_dispatch_b`) | 54,029 | 0 | +837.5 ps | `i_context_busy[4]` to `o_cmd_ready`, 10 (19) |
+| Root stage (`root_stage`) | 199,434 | 1,352 | +427.6 ps | `u_root_run_ram.line_r[1134]` to `o_token[42]`, 22 (34) |
+| Walk stage 1 (`walk1`) | 98,145 | 1,032 | +467.4 ps | `u_run_ram.line_r[529]` to `o_token[55]`, 22 (33) |
+| Walk stage 2 (`walk2`) | 43,964 | 344 | +406.9 ps | `u_run_ram.line_r[497]` to `o_token[22]`, 23 (36) |
+| Walk stage 3 (`walk3`) | 43,344 | 336 | +457.9 ps | `u_run_ram.line_r[384]` to `o_token[49]`, 22 (35) |
+| Walk stage 4 (`walk4`) | 42,438 | 312 | +442.2 ps | `u_run_ram.line_r[502]` to `o_token[64]`, 21 (34) |
+| Walk stage 5 (`walk5`) | 35,227 | 248 | +456.2 ps | `u_run_ram.line_r[525]` to `o_token[53]`, 23 (30) |
+| Walk stage 6 (`walk6`) | 35,338 | 248 | +403.7 ps | `u_run_ram.line_r[521]` to `o_token[47]`, 22 (33) |
+| Walk stage 7 (`walk7`) | 31,248 | 192 | +419.0 ps | `u_run_ram.line_r[529]` to `o_token[43]`, 20 (34) |
+| Walk stage 8 (`walk8`) | 30,927 | 192 | +403.0 ps | `u_run_ram.line_r[497]` to `o_token[40]`, 22 (37) |
+| Result stage (`result_stage`) | 35,132 | 288 | +565.2 ps | `u_ecmp_boundary_ram.line_r[349]` to `o_ecc[33]`, 22 (29) |
+| Front end (`front_end`) | 11,405 | 0 | +1,032.2 ps | `i_cb_free` to `o_admit`, 6 (8) |
+| Completion buffer (`completion_buffer`) | 15,682 | 0 | +1,411.3 ps | `i_write_index[2]` to `entry_r[76][7]`, 7 (16) |
+| Epoch tracker (`epoch_tracker`) | 319 | 0 | +1,449.1 ps | `count_r[2][3]` to `o_live[0]`, 8 (12) |
+| CSR unit (`csr`) | 44,598 | 16 | +1,161.2 ps | `i_unit_leaks[0]` to `counter_r[7][31]`, 16 (21) |
+| Sum of the lookup side | 667,201 | 4,560 | | |
+| Command dispatcher with its waiting and aside sets (`cmd_dispatch`) | 79,360 | 0 | +624.6 ps | `i_context_busy[2]` to `o_cmd_ready`, 12 (20) |
+| Result writer (`result_writer`) | 14,663 | 0 | +1,481.4 ps | `state_r[1]` to `o_slot_req[1610]`, 1 (12) |
+| Write-slot port multiplexer (`slot_port_mux`) | 7,820 | 0 | +1,004.5 ps | `i_valid[1]` to `o_req[1000]`, 2 (8) |
+| Allocator multiplexer (`alloc_mux`) | 1,137 | 0 | +1,078.5 ps | `i_reserve_valid[0]` to `o_reserve_count[260]`, 3 (7) |
+| Write-slot scheduler (`slot_scheduler`) | 204,993 | 152 | +630.6 ps | `i_req[5131]` to `o_req_ready[2]`, 10 (18) |
+| Scrubber (`scrubber`) | 8,653 | 0 | +1,092.0 ps | `i_rsp[1680]` to `line_r[187]`, 12 (26) |
+| Record agent (`record_agent`) | 63,922 | 21 | +249.8 ps | `u_writer.order_head_r[1]` to a `u_slots.u_state_ram` macro, 31 (57) |
+| Root publisher with the root builder (`root_publisher`) | 130,997 | 162 | +863.5 ps | `i_chain[29]` to `o_chain_ready`, 10 (11) |
+| Node allocator, run-line pools and free lists (`node_alloc`) | 237,776 | 593 | -1,071.6 ps (fails) | `i_alloc[1]` to `g_stage[0].u_pool.fit_all_r[20]`, 51 (73) |
+| Change engine as one run (`change_engine`) | 408,826 | 76 | +312.0 ps | `i_unit_valid[6]` to `o_alloc[36]`, 13 (28) |
+| Host-route generations, build B (`host_generation`) | 3,402 | 0 | +435.0 ps | `i_flip_vrf[1]` to `o_publish_generation[17]`, 15 (21) |
+| Host-route table, build B (`host_table`) | 62,059 | 102 | +874.1 ps | `i_slot[3]` to a `g_way[0].u_way_ram` macro, 15 (27) |
+| CSR unit, build B (`csr_b`) | 45,636 | 16 | +1,067.3 ps | `i_unit_leaks[0]` to `counter_r[7][28]`, 16 (24) |
+| Command dispatcher, build B (`cmd_dispatch_b`) | 84,818 | 0 | +596.5 ps | `i_context_busy[1]` to `o_cmd_ready`, 15 (21) |
 
-The update-side units take the sizes that `kl_lpm` gives them. Before the staged payload write the
-write-slot scheduler had the least margin (179,749 cells, +53.4 ps): its worst data paths started
-at the slot number input (`i_slot[0]`, a front-end register) and passed the slot arbitration and
-the SECDED write encoder to a lane's payload macro. Each lane now holds an accepted write in a
-stage register for a cycle and registers its slot hits one cycle ahead, so the arbitration ends at
-the stage register and the encoder starts from it (189,192 cells, +679.4 ps). Since then a
-scrubber write-back takes its data from the scrubber's port instead of the lane's payload RAM,
-which adds a three-way select in front of every lane's slot write-data register, and the root
-fence lines have moved to the wide lane. With those changes the wide lane's queue entries (5,600
-bits) formed one memory that the flow's memory check refuses, so every lane now keeps its entries
-in a packed array, which the flow maps to registers. `make synth-unit-slot_scheduler` then maps the
-scheduler in 14 minutes of flow synthesis to 204,988 cells and 152 `fakeram7_64x28` macros. Its
-worst data path runs from a port request input (`i_req[5131]`) through the port admission to a
-ready output (`o_req_ready[2]`), with +731.7 ps, and its worst path to a register runs from
-`i_req[1709]` through fence lane 0's port selection to that lane's stage register, with +763.0 ps.
-A run of `make synth-unit-slot_scheduler` on the current RTL
-passes with 204,993 cells, the same 152 macros and the same worst data path (+731.7 ps), after 25
-minutes of flow synthesis and a timing step of 94 minutes on a heavily loaded machine. Most of the
-timing step goes to three reports: the worst slack of the unbuffered netlist (33 minutes), the
-worst output paths (27 minutes) and the 20 worst paths after buffering (13 minutes). The timing step
-is close to its limit of `SYN_TIMEOUT` seconds, and an earlier run of it was stopped after 82
-minutes. The report commands have not been changed. The write-slot
-port multiplexer now takes its round robin from `kl_change_arbiter`. `make synth-unit-slot_port_mux`
-with that change gives 7,820 cells (4,019 before it), and its worst path runs from a port's valid
-input through the grant to the request output, with +1,105.6 ps.
+The lookup-side bounds for the paths between units, from the same runs: root stage to walk stage 1
++91.6 ps, walk stages 1 to 2 +160.7 ps, 2 to 3 +73.4 ps, 3 to 4 +96.4 ps, 4 to 5 +54.0 ps, 5 to 6
++116.9 ps, 6 to 7 +62.4 ps, 7 to 8 +13.8 ps (walk stage 7's output slack +419.0 ps, walk stage 8's
+input slack +983.7 ps) and walk stage 8 to the result stage +95.8 ps. Each bound takes a unit's worst
+input slack over all its inputs, which in the memory stages is a path to a RAM macro, not the token
+input. The worst path of every memory stage runs from the raw codeword register after the bank
+multiplexer (`line_r`) through SECDED correction and the compare-and-select logic to the token
+output, which feeds the next stage's RAM address. Paths between the update-side units are not
+bounded here.
 
-The record agent did not finish gate mapping in two earlier runs of 95 and about 100 minutes,
-because 212,645 of its 228,177 generic gates were the per-beat valid and dirty registers of its 32
-slots and their multiplexers. Those bits are now kept in the beat-state RAM (five
-`fakeram_512x8` macros beside the cache RAM's sixteen `fakeram7_2048x39`) behind a cache of 16
-lines. `make synth-unit-record_agent` of the current RTL gives 63,783 cells and 21 macros. Its
-worst data path runs from the head of the write-back order queue (`u_writer.order_head_r[0]`)
-through the write-back beat's line lookup and state update to the write data of a beat-state RAM
-macro, with +305.8 ps. The worst input and output paths have +893.3 ps and +1,053.8 ps.
+The flow's memory check refuses a memory of more than 4,096 bits, so the write-slot scheduler's
+lanes keep their queue entries in packed arrays, which the flow maps to registers, and the root
+builder's three-line output queue is a packed shift register. The record agent keeps the per-beat
+valid and dirty bits of its slots in its beat-state RAM (five `fakeram_512x8` macros beside the
+cache RAM's sixteen `fakeram7_2048x39`) behind a cache of 16 lines; its worst data path runs from
+the head of the write-back order queue through the write-back beat's line lookup and state update
+to the write data of a beat-state RAM macro. The root publisher's worst data path runs from the
+chain input through the chain acceptance to its ready output.
 
-The root publisher also stopped in the memory check, on the root builder's three-line output queue (5,216 bits as the flow counts it). That queue is now a packed shift
-register. The unit passes the memory check, and with compact roots of 512 runs, the flip
-hand-over and the early root reservation `make synth-unit-root_publisher` maps it in 14 minutes of
-flow synthesis (18 minutes in all) to 130,436 cells with 28 `fakeram7_256x32` and 128
-`fakeram7_64x28` macros (118,184 cells before those changes, 111,053 before the split into files
-by concern and the drain's direct entry rebuild). Its worst data path runs from the record response
-status input (`i_record_rsp_status[0]`) through the root builder's write select and the SECDED
-encoder of its list RAM to the data pins of a `fakeram7_64x28` macro, with +985.9 ps.
+The node allocator holds one run-line pool per walk stage and one for the root run lines, a free
+list of fence lines per walk stage, and free lists of the root fence lines and the record numbers. Its worst data paths end at the pools' spare counts
+(`fit_all_r`, `fit_leaf_r`): in one cycle a pool forms every kind's budget from the allocation,
+request and return inputs, compares it with the kind's buffer, sums the open budgets and subtracts
+them from the whole lines that the write-back edge has just changed. The 40 worst data paths are
+those counts of every pool and the available count of the record numbers' free list, from -1,071.6 ps to -822.8 ps, with
+a total negative slack of -437,144.1 ps. The path from `i_alloc[1]` spends 694.5 ps in the input
+budget and 3,036.0 ps in 51 logic cells and 22 buffers, so it would miss the period by 377.1 ps even
+with no input budget. Its worst output path has +1,465.7 ps.
 
-The node allocator passes the memory check and maps in 34 minutes of gate mapping (ABC) to 158,589
-cells with 437 `fakeram7_2048x39` and 316 `fakeram_512x8` macros. Before buffering its worst path
-runs from `i_free_unit` through the SECDED encoder of class 44's list RAM to the data pins of that
-RAM's 254 macros, an unbuffered fanout. Pre-placement buffering inserts 27,072 buffers, and the
-worst data path then runs from the reservation count input through a class's fit check to its
-available count register, with +250.5 ps.
-
-`make synth-unit-change_engine` maps the change engine of the current RTL (eight contexts, the
-copy path for ancestor copies and the cluster builder) in one run of 40 minutes on a shared machine
-(33 minutes of flow synthesis, 1.7 GB at its peak), to 375,158 cells with 16 `fakeram7_256x32`
-macros (the contexts' unit lists) and the cluster builder's 60 `fakeram7_64x28`. Pre-placement
-buffering inserts 48,956 buffers. The worst data path runs from the allocator's unit-valid input
-(`i_unit_valid[6]`) through 14 logic cells and 13 buffers to the allocation request output
-(`o_alloc[37]`), with +424.7 ps, and every one of the 40 worst data paths ends at an `o_alloc` bit.
-Before ancestor copies took a path of their own the same run gave 346,907 cells and +344.6 ps, on a
-path of the same shape. `make synth` runs the engine whole. Before the contexts' error paths and
-their split into files by concern, gate mapping of the engine's 276,367 generic gates as one run had
-not finished after 97 minutes, and that run was stopped at 110 minutes. The engine was then
-synthesized by part, which still has targets of its own: `make synth-unit-change_context` (one
-context, index 0) and `make synth-unit-change_engine_rest` (the engine with its contexts as black
-boxes timed against the port budgets). On the current RTL eight contexts and the rest give 396,296
-cells and 76 macros, against 375,158 cells and the same 76 macros as one run.
-
-`make synth-unit-change_context` synthesizes one context (`kl_change_context` with the sizes that
-`kl_change_engine` gives its contexts and index 0). The eight contexts differ only in the index
-constants of their edit and error words. One context maps to 36,019 cells with two
-`fakeram7_256x32` macros (its created and unlinked unit lists). Its worst data path runs from the
-level register of its control (`u_control.level_r[1]`) through 5 logic cells and 38 buffers to the
-header result it offers the builder (`o_start_header_result[15]`), with +592.0 ps. Before ancestor
-copies took a path of their own it mapped to 35,641 cells with +679.1 ps, and before the context and
-its level builder were split into files by concern to 35,253 cells with +718.4 ps. `make synth-unit-change_engine_rest`
-synthesizes `kl_change_engine` with its eight contexts kept as black boxes. OpenROAD reads each
-context as a macro whose inputs must arrive a quarter period before the clock and whose outputs are
-valid a quarter period after it, the budgets that the context's own run gives its ports, so a path
-between a context and the rest of the engine is timed in two halves like a path between two units.
-The engine is the sum of eight contexts and that run, with the macros of the contexts' unit lists
-and the cluster builder's 60 `fakeram7_64x28` and without the eight black boxes.
-
-The engine without its contexts maps in 5 minutes of flow synthesis to 108,144 cells (80,228, with
-+143.6 ps, before ancestor copies took a path of their own beside the builder). Its worst path
-starts at context 0's copy-path request with the full output budget of 695 ps, passes the copy
-arbitration and the fanout tree of its grant, which selects the copied or emitted line for every
-context, and ends at the same context's line-valid input, with +263.0 ps. The bound for a path
-between two units is negative here (the context's worst output slack +592.0 ps plus +263.0 ps, less
-1,390 ps), but the two worst halves are on different pins. The copy-path request is the AND of two
-registers of the level builder (`builder_hold_r` and `copy_path_r`), so the real path is shorter
-than its budget by about 600 ps. The node port's writer is picked into a register, so the node
-request output is selected by that register and not after the builder's and the copy path's
-arbitration.
-
-With the root fence line widened to 32 entries for compact roots of 512 runs,
-`make synth-unit-root_stage` maps the root stage in 20 minutes of flow synthesis (25 minutes in
-all) to 199,668 cells and 1,352 macros (189,195 cells and 1,332 macros before). Every lookup-side
-unit met 2,780 ps, so no path needed a fix. The worst path of every memory
-stage runs from the raw codeword register after the bank multiplexer (`line_r`) through SECDED
-correction and the compare-and-select logic to the token output, which feeds the next stage's RAM
-address. The worst bound for a path between two units is +152.8 ps, from walk stage 4 (worst output
-slack +481.8 ps) to walk stage 5 (worst input slack +1,061.0 ps), which the same delays would take
-to +50.6 ps at 2,777.8 ps with the setup uncertainty. The bound from the root stage to walk stage 1
-is +323.3 ps (+221.1 ps), and the bound from walk stage 8 into the result stage was not taken again
-after the walk stages' new runs. The memory read itself (macro, bank multiplexer and `line_r`) is
-not among the 40 worst data paths of any memory stage, even with the 48 banks of walk stage 1's run
-memory.
+`make synth` runs the change engine whole: eight contexts, the copy path for ancestor copies and
+the cluster builder, 408,826 cells with 16 `fakeram7_256x32` macros (the contexts' unit lists) and
+the cluster builder's 60 `fakeram7_64x28`. Its worst data path runs from the allocator's unit-valid
+input (`i_unit_valid[6]`) to the allocation request output (`o_alloc[36]`), with +312.0 ps. Its
+parts keep targets of their own, which `make synth` does not run. `make synth-unit-change_context`
+synthesizes one context (`kl_change_context` with the sizes that `kl_change_engine` gives its
+contexts and index 0; the eight contexts differ only in the index constants of their edit and
+error words) to 40,791 cells with two `fakeram7_256x32` macros (its created and unlinked unit
+lists); its worst data path runs from a unit-valid input (`i_unit_valid[38]`) to an allocation
+request output (`o_alloc[12]`), with +529.9 ps. `make synth-unit-change_engine_rest` synthesizes
+`kl_change_engine` with its eight contexts kept as black boxes, which OpenROAD reads as macros whose
+inputs must arrive a quarter period before the clock and whose outputs are valid a quarter period
+after it, the budgets of the context's own run, so a path between a context and the rest of the
+engine is timed in two halves like a path between two units. It maps to 105,103 cells with the
+cluster builder's 60 `fakeram7_64x28`, and its worst data path starts at context 0's copy-path request (`o_copy_request`) with
+the full output budget and ends at the same context's line-valid input (`i_line_valid`), with
++138.8 ps. Eight contexts and
+that run give 431,431 cells, against 408,826 as one run.
 
 ### Where the cells are
 
@@ -303,9 +234,9 @@ is about nine times the 40,000-cell limit for one layout. The root stage is over
 | Layout | Size at 1K lines |
 | --- | --- |
 | Each walk stage | about 21,700 gates (1K-line fence and run RAMs) |
-| Result stage | 35,517 cells (its memories do not depend on the stage size) |
-| CSR unit | 41,244 cells as a unit |
-| Front end, completion buffer, epoch tracker | 855, 15,682 and 319 cells |
+| Result stage | 35,132 cells (its memories do not depend on the stage size) |
+| CSR unit | 44,598 cells as a unit |
+| Front end, completion buffer, epoch tracker | 11,405, 15,682 and 319 cells |
 | Each direct-root RAM wrapper (one layout, four instances) | 15,836 gates, 256 macros |
 | Root run RAM wrapper | 21,751 gates |
 | Rest of the root stage, with the RAM wrappers above as macros | 27,177 gates |
@@ -314,25 +245,26 @@ The write-slot scheduler is over the limit as a unit, so it will be laid out one
 the lanes as macros in a layout of the scheduler logic and the flip ordering (33,349 gates). Each
 fence lane with its payload RAM is 23,150 gates and each run lane 18,591. The wide lane with its
 RAM is 56,873 gates, so its payload RAM wrapper (21,723 gates with the codecs) is laid out apart
-from the lane logic (35,150 gates). The node allocator (158,589 cells) is also over the limit and
-will be laid out by groups of classes, because every class is a separate free list with its own
-RAM.
+from the lane logic (35,150 gates). The node allocator (237,776 cells) is also over the limit and
+will be laid out by part, each run-line pool and free list with its RAMs apart, once its pools meet
+the period (see the known issues).
 
 The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in the
 1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
-units, and the command dispatcher with its waiting set (54,195 cells) is not. The change engine
-(375,158 cells as one run) is laid out by part: one change-context layout (36,019 cells at full
-size), placed eight times as a macro. The engine without its contexts (108,144 cells) is still
+units, and the command dispatcher with its waiting and aside sets (79,360 cells) is not. The change
+engine (408,826 cells as one run) is laid out by part: one change-context layout (40,791 cells at
+full size), placed eight times as a macro. The engine without its contexts (105,103 cells) is still
 over the limit, so its cluster builder (about 40,000 generic gates with its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The root
-publisher (130,436 cells, the parts below counted at 118,184) is laid out one level down: the root
+publisher (130,997 cells; the parts below were counted at 118,184 in all on an earlier RTL and not
+counted again) is laid out one level down: the root
 builder logic (21,841 generic gates), each of the builder's two list RAM wrappers (17,539, one
 layout) and the root copy unit with its RAM (16,847) apart from the rest (16,923). The record agent
-(63,783 cells) now keeps its beat states in a RAM behind a 16-line cache, and the sizes of its parts
-have not been counted since.
+(63,922 cells) keeps its beat states in a RAM behind a 16-line cache, and the sizes of its parts
+have not been counted.
 
 The unit layouts are timed against the port budgets, and the paths between them are bounded as
 above. Layout adds buffers, so a unit close to the limit (result stage) may need to be split. The
-CSR unit (41,244 cells) is already over it.
+CSR unit (44,598 cells) is already over it.
 
 ## Features that work
 
@@ -429,11 +361,11 @@ CSR unit (41,244 cells) is already over it.
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
 | Scrubber pass without changes | none stated | 4,308,989 cycles (11.97 ms at 360 MHz) at the full size; 4,206,657 cycles (11.69 ms) at the testbench's sizes under lookups | `make test` (`scrubber_1`, `top_scrub_correct_1`) |
 | Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,607 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
-| Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: +481.8 ps (walk stage 4), worst of the 14 units, no failing endpoint; root stage +557.1 ps (epoch tracker +1,449.1 ps at 2,777.8 ps) | `make synth-unit-<unit>` |
-| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | Taken at 2,780 ps with the earlier budgets and no clock uncertainty, not run again: at least +152.8 ps (walk stage 4 to walk stage 5), +50.6 ps for the same delays at 2,777.8 ps with the setup uncertainty; walk stage 8 to the result stage not taken again | `make synth-unit-<unit>` |
+| Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2,777.8 ps | +403.0 ps (walk stage 8), worst of the 14 units; root stage +427.6 ps | `make synth` (`make synth-unit-<unit>`) |
+| Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | At least +13.8 ps (walk stage 7 to walk stage 8) on the lookup side, a bound that is low by one setup uncertainty; paths between update-side units not bounded | `make synth` (`make synth-unit-<unit>`) |
 | Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
-| Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 643,159 cells and 4,424 macros; root stage 199,668 cells, walk stage 1 97,996 | `make synth-unit-<unit>` |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Node allocator +186.1 ps and change context +428.9 ps at 2,777.8 ps with the present constraints, after the delete reserve and the level's budget check. The others were taken at 2,780 ps with the earlier budgets and no clock uncertainty and not run again: change engine as one run +424.7 ps and without its contexts +263.0 ps (both from before the delete change), write-slot scheduler +731.7 ps, record agent +305.8 ps | `make synth-unit-<unit>` |
+| Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 667,201 cells and 4,560 macros; root stage 199,434 cells, walk stage 1 98,145 | `make synth` (`make synth-unit-<unit>`) |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Fails: node allocator -1,071.6 ps, at the run-line pools' spare counts (see known issues). The other update-side and build-B runs pass, the least record agent +249.8 ps and change engine +312.0 ps | `make synth` (`make synth-unit-<unit>`) |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 69 rows: 59 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 3 whose line is gone (M16, M41, M64), 2 do not build (M23, M69) | `make mutants` |
 
@@ -792,16 +724,6 @@ CSR unit (41,244 cells) is already over it.
   it. Every memory holds that placement, and so does every compact root when each compact VRF's
   prefixes are placed at random inside one /8 of its own (at most 258 runs). `make capacity`
   lists the 72 VRFs and does not fail on them.
-- The capacity model counts the run-line pools, reserves and 512-run compact roots of the
-  specification, and the allocator now keeps those pools. The full-size defaults grew for stages 5 and 6 (12,288
-  run lines), stage 3's leaf lines (a quarter of its run lines) and `RECORD_COUNT` (655,360).
-  The synthesis results in this README were taken at the earlier sizes (8,192 run lines in
-  stages 5 and 6, 4,096 leaf lines in stage 3, 524,288 records). `syn/config.mk` gives the unit
-  runs the new sizes (`make synth-check-units` passes), but walk stages 3, 5 and 6, the allocator
-  and the units sized by the stages have not been synthesized at them. The node allocator's
-  synthesis rows are from its fixed classes: the pools (`kl_pool`, `kl_pool_search`) have not been
-  synthesized, and their write-back edge (mask RAM read, line choice, counters and fit sums in one
-  cycle) has not been timed.
 - Build B's host routes: while the trie holds any host route (of any VRF), every host-route add goes
   to the trie, so the table stops filling until those routes are deleted. A modify of a host route
   in a full table fails with `CAPACITY` instead of moving the route to the trie. The descriptors'
@@ -814,24 +736,27 @@ CSR unit (41,244 cells) is already over it.
   places free. The limit counts changes rather than rewrites, so it also refuses changes that would
   have queued none. That it rules out a stall of the dispatcher's head rests on reading the design
   and on one directed test (`host_staged_limit`), with no formal proof.
-- Synthesis misses: the write-slot scheduler's timing step takes 94 minutes on a loaded machine,
-  close to the limit of 7,200 s, so `make synth-unit-slot_scheduler` can fail on time alone. The
-  change engine's rows, as one run and without its contexts, are from before the delete change,
-  which added the budget check to every context. The rows of the walk, root and result stages are from the RTL
-  before their ECC events were limited to the words a lookup uses, and the root publisher's from
-  before the overlay drain ran beside its other jobs. The change engine
-  (375,158 cells, its rest 108,144), write-slot scheduler (204,993), root stage (199,668), node allocator (167,791),
-  root publisher (130,436), walk stage 1 (97,996), record agent (63,783), host-route table
-  (62,125), command dispatcher (54,195) and CSR unit (41,244) are over the 40,000-cell layout limit
-  at full size, and `make pnr` does not exist yet (see the layout plan above).
+- Synthesis miss: the node allocator fails `make synth-unit-node_alloc` with a worst data setup
+  slack of -1,071.6 ps at 2,777.8 ps, so `make synth` fails. The failing paths end at the run-line
+  pools' spare counts (`fit_all_r`, `fit_leaf_r` of every pool) and the record numbers' available
+  count, with a total negative slack of -437,144.1 ps: each pool forms every kind's budget, its open
+  lines and the spare count from the allocation, request and return inputs and the write-back
+  edge's new counts in one cycle. The worst path (`i_alloc[1]` to stage 1's `fit_all_r[20]`, 51
+  logic cells) misses by 377.1 ps even without its input budget, so the pool needs another stage
+  in that count, and the allocator has not been changed. The other 27 units of `make synth` pass.
+- Cells over the 40,000-cell layout limit at full size: the change engine (408,826 cells, its rest
+  without the contexts 105,103), node allocator (237,776), write-slot scheduler (204,993), root
+  stage (199,434), root publisher (130,997), walk stage 1 (98,145), command dispatcher (79,360,
+  84,818 in build B), record agent (63,922), host-route table (62,059), CSR unit (44,598, 45,636 in
+  build B) and walk stages 2 to 4 (42,438 to 43,964), and `make pnr` does not exist yet (see the
+  layout plan above). The write-slot scheduler's timing step took 42 minutes of its limit of
+  7,200 s on a loaded machine in the last run; the reports that take most of it have not been
+  changed.
 - Hold between units is not shown at the fast corner. The unit runs report setup only, at the slow
   corner before placement and with ideal clocks, and no run times hold on the assembled design:
   `make pnr` is not built and `make synth-flat` does not finish. The minimum budgets and the hold
   uncertainty bound a path between two units by its two halves (see Synthesis and layout), but no
   half has been timed for hold.
-- The synthesis figures, apart from the epoch tracker's, were taken at 2,780 ps with the earlier
-  port budgets and no clock uncertainty. They have not been run again at the required 2,777.8 ps
-  with the present constraints, because a unit run takes up to two hours.
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
