@@ -66,9 +66,9 @@ flow scripts with the asap7 platform for synthesis.
 
 The full-size design is synthesized one unit at a time (`make synth`). A whole-design run at full
 size (`make synth-flat`) does not finish on a shared 8-core machine: it was stopped after 45 minutes
-in gate mapping. Each unit run uses the same `syn/config.mk` and `syn/constraint.sdc`, with the sizes
-that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself only connects the
-units. A unit is timed at the slow corner after pre-placement buffering, with ideal clocks and
+in gate mapping. Each unit run uses the same `syn/config.mk` and `syn/constraint.sdc`, with the
+sizes that `kl_lpm` gives the unit (flow variant `unit_<unit>`), and `kl_lpm` itself only connects
+the units. A unit is timed at the slow corner after pre-placement buffering, with ideal clocks and
 wires, on data paths only: the reset input reaches every register through a tree that is not
 buffered before placement, so its paths are left to the layout run. Every unit gets the block's
 clock and port budgets.
@@ -142,9 +142,9 @@ fast corner is not shown yet (see the known issues).
 The lookup-side bounds for the paths between units, from the same runs: root stage to walk stage 1
 +91.6 ps, walk stages 1 to 2 +160.7 ps, 2 to 3 +73.4 ps, 3 to 4 +96.4 ps, 4 to 5 +54.0 ps, 5 to 6
 +116.9 ps, 6 to 7 +62.4 ps, 7 to 8 +13.8 ps (walk stage 7's output slack +419.0 ps, walk stage 8's
-input slack +983.7 ps) and walk stage 8 to the result stage +95.8 ps. Each bound takes a unit's worst
-input slack over all its inputs, which in the memory stages is a path to a RAM macro, not the token
-input. The worst path of every memory stage runs from the raw codeword register after the bank
+input slack +983.7 ps) and walk stage 8 to the result stage +95.8 ps. Each bound takes a unit's
+worst input slack over all its inputs, which in the memory stages is a path to a RAM macro, not the
+token input. The worst path of every memory stage runs from the raw codeword register after the bank
 multiplexer (`line_r`) through SECDED correction and the compare-and-select logic to the token
 output, which feeds the next stage's RAM address. Paths between the update-side units are not
 bounded here.
@@ -159,46 +159,58 @@ to the write data of a beat-state RAM macro. The root publisher's worst data pat
 chain input through the chain acceptance to its ready output.
 
 The node allocator holds one run-line pool per walk stage and one for the root run lines, a free
-list of fence lines per walk stage, and free lists of the root fence lines and the record numbers. Its worst data paths end at the pools' spare counts
-(`fit_all_r`, `fit_leaf_r`): in one cycle a pool forms every kind's budget from the allocation,
-request and return inputs, compares it with the kind's buffer, sums the open budgets and subtracts
-them from the whole lines that the write-back edge has just changed. The 40 worst data paths are
-those counts of every pool and the available count of the record numbers' free list, from -1,071.6 ps to -822.8 ps, with
-a total negative slack of -437,144.1 ps. The path from `i_alloc[1]` spends 694.5 ps in the input
-budget and 3,036.0 ps in 51 logic cells and 22 buffers, so it would miss the period by 377.1 ps even
-with no input budget. Its worst output path has +1,465.7 ps.
+list of fence lines per walk stage, and free lists of the root fence lines and the record numbers.
+Its worst data paths end at the pools' spare counts (`fit_all_r`, `fit_leaf_r`): in one cycle a pool
+forms every kind's budget from the allocation, request and return inputs, compares it with the
+kind's buffer, sums the open budgets and subtracts them from the whole lines that the write-back
+edge has just changed. The 40 worst data paths are those counts of every pool and the available
+count of the record numbers' free list, from -1,071.6 ps to -822.8 ps, with a total negative slack
+of -437,144.1 ps. The path from `i_alloc[1]` spends 694.5 ps in the input budget and 3,036.0 ps in
+51 logic cells and 22 buffers, so it would miss the period by 377.1 ps even with no input budget.
+Its worst output path has +1,465.7 ps.
 
-`make synth` runs the change engine whole: eight contexts, the copy path for ancestor copies and
-the cluster builder, 408,826 cells with 16 `fakeram7_256x32` macros (the contexts' unit lists) and
-the cluster builder's 60 `fakeram7_64x28`. Its worst data path runs from the allocator's unit-valid
+`make synth` runs the change engine whole: eight contexts, the copy path for ancestor copies and the
+cluster builder, 408,826 cells with 16 `fakeram7_256x32` macros (the contexts' unit lists) and the
+cluster builder's 60 `fakeram7_64x28`. Its worst data path runs from the allocator's unit-valid
 input (`i_unit_valid[6]`) to the allocation request output (`o_alloc[36]`), with +312.0 ps. Its
 parts keep targets of their own, which `make synth` does not run. `make synth-unit-change_context`
 synthesizes one context (`kl_change_context` with the sizes that `kl_change_engine` gives its
-contexts and index 0; the eight contexts differ only in the index constants of their edit and
-error words) to 40,791 cells with two `fakeram7_256x32` macros (its created and unlinked unit
-lists); its worst data path runs from a unit-valid input (`i_unit_valid[38]`) to an allocation
-request output (`o_alloc[12]`), with +529.9 ps. `make synth-unit-change_engine_rest` synthesizes
-`kl_change_engine` with its eight contexts kept as black boxes, which OpenROAD reads as macros whose
-inputs must arrive a quarter period before the clock and whose outputs are valid a quarter period
-after it, the budgets of the context's own run, so a path between a context and the rest of the
-engine is timed in two halves like a path between two units. It maps to 105,103 cells with the
-cluster builder's 60 `fakeram7_64x28`, and its worst data path starts at context 0's copy-path request (`o_copy_request`) with
-the full output budget and ends at the same context's line-valid input (`i_line_valid`), with
-+138.8 ps. Eight contexts and
-that run give 431,431 cells, against 408,826 as one run.
+contexts and index 0; the eight contexts differ only in the index constants of their edit and error
+words) to 40,791 cells with two `fakeram7_256x32` macros (its created and unlinked unit lists); its
+worst data path runs from a unit-valid input (`i_unit_valid[38]`) to an allocation request output
+(`o_alloc[12]`), with +529.9 ps. `make synth-unit-change_engine_rest` synthesizes `kl_change_engine`
+with its eight contexts kept as black boxes, which OpenROAD reads as macros whose inputs must arrive
+a quarter period before the clock and whose outputs are valid a quarter period after it, the budgets
+of the context's own run, so a path between a context and the rest of the engine is timed in two
+halves like a path between two units. It maps to 105,103 cells with the cluster builder's 60
+`fakeram7_64x28`, and its worst data path starts at context 0's copy-path request (`o_copy_request`)
+with the full output budget and ends at the same context's line-valid input (`i_line_valid`), with
++138.8 ps. Eight contexts and that run give 431,431 cells, against 408,826 as one run.
 
 ### Where the cells are
 
-Most of the 355,858 cells of the 1K-line build sit in the RAM wrappers. `make synth-breakdown`
-counts 337,193 Yosys generic gates in that build before mapping (macros excluded), and 246,842 of
-them (73%) are in the 27 `kl_ram` instances with their SECDED codecs.
+`make synth-breakdown` counts 1,978,751 Yosys generic gates in the 1K-line build (every root and
+walk-stage memory at 1K lines, the update side included) before mapping, macros excluded. It keeps
+the hierarchy and runs only a fast optimization, so its counts are well above the cells that the
+flow maps: the eight change contexts count 910,792 generic gates here, and the flow maps one
+context at full size to 40,791 cells. On the lookup side (root, walk and result stages, CSR unit,
+front end, completion buffer and epoch tracker, 408,656 gates) the RAM wrappers with their SECDED
+codecs hold 297,662 gates (73%). In the whole build the 425 decoders and 850 encoders count
+341,224 gates, and the RAM wrappers with their codecs 423,932.
 
 | Part of the 1K-line build | Generic gates |
 | --- | --- |
-| SECDED codecs: 158 decoders, each with its own check encoder, and 158 write encoders | 136,581 |
-| Wrapper logic of the four direct roots, almost all in their 256-to-1 bank multiplexers | 61,012 |
-| Wrapper logic of the other 23 RAMs (read line registers, bank multiplexers, write paths) | 49,249 |
-| Unit logic (walk stages and walk selects, root stage and root combine, result stage, CSR unit, front end) | 90,351 |
+| Change engine: eight contexts 910,792 (their controls 587,632), the rest 69,368 | 980,160 |
+| Eight walk stages, 27,914 to 27,933 each (RAM wrappers and codecs 19,909 each) | 223,374 |
+| Node allocator | 196,211 |
+| Write-slot scheduler | 188,721 |
+| Root stage: four direct roots 63,344, root fence and run RAMs 21,751 each | 129,715 |
+| Root publisher | 103,029 |
+| Record agent | 55,146 |
+| Result stage | 34,787 |
+| Command dispatcher | 27,037 |
+| CSR unit | 18,702 |
+| Result writer, scrubber, node and allocator multiplexers, completion buffer, front end, epoch tracker and `kl_lpm` | 21,869 |
 
 The codecs scale with word width, not depth. A 320-bit root run word takes 1,079 gates to encode
 and 1,952 more to correct, and the four words of every fence and run line are corrected in
@@ -211,16 +223,16 @@ not made, because it trades silicon area for layout effort.
 
 ### Where the write-slot scheduler's cells are
 
-`make synth-breakdown-slot_scheduler` counts 173,633 Yosys generic gates in the scheduler at the
-full size, with the staged payload write. Most of them move data rather than decide anything: each
-lane selects the accepted port's payload and merges the read data of its members, and the
-scheduler routes every lane's response to five ports of full request width.
+`make synth-breakdown-slot_scheduler` counts 188,721 Yosys generic gates in the scheduler at the
+full size. Most of them move data rather than decide anything: each lane selects the accepted
+port's payload and merges the read data of its members, and the scheduler routes every lane's
+response to five ports of full request width.
 
 | Part of the write-slot scheduler | Generic gates |
 | --- | --- |
-| Lane logic (port select, read merge, stage, slot and response registers), wide lane 35,150, each fence lane 17,163, each run lane about 12,600 | 94,613 |
+| Lane logic (port select, read merge, stage, slot and response registers), wide lane 45,530, each fence lane 19,038, run lanes 13,989 and 12,146 | 109,741 |
 | SECDED codecs of the five payload RAMs (40 decoders, 80 encoders) | 41,736 |
-| Scheduler logic (admission and the response routing to the ports) | 32,139 |
+| Scheduler logic (admission and the response routing to the ports) | 32,099 |
 | Payload RAM wrappers without their codecs | 3,935 |
 | Flip ordering | 1,210 |
 
@@ -228,24 +240,27 @@ scheduler routes every lane's response to five ports of full request width.
 
 `make pnr` is not built yet. It will lay out the stage memories at 1K lines, as the requirements
 set, and one unit at a time from the same configuration and constraints, because the 1K-line build
-is about nine times the 40,000-cell limit for one layout. The root stage is over the limit even at
-1K lines (112,272 gates, of which 63,344 are the direct roots), so it will be laid out one level down.
+is many times the 40,000-cell limit for one layout. The root stage is over the limit even at
+1K lines (129,715 generic gates, of which 63,344 are the direct roots), so it will be laid out one
+level down. The sizes in generic gates are from `make synth-breakdown` and
+`make synth-breakdown-slot_scheduler`, which count before mapping and run above the mapped cells.
 
 | Layout | Size at 1K lines |
 | --- | --- |
-| Each walk stage | about 21,700 gates (1K-line fence and run RAMs) |
+| Each walk stage | about 27,900 gates (1K-line fence and run RAMs) |
 | Result stage | 35,132 cells (its memories do not depend on the stage size) |
 | CSR unit | 44,598 cells as a unit |
 | Front end, completion buffer, epoch tracker | 11,405, 15,682 and 319 cells |
 | Each direct-root RAM wrapper (one layout, four instances) | 15,836 gates, 256 macros |
-| Root run RAM wrapper | 21,751 gates |
-| Rest of the root stage, with the RAM wrappers above as macros | 27,177 gates |
+| Root run RAM wrapper, root fence RAM wrapper | 21,751 gates each |
+| Rest of the root stage, with the RAM wrappers above as macros | 22,869 gates |
 
 The write-slot scheduler is over the limit as a unit, so it will be laid out one level down, with
-the lanes as macros in a layout of the scheduler logic and the flip ordering (33,349 gates). Each
-fence lane with its payload RAM is 23,150 gates and each run lane 18,591. The wide lane with its
-RAM is 56,873 gates, so its payload RAM wrapper (21,723 gates with the codecs) is laid out apart
-from the lane logic (35,150 gates). The node allocator (237,776 cells) is also over the limit and
+the lanes as macros in a layout of the scheduler logic and the flip ordering (33,309 gates). Each
+fence lane with its payload RAM is 25,025 gates and the run lanes 19,976 and 18,133. The wide lane
+with its RAM is 67,253 gates, so its payload RAM wrapper (21,723 gates with the codecs) is laid out
+apart from the lane logic, which at 45,530 generic gates is itself over the limit as counted here
+and has not been mapped alone. The node allocator (237,776 cells) is also over the limit and
 will be laid out by part, each run-line pool and free list with its RAMs apart, once its pools meet
 the period (see the known issues).
 
@@ -254,13 +269,13 @@ The other update-side units are laid out the same way, at the sizes that `kl_lpm
 units, and the command dispatcher with its waiting and aside sets (79,360 cells) is not. The change
 engine (408,826 cells as one run) is laid out by part: one change-context layout (40,791 cells at
 full size), placed eight times as a macro. The engine without its contexts (105,103 cells) is still
-over the limit, so its cluster builder (about 40,000 generic gates with its RAMs) is laid out apart, one level down, and the sizes of its parts have not been counted. The root
-publisher (130,997 cells; the parts below were counted at 118,184 in all on an earlier RTL and not
-counted again) is laid out one level down: the root
-builder logic (21,841 generic gates), each of the builder's two list RAM wrappers (17,539, one
-layout) and the root copy unit with its RAM (16,847) apart from the rest (16,923). The record agent
-(63,922 cells) keeps its beat states in a RAM behind a 16-line cache, and the sizes of its parts
-have not been counted.
+over the limit, so its cluster builder (42,228 generic gates with its RAMs in the 1K-line build) is
+laid out apart, one level down, and the sizes of the builder's parts have not been counted. The root
+publisher (130,997 cells, 103,029 generic gates in the 1K-line build) is laid out one level down:
+the root builder logic (24,756 generic gates), each of the builder's two list RAM wrappers (17,539,
+one layout) and the root copy unit with its RAM (16,893) apart from the rest (26,302). The record
+agent (63,922 cells) keeps its beat states in a RAM behind a 16-line cache, and the sizes of its
+parts have not been counted.
 
 The unit layouts are timed against the port budgets, and the paths between them are bounded as
 above. Layout adds buffers, so a unit close to the limit (result stage) may need to be split. The
@@ -366,7 +381,7 @@ CSR unit (44,598 cells) is already over it.
 | Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 667,201 cells and 4,560 macros; root stage 199,434 cells, walk stage 1 98,145 | `make synth` (`make synth-unit-<unit>`) |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Fails: node allocator -1,071.6 ps, at the run-line pools' spare counts (see known issues). The other update-side and build-B runs pass, the least record agent +249.8 ps and change engine +312.0 ps | `make synth` (`make synth-unit-<unit>`) |
-| Generic gates of the 1K-line build in RAM wrappers and codecs | none | 246,842 of 337,193 (73%): SECDED codecs 136,581, direct-root wrappers 61,012 | `make synth-breakdown` |
+| Generic gates of the 1K-line build in RAM wrappers and codecs | none | 297,662 of the lookup side's 408,656 (73%); 423,932 of the whole build's 1,978,751 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 69 rows: 59 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 3 whose line is gone (M16, M41, M64), 2 do not build (M23, M69) | `make mutants` |
 
 ## Known issues
@@ -741,16 +756,16 @@ CSR unit (44,598 cells) is already over it.
   pools' spare counts (`fit_all_r`, `fit_leaf_r` of every pool) and the record numbers' available
   count, with a total negative slack of -437,144.1 ps: each pool forms every kind's budget, its open
   lines and the spare count from the allocation, request and return inputs and the write-back
-  edge's new counts in one cycle. The worst path (`i_alloc[1]` to stage 1's `fit_all_r[20]`, 51
-  logic cells) misses by 377.1 ps even without its input budget, so the pool needs another stage
-  in that count, and the allocator has not been changed. The other 27 units of `make synth` pass.
+  edge's new counts in one cycle. The worst path (`i_alloc[1]` to walk stage 1's `fit_all_r[20]`,
+  51 logic cells) misses by 377.1 ps even without its input budget, so the count needs a pipeline
+  stage, and the allocator has not been changed. The other 27 units of `make synth` pass.
 - Cells over the 40,000-cell layout limit at full size: the change engine (408,826 cells, its rest
   without the contexts 105,103), node allocator (237,776), write-slot scheduler (204,993), root
   stage (199,434), root publisher (130,997), walk stage 1 (98,145), command dispatcher (79,360,
   84,818 in build B), record agent (63,922), host-route table (62,059), CSR unit (44,598, 45,636 in
   build B) and walk stages 2 to 4 (42,438 to 43,964), and `make pnr` does not exist yet (see the
   layout plan above). The write-slot scheduler's timing step took 42 minutes of its limit of
-  7,200 s on a loaded machine in the last run; the reports that take most of it have not been
+  7,200 s on a loaded machine in the run above; the reports that take most of it have not been
   changed.
 - Hold between units is not shown at the fast corner. The unit runs report setup only, at the slow
   corner before placement and with ideal clocks, and no run times hold on the assembled design:
