@@ -154,9 +154,8 @@ lanes keep their queue entries in packed arrays, which the flow maps to register
 builder's three-line output queue is a packed shift register. The record agent keeps the per-beat
 valid and dirty bits of its slots in its beat-state RAM (five `fakeram_512x8` macros beside the
 cache RAM's sixteen `fakeram7_2048x39`) behind a cache of 16 lines; its worst data path runs from
-the head of the write-back order queue through the write-back beat's line lookup and state update
-to the write data of a beat-state RAM macro. The root publisher's worst data path runs from the
-chain input through the chain acceptance to its ready output.
+the head of the write-back order queue (`u_writer.order_head_r[1]`) to the write data of a
+beat-state RAM macro (`wd_in[6]`).
 
 The node allocator holds one run-line pool per walk stage and one for the root run lines, a free
 list of fence lines per walk stage, and free lists of the root fence lines and the record numbers.
