@@ -6,7 +6,9 @@ KL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 # full-size design (unit_<name>), which keeps the sizes that kl_lpm gives it
 export FLOW_VARIANT ?= full
 
-KL_UNIT_root_stage = kl_root_stage ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384
+# the root sizes that kl_lpm gives every unit that holds or writes root lines
+KL_ROOT_SIZES = ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384
+KL_UNIT_root_stage = kl_root_stage $(KL_ROOT_SIZES)
 KL_UNIT_walk1 = kl_walk_stage STAGE 1 FENCE_LINES 24576 RUN_LINES 98304 LEAF_LINES 12288
 KL_UNIT_walk2 = kl_walk_stage STAGE 2 FENCE_LINES 8192 RUN_LINES 32768 LEAF_LINES 4096
 KL_UNIT_walk3 = kl_walk_stage STAGE 3 FENCE_LINES 4096 RUN_LINES 32768 LEAF_LINES 8192
@@ -33,13 +35,13 @@ KL_UNIT_change_engine = kl_change_engine $(KL_STAGE_SIZES)
 KL_UNIT_change_context = kl_change_context STAGE_RUN_LINES '{98304,32768,32768,32768,12288,12288,8192,8192} \
   STAGE_LEAF_LINES '{12288,4096,8192,4096,1536,1536,1024,1024} INDEX 0
 KL_UNIT_change_engine_rest = $(KL_UNIT_change_engine)
-KL_UNIT_root_publisher = kl_root_publisher ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384
+KL_UNIT_root_publisher = kl_root_publisher $(KL_ROOT_SIZES)
 KL_UNIT_record_agent = kl_record_agent NUM_CLIENTS 9 RECORD_W 20
-KL_UNIT_slot_scheduler = kl_slot_scheduler ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384 \
+KL_UNIT_slot_scheduler = kl_slot_scheduler $(KL_ROOT_SIZES) \
   $(KL_STAGE_SIZES)
 KL_UNIT_slot_port_mux = kl_slot_port_mux REQUESTERS 2
 KL_UNIT_alloc_mux = kl_alloc_mux
-KL_UNIT_scrubber = kl_scrubber ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384 $(KL_STAGE_SIZES)
+KL_UNIT_scrubber = kl_scrubber $(KL_ROOT_SIZES) $(KL_STAGE_SIZES)
 
 # build b's own units, and the units whose parameters differ in build b
 KL_UNIT_host_generation = kl_host_generation ENTRIES 4 GENERATION_BITS 18
@@ -48,7 +50,7 @@ KL_UNIT_csr_b = kl_csr NUM_ECC_SOURCES 48 BUILD_B 1
 
 # the allocator's pools take the stage sizes and the reserves that kl_lpm computes, and the
 # record units that kl_lpm leaves to allocation
-KL_UNIT_node_alloc = kl_node_alloc ROOT_FENCE_LINES 2048 ROOT_RUN_LINES 16384 $(KL_STAGE_SIZES) \
+KL_UNIT_node_alloc = kl_node_alloc $(KL_ROOT_SIZES) $(KL_STAGE_SIZES) \
   RECORD_UNITS 649216 STAGE_RESERVE '{68,68,68,68,68,68,34,34} STAGE_LEAF_RESERVE '{8{16}} \
   STAGE_FENCE_RESERVE '{2,2,2,2,2,2,1,1} ROOT_RESERVE 102 ROOT_FENCE_RESERVE 3 UNIT_W 20 RESERVE_W 6
 
