@@ -1675,6 +1675,14 @@ reserve added when checked. The reserves enter only the covers terms, so they de
 grant needs both fits and covers. A buffered piece has already taken its line, and a plain class lends
 category L only when F has no fitting piece, so every granted budget finds its units.
 
+A reservation is decided on the counts of the cycle that presents it. Every allocation, grant,
+return, free and bitmap write-back of the edges before that cycle is counted, and those of the edge
+that takes it count from the next reservation on. The answer is registered, and the next reservation
+can be presented in the cycle that shows it. A pool keeps the fits terms without an adder chain from
+its ports: the whole free lines less the held budgets are a register that takes each edge's change
+one cycle late, and the check adds that change and the buffer terms from registers. A list's
+available count is formed without the grant, which only selects between two sums.
+
 An add or modify asks at issue with the check and its worst budget: per level on its path one
 quarter, one half, 16 lines, 16 leaf-backed lines and one fence line of the level's stage, and its
 record numbers. A ``CAPACITY`` answer fails it. A delete reserves nothing before its walk, so a

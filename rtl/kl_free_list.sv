@@ -245,13 +245,18 @@ module kl_free_list
   assign o_covers = checked ? (unallocated_above && (unallocated_spare >= request_wide)) :
       (unallocated_wide >= request_wide);
 
-  // a granted request is at most available_r and a return at most reserved_r, so both fit COUNT_W
+  // A granted request is at most available_r and a return at most reserved_r, so both fit COUNT_W.
+  // The grant selects between counts formed without it, to keep it late.
+  logic [COUNT_W-1:0] available_kept;
+  logic [COUNT_W-1:0] reserved_kept;
+
   assign request_count = i_grant ? request_wide[COUNT_W-1:0] : '0;
   assign return_count = i_return ? return_wide[COUNT_W-1:0] : '0;
 
-  assign available_nxt = available_r + return_count + release_count + COUNT_W'(free_at_once)
-      - request_count;
-  assign reserved_nxt = reserved_r + request_count - return_count - COUNT_W'(i_alloc);
+  assign available_kept = available_r + return_count + release_count + COUNT_W'(free_at_once);
+  assign reserved_kept = reserved_r - return_count - COUNT_W'(i_alloc);
+  assign available_nxt = i_grant ? available_kept - request_wide[COUNT_W-1:0] : available_kept;
+  assign reserved_nxt = i_grant ? reserved_kept + request_wide[COUNT_W-1:0] : reserved_kept;
   assign free_nxt = free_r + release_count + COUNT_W'(free_at_once) - COUNT_W'(i_alloc);
   assign allocated_nxt = allocated_r + COUNT_W'(i_alloc) - COUNT_W'(i_free);
 

@@ -67,6 +67,7 @@ module kl_pool
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [SPARE_W-1:0] spare_t;
+  typedef logic signed [SUM_W+1:0] delta_t;
 
   function automatic logic [FIFO_W-1:0] step(input logic [FIFO_W-1:0] pointer);
     return (pointer == FIFO_LAST) ? '0 : pointer + 1'b1;
@@ -105,17 +106,22 @@ module kl_pool
   count_t deferred_leaf_r;
   count_t deferred_leaf_nxt;
 
-  // spare lines for the reservation checks, with and without the reserve
-  spare_t fit_leaf_r;
-  spare_t fit_all_r;
+  // spare lines for the reservation checks: the fit's registered part, and the covers with and
+  // without the reserve
+  spare_t base_leaf_r;
+  spare_t base_all_r;
+  delta_t edge_leaf_r;
+  delta_t edge_all_r;
+  delta_t edge_leaf_nxt;
+  delta_t edge_all_nxt;
+  spare_t fit_leaf;
+  spare_t fit_all;
   spare_t cover_leaf_r;
   spare_t cover_all_r;
   spare_t cover_leaf_checked_r;
   spare_t cover_all_checked_r;
-  spare_t fit_leaf_nxt;
-  spare_t fit_all_nxt;
-  spare_t cover_leaf_nxt;
-  spare_t cover_all_nxt;
+  delta_t cover_leaf_delta;
+  delta_t cover_all_delta;
 
   // free queue, head at entry 0
   kind_e queue_kind_r[QUEUE_DEPTH];
@@ -176,7 +182,7 @@ module kl_pool
   logic take_fill;
   logic take_release;
   logic take_give_back;
-  count_t held_after[KINDS];
+  logic [KINDS-1:0] spent;
   logic [KINDS-1:0] fill_want;
   logic [KINDS-1:0] give_back_want;
   kind_e fill_kind;
@@ -189,6 +195,7 @@ module kl_pool
   kind_e free_kind;
   logic [SUM_W-1:0] request_sum;
   logic [SUM_W-1:0] request_leaf;
+  logic [SUM_W-1:0] return_sum;
   logic request_nonzero;
   logic checked;
 
@@ -203,11 +210,12 @@ module kl_pool
   assign free_now = free_accept && !i_free_deferred;
   assign free_later = free_accept && i_free_deferred;
 
-  // budget left after this edge's allocations and returns, without a grant
+  // No budget is left after this edge's allocations and returns, without a grant. An equality
+  // with the small sum of the edge keeps the subtraction off the ports' path to the search unit.
   always_comb begin
     for (int unsigned k = 0; k < KINDS; k++) begin
-      held_after[k] = held_r[k] - count_t'(i_alloc[k]) -
-          (i_return ? count_t'(i_return_count[k]) : '0);
+      spent[k] = held_r[k] == (count_t'(i_alloc[k]) +
+          (i_return ? count_t'(i_return_count[k]) : '0));
     end
   end
 
@@ -217,7 +225,7 @@ module kl_pool
     fill_want = '0;
     give_back_want = '0;
     for (int unsigned k = 0; k < KINDS; k++) begin
-      fill_want[k] = (held_after[k] != '0) && !buffer_valid_r[k] && !filling_r[k];
+      fill_want[k] = !spent[k] && !buffer_valid_r[k] && !filling_r[k];
       give_back_want[k] = buffer_valid_r[k] && (held_r[k] == '0);
     end
     fill_kind = KIND_QUARTER;
@@ -351,7 +359,7 @@ module kl_pool
   end
 
   // buffers, filled at the edge that carves the piece
-  assign cancel = done && done_fill && (held_after[done_kind] == '0);
+  assign cancel = done && done_fill && spent[done_kind];
 
   always_comb begin
     buffer_valid_nxt = buffer_valid_r;
@@ -374,7 +382,38 @@ module kl_pool
     end
   end
 
-  // counts from the line that an operation changed
+  // counts from the line that an operation changed, and the change of the whole free lines and
+  // of the deferred whole lines of each category
+  delta_t whole_leaf_delta;
+  delta_t whole_all_delta;
+
+  always_comb begin
+    delta_t deferred_leaf_delta;
+    delta_t deferred_all_delta;
+    whole_leaf_delta = '0;
+    whole_all_delta = '0;
+    deferred_leaf_delta = '0;
+    deferred_all_delta = '0;
+    if (done) begin
+      whole_leaf_delta = delta_t'(done_new_category == CATEGORY_L) -
+          delta_t'(done_old_category == CATEGORY_L);
+      whole_all_delta = whole_leaf_delta + delta_t'(done_new_category == CATEGORY_F) -
+          delta_t'(done_old_category == CATEGORY_F);
+    end
+    if (done && done_release && (done_kind >= KIND_LINE)) begin
+      deferred_all_delta = deferred_all_delta - delta_t'(1);
+      if (done_leaf) deferred_leaf_delta = deferred_leaf_delta - delta_t'(1);
+    end
+    if (free_later && (free_kind >= KIND_LINE)) begin
+      deferred_all_delta = deferred_all_delta + delta_t'(1);
+      if (is_leaf_line(i_free_unit[UNIT_W-1:2])) begin
+        deferred_leaf_delta = deferred_leaf_delta + delta_t'(1);
+      end
+    end
+    cover_leaf_delta = whole_leaf_delta + deferred_leaf_delta;
+    cover_all_delta  = whole_all_delta + deferred_all_delta;
+  end
+
   always_comb begin
     count_t done_quarters;
     whole_plain_nxt = whole_plain_r;
@@ -411,43 +450,45 @@ module kl_pool
     end
   end
 
-  // Budget per kind and the spare lines of the checks. A kind's budget not yet in its buffer is
-  // held - buffered, and none when a return left the buffer over the budget. A fill in flight counts
-  // as buffered and is taken off the whole lines until it lands, so the spare counts never run ahead
-  // of the bitmaps. The grant selects between two sums formed without it, to keep it late.
-  spare_t fit_leaf_option[2];
-  spare_t fit_all_option[2];
+  // Budget per kind and the spare lines of the fit. A kind's budget not yet in its buffer is
+  // max(h - b, 0) for a held budget h and b one when a piece is buffered or filling, and none when a
+  // return left the buffer over the budget. A fill in flight counts as buffered and is taken off the
+  // whole lines until it lands, so the spare count never runs ahead of the bitmaps. The spare lines
+  //   W - sum(f) - sum(max(h - b, 0)) = (W - sum(h)) + sum([h != 0] b - f),
+  // for W the whole free lines and f the fills in flight, are formed in the cycle of the check from
+  // registers only. W - sum(h) is base_r plus edge_r, the change of the previous edge (its line
+  // changes, allocations, returns and grant), which base_r takes in a cycle later. So the ports
+  // reach only the short sums of edge_r, and the count is exact at every edge. The grant selects
+  // between values formed without it, to keep it late.
   count_t held_option[2][KINDS];
+  delta_t edge_leaf_option[2];
+  delta_t edge_all_option[2];
 
   always_comb begin
-    spare_t whole_leaf;
-    spare_t whole_all;
-    spare_t in_flight_leaf;
-    spare_t in_flight_all;
-    whole_leaf = spare_t'(whole_leaf_nxt);
-    whole_all = spare_t'(whole_plain_nxt) + spare_t'(whole_leaf_nxt);
-    in_flight_leaf = HAS_LEAF ? spare_t'(filling_nxt[KINDS-1]) : '0;
-    in_flight_all = spare_t'($countones(filling_nxt));
+    return_sum = '0;
+    for (int unsigned k = 0; k < KINDS; k++) begin
+      return_sum = return_sum + SUM_W'(i_return_count[k]);
+    end
+  end
+
+  always_comb begin
+    edge_all_option[0] = whole_all_delta + delta_t'($countones(i_alloc)) +
+        (i_return ? delta_t'(return_sum) : '0);
+    edge_leaf_option[0] = whole_leaf_delta;
+    if (HAS_LEAF) begin
+      edge_leaf_option[0] = edge_leaf_option[0] + delta_t'(i_alloc[KINDS-1]) +
+          (i_return ? delta_t'(i_return_count[KINDS-1]) : '0);
+    end
+    edge_leaf_option[1] = edge_leaf_option[0] - delta_t'(request_leaf);
+    edge_all_option[1]  = edge_all_option[0] - delta_t'(request_sum);
     for (int unsigned g = 0; g < 2; g++) begin
-      spare_t open_leaf;
-      spare_t open_all;
-      open_leaf = '0;
-      open_all  = '0;
       for (int unsigned k = 0; k < KINDS; k++) begin
         count_t budget;
-        logic   in_buffer;
         budget = held_r[k] - count_t'(i_alloc[k]);
         if (g == 1) budget = budget + count_t'(i_request[k]);
         if (i_return) budget = budget - count_t'(i_return_count[k]);
         held_option[g][k] = budget;
-        in_buffer = buffer_valid_nxt[k] || filling_nxt[k];
-        if (budget > count_t'(in_buffer)) begin
-          open_all = open_all + spare_t'(budget) - spare_t'(in_buffer);
-          if (k == LEAF_KIND) open_leaf = spare_t'(budget) - spare_t'(in_buffer);
-        end
       end
-      fit_leaf_option[g] = whole_leaf - in_flight_leaf - open_leaf;
-      fit_all_option[g]  = whole_all - in_flight_all - open_all;
     end
   end
 
@@ -455,15 +496,28 @@ module kl_pool
     for (int unsigned k = 0; k < KINDS; k++) begin
       held_nxt[k] = i_grant ? held_option[1][k] : held_option[0][k];
     end
-    fit_leaf_nxt = i_grant ? fit_leaf_option[1] : fit_leaf_option[0];
-    fit_all_nxt  = i_grant ? fit_all_option[1] : fit_all_option[0];
+    edge_leaf_nxt = i_grant ? edge_leaf_option[1] : edge_leaf_option[0];
+    edge_all_nxt  = i_grant ? edge_all_option[1] : edge_all_option[0];
   end
 
-  assign cover_leaf_nxt = spare_t'(whole_leaf_nxt) + spare_t'(deferred_leaf_nxt);
-  assign cover_all_nxt = spare_t'(whole_plain_nxt) + spare_t'(whole_leaf_nxt) +
-      spare_t'(deferred_plain_nxt) + spare_t'(deferred_leaf_nxt);
+  // the part of the spare lines from the buffers, between -KINDS and KINDS
+  always_comb begin
+    delta_t buffered_leaf;
+    delta_t buffered_all;
+    buffered_leaf = '0;
+    buffered_all  = '0;
+    for (int unsigned k = 0; k < KINDS; k++) begin
+      delta_t term;
+      term = delta_t'((held_r[k] != '0) && (buffer_valid_r[k] || filling_r[k])) -
+          delta_t'(filling_r[k]);
+      buffered_all = buffered_all + term;
+      if (HAS_LEAF && (k == KINDS - 1)) buffered_leaf = term;
+    end
+    fit_leaf = base_leaf_r + spare_t'(edge_leaf_r) + spare_t'(buffered_leaf);
+    fit_all  = base_all_r + spare_t'(edge_all_r) + spare_t'(buffered_all);
+  end
 
-  // checks against the registered spare counts
+  // reservation checks
   always_comb begin
     request_sum = '0;
     request_nonzero = 1'b0;
@@ -477,7 +531,7 @@ module kl_pool
   assign checked = i_check && request_nonzero;
   // the reserve counts in the capacity decision only
   assign o_fits = search_ready &&
-      ((spare_t'(request_leaf) <= fit_leaf_r) && (spare_t'(request_sum) <= fit_all_r));
+      ((spare_t'(request_leaf) <= fit_leaf) && (spare_t'(request_sum) <= fit_all));
   assign o_covers = search_ready && (checked ?
       ((spare_t'(request_leaf) <= cover_leaf_checked_r) &&
        (spare_t'(request_sum) <= cover_all_checked_r)) :
@@ -498,8 +552,10 @@ module kl_pool
       deferred_quarters_r <= '0;
       deferred_plain_r <= '0;
       deferred_leaf_r <= '0;
-      fit_leaf_r <= spare_t'(LEAF_LINES);
-      fit_all_r <= spare_t'(LINES);
+      base_leaf_r <= spare_t'(LEAF_LINES);
+      base_all_r <= spare_t'(LINES);
+      edge_leaf_r <= '0;
+      edge_all_r <= '0;
       cover_leaf_r <= spare_t'(LEAF_LINES);
       cover_all_r <= spare_t'(LINES);
       cover_leaf_checked_r <= spare_t'(LEAF_LINES) - spare_t'(LEAF_RESERVE);
@@ -528,12 +584,14 @@ module kl_pool
       deferred_quarters_r <= deferred_quarters_nxt;
       deferred_plain_r <= deferred_plain_nxt;
       deferred_leaf_r <= deferred_leaf_nxt;
-      fit_leaf_r <= fit_leaf_nxt;
-      fit_all_r <= fit_all_nxt;
-      cover_leaf_r <= cover_leaf_nxt;
-      cover_all_r <= cover_all_nxt;
-      cover_leaf_checked_r <= cover_leaf_nxt - spare_t'(LEAF_RESERVE);
-      cover_all_checked_r <= cover_all_nxt - spare_t'(RESERVE);
+      base_leaf_r <= base_leaf_r + spare_t'(edge_leaf_r);
+      base_all_r <= base_all_r + spare_t'(edge_all_r);
+      edge_leaf_r <= edge_leaf_nxt;
+      edge_all_r <= edge_all_nxt;
+      cover_leaf_r <= cover_leaf_r + spare_t'(cover_leaf_delta);
+      cover_all_r <= cover_all_r + spare_t'(cover_all_delta);
+      cover_leaf_checked_r <= cover_leaf_checked_r + spare_t'(cover_leaf_delta);
+      cover_all_checked_r <= cover_all_checked_r + spare_t'(cover_all_delta);
       queue_count_r <= queue_count_nxt;
       tail_r <= free_later ? step(tail_r) : tail_r;
       head_r <= read_issue ? step(head_r) : head_r;
@@ -672,9 +730,41 @@ module kl_pool
   a_grant_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_fits);
 
+  // the spare counts kept by their changes equal the counts formed from the state
+  spare_t state_fit_leaf;
+  spare_t state_fit_all;
+
+  always_comb begin
+    state_fit_leaf = spare_t'(whole_leaf_r);
+    state_fit_all  = spare_t'(whole_plain_r) + spare_t'(whole_leaf_r);
+    for (int unsigned k = 0; k < KINDS; k++) begin
+      spare_t open;
+      open = '0;
+      if (held_r[k] > count_t'(buffer_valid_r[k] || filling_r[k])) begin
+        open = spare_t'(held_r[k]) - spare_t'(buffer_valid_r[k] || filling_r[k]);
+      end
+      state_fit_all = state_fit_all - open - spare_t'(filling_r[k]);
+      if (HAS_LEAF && (k == KINDS - 1)) begin
+        state_fit_leaf = state_fit_leaf - open - spare_t'(filling_r[k]);
+      end
+    end
+  end
+
+  a_fit_from_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (fit_leaf == state_fit_leaf) && (fit_all == state_fit_all));
+
+  a_cover_from_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (cover_leaf_r == (spare_t'(whole_leaf_r) + spare_t'(deferred_leaf_r))) &&
+    (cover_all_r == (spare_t'(whole_plain_r) + spare_t'(whole_leaf_r) +
+                     spare_t'(deferred_plain_r) + spare_t'(deferred_leaf_r))) &&
+    (cover_leaf_checked_r == (cover_leaf_r - spare_t'(LEAF_RESERVE))) &&
+    (cover_all_checked_r == (cover_all_r - spare_t'(RESERVE))));
+
   a_spare_never_negative :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || fault_r)
-    (fit_leaf_r >= 0) && (fit_all_r >= 0));
+    (fit_leaf >= 0) && (fit_all >= 0));
 
   for (genvar k = 0; k < KINDS; k++) begin : g_budget
     a_budget_never_negative :

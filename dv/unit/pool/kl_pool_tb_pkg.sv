@@ -642,8 +642,9 @@ package kl_pool_tb_pkg;
           env.vif.grant = 1'b1;
           @(posedge env.vif.clk);
           foreach (request[k]) env.model.held[k] += request[k];
-          env.vif.grant   = 1'b0;
-          env.vif.request = '0;
+          // cleared after the edge's registers have sampled the grant
+          env.vif.grant   <= 1'b0;
+          env.vif.request <= '0;
           return;
         end
         @(posedge env.vif.clk);
