@@ -601,6 +601,50 @@ package kl_node_alloc_tb_pkg;
       return fits ? ANSWER_GRANTED : ANSWER_WAIT;
     endfunction
 
+    // margins of a settled view in lines or units: a fit margin below zero waits and a cover margin
+    // below zero is refused, the covers taken over the asked memories only
+    static function void margins(kl_view v, kl_request r, output int fit_margin,
+                                 output int cover_margin);
+      fit_margin   = 1 << 30;
+      cover_margin = 1 << 30;
+      for (int unsigned p = 0; p < NUM_POOLS; p++) begin
+        kl_pool_view pv;
+        int n_plain;
+        int n_leaf;
+        int res;
+        int leaf_res;
+        pv = v.pools[p];
+        n_plain = int'(r.count[pool_class(p, KIND_QUARTER)]) + int'(r.count[pool_class(
+            p, KIND_HALF)]) + int'(r.count[pool_class(p, KIND_LINE)]);
+        n_leaf = (p == ROOT_POOL) ? 0 : int'(r.count[pool_class(p, KIND_LEAF)]);
+        res = r.check ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0;
+        leaf_res = (r.check && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0;
+        fit_margin = min(fit_margin, pv.wl[0] - (pv.hl - pv.ul) - n_leaf);
+        fit_margin = min(fit_margin, pv.wf[0] + pv.wl[0] - (pv.hp - pv.up) - (pv.hl - pv.ul) -
+                                     n_plain - n_leaf);
+        if ((n_plain + n_leaf) != 0) begin
+          cover_margin = min(cover_margin, pv.wl[0] + pv.dwl - n_leaf - leaf_res);
+          cover_margin = min(cover_margin,
+                             pv.wf[0] + pv.wl[0] + pv.dw - n_plain - n_leaf - res);
+        end
+      end
+      for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+        kl_list_view lv;
+        int n;
+        int res;
+        lv = v.lists[l];
+        n = int'(r.count[list_class(l)]);
+        res = r.check ? int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
+            ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0)) : 0;
+        fit_margin = min(fit_margin, lv.free_units - lv.held - n);
+        if (n != 0) cover_margin = min(cover_margin, lv.free_units + lv.deferred_units - n - res);
+      end
+    endfunction
+
+    static function int min(int a, int b);
+      return (a < b) ? a : b;
+    endfunction
+
     // register counts for a select, [0] and [1] as in the pool view
     static function void counts(kl_view v, int unsigned select, output int free_low,
                                 output int free_high, output int deferred_low,
@@ -941,7 +985,7 @@ package kl_node_alloc_tb_pkg;
       answers = 0;
     endfunction
 
-    function void take_answer(answer_e answer, kl_request request);
+    virtual function void take_answer(answer_e answer, kl_request request);
       if (answer == ANSWER_GRANTED) begin
         foreach (balance[c]) balance[c] += int'(request.count[c]);
       end
@@ -969,16 +1013,50 @@ package kl_node_alloc_tb_pkg;
       return request;
     endfunction
 
+    // random traffic, which a directed agent may replace
+    virtual function kl_request next_request();
+      if ($urandom_range(99) < reserve_percent) return random_request();
+      return null;
+    endfunction
+
+    virtual function void random_returns(kl_edge e);
+      if ($urandom_range(99) >= return_percent) return;
+      e.return_valid = 1'b1;
+      foreach (balance[c]) begin
+        if (balance[c] > 0) begin
+          e.return_count[c] = $urandom_range(balance[c]);
+          if (e.return_count[c] > RESERVE_MAX) e.return_count[c] = RESERVE_MAX;
+          balance[c] -= int'(e.return_count[c]);
+        end
+      end
+    endfunction
+
+    virtual function kl_free next_free();
+      kl_free f;
+      int unsigned class_index;
+      int unsigned slot;
+      if ($urandom_range(99) >= free_percent) return null;
+      class_index = $urandom_range(NUM_CLASSES - 1);
+      if (held[class_index].size() == 0) return null;
+      slot = $urandom_range(held[class_index].size() - 1);
+      f = new();
+      f.class_index = class_index;
+      f.unit = held[class_index][slot];
+      f.deferred = $urandom_range(99) >= immediate_percent;
+      held[class_index].delete(slot);
+      return f;
+    endfunction
+
     // fill e with this cycle's change-side inputs
-    function void plan(kl_edge e, bit reserve_ready, bit free_ready, bit answer_outstanding,
-                       logic [NUM_CLASSES-1:0] unit_valid,
-                       logic [NUM_CLASSES-1:0][UNIT_W-1:0] unit);
+    virtual function void plan(kl_edge e, bit reserve_ready, bit free_ready, bit answer_outstanding,
+                               logic [NUM_CLASSES-1:0] unit_valid,
+                               logic [NUM_CLASSES-1:0][UNIT_W-1:0] unit);
       bit any_balance;
 
       // reservation, one outstanding at a time, held until taken
       if ((reserve_now == null) && !answer_outstanding) begin
         if (directed_requests.size() != 0) reserve_now = directed_requests.pop_front();
-        else if ($urandom_range(99) < reserve_percent) reserve_now = random_request();
+        else reserve_now = next_request();
       end
       e.request = reserve_now;
       e.reserve = (reserve_now != null) && reserve_ready;
@@ -1010,33 +1088,14 @@ package kl_node_alloc_tb_pkg;
           return_wanted[c] = 0;
         end
       end
-      if (!e.return_valid && any_balance && ($urandom_range(99) < return_percent)) begin
-        e.return_valid = 1'b1;
-        foreach (balance[c]) begin
-          if (balance[c] > 0) begin
-            e.return_count[c] = $urandom_range(balance[c]);
-            if (e.return_count[c] > RESERVE_MAX) e.return_count[c] = RESERVE_MAX;
-            balance[c] -= int'(e.return_count[c]);
-          end
-        end
-      end
+      if (!e.return_valid && any_balance) random_returns(e);
 
       // one free, held until accepted
       if (free_now == null) begin
         if (directed_frees.size() != 0) begin
           free_now = directed_frees.pop_front();
-        end else if ($urandom_range(99) < free_percent) begin
-          int unsigned class_index;
-          int unsigned slot;
-          class_index = $urandom_range(NUM_CLASSES - 1);
-          if (held[class_index].size() != 0) begin
-            slot = $urandom_range(held[class_index].size() - 1);
-            free_now = new();
-            free_now.class_index = class_index;
-            free_now.unit = held[class_index][slot];
-            free_now.deferred = $urandom_range(99) >= immediate_percent;
-            held[class_index].delete(slot);
-          end
+        end else begin
+          free_now = next_free();
         end
       end
       // units taken at this edge can be freed from the next one on
@@ -1803,6 +1862,326 @@ package kl_node_alloc_tb_pkg;
     endtask
   endclass
 
+  // traffic at a memory's reserve, every answer checked against the counts of its request's cycle
+  class kl_edge_agent extends kl_change_agent;
+    kl_env env;
+    int pool;
+    int unsigned lists[$];
+    bit traffic;
+    bit counting;
+    int unsigned skip_percent;
+    int unsigned checked_percent;
+    int unsigned mix_percent;
+    int unsigned deferred_limit;
+
+    // the edge of the last plan, the one before it, and the edge before the request's cycle
+    bit edge_alloc;
+    bit edge_return;
+    bit edge_free;
+    bit prior_alloc;
+    bit prior_return;
+    bit prior_free;
+    bit request_after_alloc;
+    bit request_after_return;
+    bit request_after_free;
+    bit request_after_grant;
+    longint unsigned granted_at;
+    longint unsigned granted_taken;
+
+    // exact answers by kind, those one line or unit from the other answer, and checked asks
+    // just above, at and just below the reserve
+    int unsigned exact[3];
+    int unsigned one_line[3];
+    int unsigned reserve_side[3];
+    int unsigned ranged;
+    int unsigned after_alloc;
+    int unsigned after_return;
+    int unsigned after_alloc_return;
+    int unsigned after_grant;
+    int unsigned after_free;
+    int unsigned latency[int unsigned];
+    int unsigned mismatches;
+    int unsigned taking_edge_changed;
+
+    function new(kl_env environment);
+      super.new();
+      env = environment;
+      pool = -1;
+      traffic = 1'b0;
+      counting = 1'b0;
+      skip_percent = 25;
+      checked_percent = 60;
+      mix_percent = 15;
+      free_percent = 20;
+      deferred_limit = 12;
+      granted_at = 0;
+      granted_taken = 0;
+      edge_alloc = 1'b0;
+      edge_return = 1'b0;
+      edge_free = 1'b0;
+      ranged = 0;
+      after_alloc = 0;
+      after_return = 0;
+      after_alloc_return = 0;
+      after_grant = 0;
+      after_free = 0;
+      mismatches = 0;
+      taking_edge_changed = 0;
+      foreach (exact[a]) begin
+        exact[a] = 0;
+        one_line[a] = 0;
+        reserve_side[a] = 0;
+      end
+    endfunction
+
+    // units taken so far stay out of the traffic's frees
+    function void forget();
+      foreach (held[c]) held[c].delete();
+    endfunction
+
+    function bit in_play(int unsigned c);
+      if ((pool >= 0) && (class_pool(c) == pool)) return 1'b1;
+      foreach (lists[i]) if (class_list(c) == int'(lists[i])) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // a count just below, at or just above the largest that covers, or that fits
+    function int unsigned near_count(int unsigned c, bit check);
+      kl_view v;
+      int fit_n;
+      int cover_n;
+      int n;
+      v = env.current;
+      if (class_pool(c) >= 0) begin
+        kl_pool_view pv;
+        int p;
+        bit leaf;
+        p = class_pool(c);
+        pv = v.pools[p];
+        leaf = class_kind(c) == KIND_LEAF;
+        fit_n = pv.wf[0] + pv.wl[0] - (pv.hp - pv.up) - (pv.hl - pv.ul);
+        if (leaf) fit_n = kl_rules::min(fit_n, pv.wl[0] - (pv.hl - pv.ul));
+        cover_n = pv.wf[0] + pv.wl[0] + pv.dw -
+            (check ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0);
+        if (leaf) begin
+          cover_n = kl_rules::min(cover_n, pv.wl[0] + pv.dwl -
+                                  ((check && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0));
+        end
+      end else begin
+        kl_list_view lv;
+        int l;
+        l = class_list(c);
+        lv = v.lists[l];
+        fit_n = lv.free_units - lv.held;
+        cover_n = lv.free_units + lv.deferred_units;
+        if (check) begin
+          cover_n -= int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
+                              ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0));
+        end
+      end
+      n = ($urandom_range(99) < (check ? 60 : 30)) ? cover_n : fit_n;
+      n = n + int'($urandom_range(2)) - 1;
+      if (n < 1) n = 1;
+      if (n > int'(RESERVE_MAX)) n = RESERVE_MAX;
+      return n;
+    endfunction
+
+    virtual function kl_request next_request();
+      kl_request r;
+      int unsigned c;
+      if (!traffic || ($urandom_range(99) < skip_percent)) return null;
+      r = new();
+      r.check = $urandom_range(99) < checked_percent;
+      if ((pool >= 0) && ((lists.size() == 0) || ($urandom_range(99) < 80))) begin
+        int unsigned weight;
+        weight = $urandom_range(99);
+        c = pool_class(pool, (weight < 20) ? KIND_QUARTER :
+                       ((weight < 35) ? KIND_HALF : ((weight < 70) ? KIND_LINE : KIND_LEAF)));
+        r.count[c] = near_count(c, r.check);
+        if ((lists.size() != 0) && ($urandom_range(99) < mix_percent)) begin
+          c = list_class(lists[$urandom_range(lists.size() - 1)]);
+          r.count[c] = near_count(c, r.check);
+        end
+      end else begin
+        c = list_class(lists[$urandom_range(lists.size() - 1)]);
+        r.count[c] = near_count(c, r.check);
+        if ((lists.size() > 1) && ($urandom_range(99) < mix_percent)) begin
+          c = list_class(lists[$urandom_range(lists.size() - 1)]);
+          r.count[c] = near_count(c, r.check);
+        end
+      end
+      return r;
+    endfunction
+
+    // returns in a grant's cycle and the next are likelier; a pool class keeps one unit of its
+    // budget, so no offered piece loses its budget and goes back through the pool in mid-traffic
+    virtual function void random_returns(kl_edge e);
+      int unsigned chance;
+      if (!traffic) return;
+      chance = (env.edge_number <= granted_at + 1) ? 50 : 10;
+      if ($urandom_range(99) >= chance) return;
+      foreach (balance[c]) begin
+        int keep;
+        keep = (class_pool(c) >= 0) ? 1 : 0;
+        if (balance[c] > keep) begin
+          e.return_count[c] = $urandom_range(balance[c] - keep, 1);
+          balance[c] -= int'(e.return_count[c]);
+          e.return_valid = 1'b1;
+        end
+      end
+    endfunction
+
+    // pool units go back deferred, so no piece is in flight in the pool; list units either way
+    virtual function kl_free next_free();
+      kl_free f;
+      int unsigned candidates[$];
+      int unsigned c;
+      int unsigned slot;
+      if (!traffic || ($urandom_range(99) >= free_percent)) return null;
+      foreach (held[k]) if ((held[k].size() != 0) && in_play(k)) candidates.push_back(k);
+      if (candidates.size() == 0) return null;
+      c = candidates[$urandom_range(candidates.size() - 1)];
+      if ((class_pool(c) >= 0) &&
+          (env.model.pools[class_pool(c)].undrained_entries() >= int'(deferred_limit))) begin
+        return null;
+      end
+      slot = $urandom_range(held[c].size() - 1);
+      f = new();
+      f.class_index = c;
+      f.unit = held[c][slot];
+      f.deferred = (class_pool(c) >= 0) || ($urandom_range(1) == 0);
+      held[c].delete(slot);
+      return f;
+    endfunction
+
+    virtual function void plan(kl_edge e, bit reserve_ready, bit free_ready, bit answer_outstanding,
+                               logic [NUM_CLASSES-1:0] unit_valid,
+                               logic [NUM_CLASSES-1:0][UNIT_W-1:0] unit);
+      prior_alloc = edge_alloc;
+      prior_return = edge_return;
+      prior_free = edge_free;
+      super.plan(e, reserve_ready, free_ready, answer_outstanding, unit_valid, unit);
+      edge_alloc = 1'b0;
+      foreach (e.alloc[c]) edge_alloc |= e.alloc[c];
+      edge_return = e.return_valid;
+      edge_free = e.free_valid;
+      if (e.reserve) begin
+        request_after_alloc = prior_alloc;
+        request_after_return = prior_return;
+        request_after_free = prior_free;
+        request_after_grant = (granted_taken + 1 == env.edge_number) && (granted_at != 0);
+      end
+    endfunction
+
+    virtual function void take_answer(answer_e answer, kl_request request);
+      check_edge(answer, request);
+      super.take_answer(answer, request);
+      if (answer == ANSWER_GRANTED) begin
+        granted_at = env.edge_number;
+        granted_taken = env.answer_since;
+      end
+    endfunction
+
+    // what the edge before this cycle changed in the memories a request asks for
+    function string edge_changes(kl_view prior, kl_view v, kl_request r);
+      string text;
+      text = "";
+      for (int unsigned p = 0; p < NUM_POOLS; p++) begin
+        bit asked;
+        asked = 1'b0;
+        for (int unsigned k = 0; k < pool_kinds(p); k++) asked |= r.count[pool_class(p, k)] != 0;
+        if (!asked) continue;
+        if ((v.pools[p].hp != prior.pools[p].hp) || (v.pools[p].hl != prior.pools[p].hl)) begin
+          text = {text, $sformatf(" pool %0d held %0d/%0d to %0d/%0d,", p, prior.pools[p].hp,
+                                  prior.pools[p].hl, v.pools[p].hp, v.pools[p].hl)};
+        end
+        if ((v.pools[p].up + v.pools[p].ul) > (prior.pools[p].up + prior.pools[p].ul)) begin
+          text = {text, $sformatf(" pool %0d carved a piece into a buffer,", p)};
+        end
+        if ((v.pools[p].wf[0] != prior.pools[p].wf[0]) ||
+            (v.pools[p].wl[0] != prior.pools[p].wl[0]) ||
+            (v.pools[p].dw != prior.pools[p].dw)) begin
+          text = {text, $sformatf(" pool %0d W_F %0d W_L %0d D %0d to %0d %0d %0d,", p,
+                                  prior.pools[p].wf[0], prior.pools[p].wl[0], prior.pools[p].dw,
+                                  v.pools[p].wf[0], v.pools[p].wl[0], v.pools[p].dw)};
+        end
+      end
+      for (int unsigned l = 0; l < NUM_LISTS; l++) begin
+        kl_list_view a;
+        kl_list_view b;
+        if (r.count[list_class(l)] == 0) continue;
+        a = prior.lists[l];
+        b = v.lists[l];
+        if ((a.held != b.held) || (a.free_units != b.free_units) ||
+            (a.deferred_units != b.deferred_units)) begin
+          text = {text, $sformatf(" list %0d held %0d free %0d deferred %0d to %0d %0d %0d,", l,
+                                  a.held, a.free_units, a.deferred_units, b.held, b.free_units,
+                                  b.deferred_units)};
+        end
+      end
+      return (text == "") ? " nothing" : text;
+    endfunction
+
+    // A reservation is decided on the counts of the cycle that presents it, which take in every
+    // edge before that cycle. Events of the edge that takes it count from the next answer on. The
+    // check is exact where no piece in flight can change the rule's answer.
+    function void check_edge(answer_e answer, kl_request r);
+      kl_view v;
+      kl_view after;
+      answer_e expected;
+      answer_e expected_after;
+      answer_e from_margins;
+      int fit_margin;
+      int cover_margin;
+      int unsigned taken;
+      after = env.current;
+      taken = int'(env.edge_number - env.answer_since);
+      v = ((taken >= 1) && (env.views.size() >= taken)) ? env.views[env.views.size()-taken] : after;
+      if (counting) begin
+        if (!latency.exists(taken)) latency[taken] = 0;
+        latency[taken]++;
+      end
+      expected = kl_rules::answer(v, r, 1'b0, 1'b1);
+      if ((kl_rules::answer(v, r, 1'b1, 1'b1) != expected) ||
+          (kl_rules::answer(v, r, 1'b0, 1'b0) != expected) ||
+          (kl_rules::answer(v, r, 1'b1, 1'b0) != expected)) begin
+        if (counting) ranged++;
+        return;
+      end
+      kl_rules::margins(v, r, fit_margin, cover_margin);
+      from_margins = (cover_margin < 0) ? ANSWER_CAPACITY :
+          ((fit_margin < 0) ? ANSWER_WAIT : ANSWER_GRANTED);
+      kl_tally::check(from_margins == expected, $sformatf(
+                      "margins fit %0d and cover %0d disagree with the rule's %s", fit_margin,
+                      cover_margin, answer_name(expected)));
+      expected_after = kl_rules::answer(after, r, 1'b0, 1'b1);
+      if (counting && (expected_after != expected)) taking_edge_changed++;
+      if (answer != expected) begin
+        mismatches++;
+        kl_tally::check(1'b0, $sformatf(
+                        "cycle %0d: reservation %s, taken %0d cycles before, answered %s; the rule on the counts of its cycle gives %s (fit margin %0d, cover margin %0d); the edge that took it changed:%s%s",
+                        env.edge_number, r.describe(), taken, answer_name(answer),
+                        answer_name(expected), fit_margin, cover_margin,
+                        edge_changes(v, after, r), env.pool_summary(v, r)));
+        return;
+      end
+      if (!counting) return;
+      exact[answer]++;
+      if (((answer == ANSWER_GRANTED) &&
+           ((fit_margin == 0) || (r.check && (cover_margin == 0)))) ||
+          ((answer == ANSWER_WAIT) && (fit_margin == -1)) ||
+          ((answer == ANSWER_CAPACITY) && (cover_margin == -1))) begin
+        one_line[answer]++;
+      end
+      if (r.check && (cover_margin >= -1) && (cover_margin <= 1)) reserve_side[cover_margin+1]++;
+      if (request_after_alloc) after_alloc++;
+      if (request_after_return) after_return++;
+      if (request_after_alloc && request_after_return) after_alloc_return++;
+      if (request_after_free) after_free++;
+      if (request_after_grant) after_grant++;
+    endfunction
+  endclass
+
   // directed and random tests, each from reset
   class kl_node_alloc_tests;
     kl_env env;
@@ -2156,6 +2535,158 @@ package kl_node_alloc_tb_pkg;
       take_expect(5, 4 * 4);
     endtask
 
+    // units taken for the burst go back deferred, so they come back together at the drain
+    task free_burst_units(kl_edge_agent agent);
+      foreach (agent.held[c]) begin
+        while (agent.held[c].size() != 0) env.free_now_and_wait(c, agent.held[c][0], 1'b1);
+      end
+    endtask
+
+    // stage 1's run lines a few lines from the reserve, some deferred, with budgets held
+    task edge_pool_start(kl_edge_agent agent);
+      int unsigned hold;
+      env.take(2, $urandom_range(3, 1));
+      if ($urandom_range(1) == 1) env.take(3, 1);
+      free_burst_units(agent);
+      env.reserve_one(2, $urandom_range(3, 1), 1'b0, ANSWER_NONE);
+      hold = $urandom_range(1);
+      if (hold != 0) env.reserve_one(3, hold, 1'b0, ANSWER_NONE);
+      hold = $urandom_range(1);
+      if (hold != 0) env.reserve_one(0, hold, 1'b0, ANSWER_NONE);
+      env.settle();
+    endtask
+
+    // the fence lists of stages 8 and 1 a unit or two from their reserves
+    task edge_list_start(kl_edge_agent agent);
+      if ($urandom_range(1) == 1) env.take(39, 1);
+      if ($urandom_range(1) == 1) env.take(4, 1);
+      free_burst_units(agent);
+      env.reserve_one(39, 1, 1'b0, ANSWER_NONE);
+      env.reserve_one(4, $urandom_range(2, 1), 1'b0, ANSWER_NONE);
+      env.settle();
+    endtask
+
+    // back-to-back traffic, then every budget returned, every unit freed and the drain
+    task edge_burst(kl_edge_agent agent, int unsigned cycles);
+      agent.counting = 1'b1;
+      agent.traffic = 1'b1;
+      agent.alloc_percent = 20;
+      env.run(cycles);
+      agent.traffic = 1'b0;
+      agent.alloc_percent = 0;
+      env.settle();
+      agent.counting = 1'b0;
+      foreach (agent.balance[c]) begin
+        while (agent.balance[c] > 0) begin
+          agent.return_budget(c, (agent.balance[c] > int'(RESERVE_MAX)) ? RESERVE_MAX :
+                                 agent.balance[c]);
+          env.run(1);
+        end
+      end
+      free_burst_units(agent);
+      env.flip_and_drain();
+    endtask
+
+    // allocations, checked and unchecked reservations and returns in consecutive cycles with one
+    // memory at its reserve, each answer checked against the rule on the counts of its request's
+    // cycle
+    task reserve_edge_traffic();
+      kl_edge_agent agent;
+      kl_change_agent default_agent;
+      kl_request request;
+      fresh();
+      env.follow_advance = 1'b0;
+      default_agent = env.agent;
+      agent = new(env);
+      env.agent = agent;
+
+      // stage 1: 5 plain lines, a partial line and 4 leaf-backed lines free, 5 fence lines free
+      env.take(2, 8);
+      env.take(0, 2);
+      env.take(3, 2);
+      env.take(4, 3);
+      agent.forget();
+      agent.pool = 0;
+      agent.lists = '{0};
+      agent.counting = 1'b1;
+
+      // a request at the edge of a return that makes it fit waits, and one in the next cycle fits
+      for (int unsigned gap = 0; gap < 2; gap++) begin
+        env.reserve_one(2, 9, 1'b0, ANSWER_NONE);
+        env.settle();
+        request = new();
+        request.count[2] = 1;
+        agent.return_budget(2, 1);
+        if (gap != 0) env.run(gap);
+        agent.directed_requests.push_back(request);
+        env.run(4);
+        agent.return_budget(2, agent.balance[2]);
+        env.settle();
+      end
+
+      // the same for a checked request and a fence line's deferred free that makes it cover
+      for (int unsigned gap = 0; gap < 2; gap++) begin
+        env.take(4, 3);
+        request = new();
+        request.count[4] = 2;
+        request.check = 1'b1;
+        agent.free_unit(4, agent.held[4][0], 1'b1);
+        if (gap != 0) env.run(gap);
+        agent.directed_requests.push_back(request);
+        env.run(4);
+        if (agent.balance[4] > 0) agent.return_budget(4, agent.balance[4]);
+        env.run(2);
+        free_burst_units(agent);
+        env.flip_and_drain();
+      end
+
+      // bursts from states a few lines from the reserve
+      repeat (5) begin
+        edge_pool_start(agent);
+        edge_burst(agent, 80);
+      end
+
+      // fence lists alone: stage 8 with 4 units free and a reserve of 2, stage 1 with 5 and 1
+      env.take(39, 2);
+      agent.forget();
+      agent.pool = -1;
+      agent.lists = '{7, 0};
+      repeat (3) begin
+        edge_list_start(agent);
+        edge_burst(agent, 60);
+      end
+
+      $display(
+          "reserve_edge_traffic: exact answers granted %0d (%0d one line or unit from the other answer), wait %0d (%0d), capacity %0d (%0d); %0d within a range; %0d that differ from the rule",
+          agent.exact[ANSWER_GRANTED], agent.one_line[ANSWER_GRANTED], agent.exact[ANSWER_WAIT],
+          agent.one_line[ANSWER_WAIT], agent.exact[ANSWER_CAPACITY],
+          agent.one_line[ANSWER_CAPACITY], agent.ranged, agent.mismatches);
+      $display(
+          "reserve_edge_traffic: %0d exact answers would differ on the counts after the edge that took them",
+          agent.taking_edge_changed);
+      $display(
+          "reserve_edge_traffic: checked asks one over, at and one under the reserve %0d, %0d, %0d; asks in the cycle after an edge with an allocation %0d, a return %0d, both %0d, a free %0d, a grant %0d",
+          agent.reserve_side[0], agent.reserve_side[1], agent.reserve_side[2], agent.after_alloc,
+          agent.after_return, agent.after_alloc_return, agent.after_free, agent.after_grant);
+      foreach (agent.latency[cycles]) begin
+        $display("reserve_edge_traffic: %0d answers shown %0d cycle(s) after the edge that took them",
+                 agent.latency[cycles], cycles);
+      end
+      kl_tally::check((agent.exact[ANSWER_GRANTED] != 0) && (agent.exact[ANSWER_WAIT] != 0) &&
+                          (agent.exact[ANSWER_CAPACITY] != 0), "every answer seen exactly");
+      kl_tally::check((agent.one_line[ANSWER_GRANTED] != 0) &&
+                          (agent.one_line[ANSWER_WAIT] != 0) &&
+                          (agent.one_line[ANSWER_CAPACITY] != 0),
+                      "grants, waits and refusals decided by one line seen");
+      kl_tally::check((agent.reserve_side[0] != 0) && (agent.reserve_side[1] != 0) &&
+                          (agent.reserve_side[2] != 0),
+                      "checked asks over, at and under the reserve");
+      kl_tally::check((agent.after_alloc != 0) && (agent.after_return != 0) &&
+                          (agent.after_alloc_return != 0) && (agent.after_grant != 0),
+                      "answers right after allocations, returns and grants");
+      env.agent = default_agent;
+    endtask
+
     task run_test(string name);
       int unsigned errors_before;
       errors_before = kl_tally::errors;
@@ -2174,6 +2705,7 @@ package kl_node_alloc_tb_pkg;
         "churn_full_rate": random_churn(100, 5, 30, 4);
         "churn_pressure": random_churn(90, 1, 8, 8);
         "churn_fast_flips": random_churn(70, 40, 40, 3);
+        "reserve_edge_traffic": reserve_edge_traffic();
         default: kl_tally::check(1'b0, {"unknown test ", name});
       endcase
       if (kl_tally::errors == errors_before) begin
@@ -2201,7 +2733,8 @@ package kl_node_alloc_tb_pkg;
           "churn_idle_lookups",
           "churn_full_rate",
           "churn_pressure",
-          "churn_fast_flips"
+          "churn_fast_flips",
+          "reserve_edge_traffic"
       };
       if ($value$plusargs("test=%s", only)) names = '{only};
       foreach (names[i]) run_test(names[i]);
