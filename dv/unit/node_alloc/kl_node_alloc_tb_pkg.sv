@@ -554,6 +554,25 @@ package kl_node_alloc_tb_pkg;
 
   // answers of the allocator rules for one view
   class kl_rules;
+    // a request's plain and leaf-backed units in one pool, and the reserves that its check adds
+    static function void pool_ask(int unsigned p, kl_request r, output int n_plain,
+                                  output int n_leaf, output int res, output int leaf_res);
+      bit checked;
+      n_plain = int'(r.count[pool_class(p, KIND_QUARTER)]) + int'(r.count[pool_class(
+          p, KIND_HALF)]) + int'(r.count[pool_class(p, KIND_LINE)]);
+      n_leaf = (p == ROOT_POOL) ? 0 : int'(r.count[pool_class(p, KIND_LEAF)]);
+      checked = r.check && ((n_plain + n_leaf) != 0);
+      res = checked ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0;
+      leaf_res = (checked && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0;
+    endfunction
+
+    // the same for a list
+    static function void list_ask(int unsigned l, kl_request r, output int n, output int res);
+      n = int'(r.count[list_class(l)]);
+      res = (r.check && (n != 0)) ? int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
+          ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0)) : 0;
+    endfunction
+
     // settled 0 counts only settled pieces, 1 counts pieces in flight as back; every_memory 0
     // leaves out the memories the request asks nothing of
     static function answer_e answer(kl_view v, kl_request r, bit in_flight, bit every_memory);
@@ -567,14 +586,8 @@ package kl_node_alloc_tb_pkg;
         int n_leaf;
         int res;
         int leaf_res;
-        bit checked;
         pv = v.pools[p];
-        n_plain = int'(r.count[pool_class(p, KIND_QUARTER)]) + int'(r.count[pool_class(
-            p, KIND_HALF)]) + int'(r.count[pool_class(p, KIND_LINE)]);
-        n_leaf = (p == ROOT_POOL) ? 0 : int'(r.count[pool_class(p, KIND_LEAF)]);
-        checked = r.check && ((n_plain + n_leaf) != 0);
-        res = checked ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0;
-        leaf_res = (checked && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0;
+        pool_ask(p, r, n_plain, n_leaf, res, leaf_res);
         if (every_memory || ((n_plain + n_leaf) != 0)) begin
           // the reserves enter the capacity decision only
           if ((pv.hl - pv.ul) + n_leaf > pv.wl[in_flight]) fits = 1'b0;
@@ -591,9 +604,7 @@ package kl_node_alloc_tb_pkg;
         int n;
         int res;
         lv = v.lists[l];
-        n = int'(r.count[list_class(l)]);
-        res = (r.check && (n != 0)) ? int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
-            ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0)) : 0;
+        list_ask(l, r, n, res);
         if ((every_memory || (n != 0)) && (lv.held + n > lv.free_units)) fits = 1'b0;
         if (n + res > lv.free_units + lv.deferred_units) covers = 1'b0;
       end
@@ -614,11 +625,7 @@ package kl_node_alloc_tb_pkg;
         int res;
         int leaf_res;
         pv = v.pools[p];
-        n_plain = int'(r.count[pool_class(p, KIND_QUARTER)]) + int'(r.count[pool_class(
-            p, KIND_HALF)]) + int'(r.count[pool_class(p, KIND_LINE)]);
-        n_leaf = (p == ROOT_POOL) ? 0 : int'(r.count[pool_class(p, KIND_LEAF)]);
-        res = r.check ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0;
-        leaf_res = (r.check && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0;
+        pool_ask(p, r, n_plain, n_leaf, res, leaf_res);
         fit_margin = min(fit_margin, pv.wl[0] - (pv.hl - pv.ul) - n_leaf);
         fit_margin = min(fit_margin, pv.wf[0] + pv.wl[0] - (pv.hp - pv.up) - (pv.hl - pv.ul) -
                                      n_plain - n_leaf);
@@ -633,9 +640,7 @@ package kl_node_alloc_tb_pkg;
         int n;
         int res;
         lv = v.lists[l];
-        n = int'(r.count[list_class(l)]);
-        res = r.check ? int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
-            ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0)) : 0;
+        list_ask(l, r, n, res);
         fit_margin = min(fit_margin, lv.free_units - lv.held - n);
         if (n != 0) cover_margin = min(cover_margin, lv.free_units + lv.deferred_units - n - res);
       end
