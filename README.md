@@ -90,12 +90,12 @@ given), when its report lacks a section, a cell count or a slack figure, or when
 setup slack is negative. `make synth` runs every unit and fails when any of them fails.
 
 The figures below are from one run of every unit of `make synth` on the current RTL at the
-constraints above (each unit by its `make synth-unit-<unit>` target, up to seven side by side on an
-8-core machine that was also running CI). 27 of the 28 units pass. The node allocator fails: its
-worst data setup slack is -1,071.6 ps (see the known issues), so `make synth` fails on it. The
-longest runs took 97 minutes (node allocator), 84 minutes (change engine) and 62 minutes (record
-agent) of flow synthesis on that loaded machine, at most 3.3 GB (change engine), and the write-slot
-scheduler took 51 minutes in all, 42 of them in the timing step.
+constraints above, each unit by its `make synth-unit-<unit>` target on an 8-core machine that was
+also running other jobs. Every unit passes. The node allocator's run was made after the last change
+to its RTL, and the other 27 runs before it, on RTL and parameters that it did not change. `make
+synth` was not run again as one command afterwards. The longest runs took 84 minutes (change engine)
+and 62 minutes (record agent) of flow synthesis on a loaded machine, at most 3.3 GB (change engine),
+and the write-slot scheduler took 51 minutes in all, 42 of them in the timing step.
 
 The units pass tokens and addresses to each other without a register, so a path between two units is
 timed in two halves against the port budgets. Its setup slack is at least the driving unit's worst
@@ -132,7 +132,7 @@ fast corner is not shown yet (see the known issues).
 | Scrubber (`scrubber`) | 8,653 | 0 | +1,092.0 ps | `i_rsp[1680]` to `line_r[187]`, 12 (26) |
 | Record agent (`record_agent`) | 63,922 | 21 | +249.8 ps | `u_writer.order_head_r[1]` to a `u_slots.u_state_ram` macro, 31 (57) |
 | Root publisher with the root builder (`root_publisher`) | 130,997 | 162 | +863.5 ps | `i_chain[29]` to `o_chain_ready`, 10 (11) |
-| Node allocator, run-line pools and free lists (`node_alloc`) | 237,776 | 593 | -1,071.6 ps (fails) | `i_alloc[1]` to `g_stage[0].u_pool.fit_all_r[20]`, 51 (73) |
+| Node allocator, run-line pools and free lists (`node_alloc`) | 224,154 | 593 | +98.8 ps | `g_stage[5].u_pool.u_search.u_masks.line_r[13]` to a `g_stage[5].u_pool.u_search.u_level1` macro, 39 (57) |
 | Change engine as one run (`change_engine`) | 408,826 | 76 | +312.0 ps | `i_unit_valid[6]` to `o_alloc[36]`, 13 (28) |
 | Host-route generations, build B (`host_generation`) | 3,402 | 0 | +435.0 ps | `i_flip_vrf[1]` to `o_publish_generation[17]`, 15 (21) |
 | Host-route table, build B (`host_table`) | 62,059 | 102 | +874.1 ps | `i_slot[3]` to a `g_way[0].u_way_ram` macro, 15 (27) |
@@ -159,14 +159,13 @@ beat-state RAM macro (`wd_in[6]`).
 
 The node allocator holds one run-line pool per walk stage and one for the root run lines, a free
 list of fence lines per walk stage, and free lists of the root fence lines and the record numbers.
-Its worst data paths end at the pools' spare counts (`fit_all_r`, `fit_leaf_r`): in one cycle a pool
-forms every kind's budget from the allocation, request and return inputs, compares it with the
-kind's buffer, sums the open budgets and subtracts them from the whole lines that the write-back
-edge has just changed. The 40 worst data paths are those counts of every pool and the available
-count of the record numbers' free list, from -1,071.6 ps to -822.8 ps, with a total negative slack
-of -437,144.1 ps. The path from `i_alloc[1]` spends 694.5 ps in the input budget and 3,036.0 ps in
-51 logic cells and 22 buffers, so it would miss the period by 377.1 ps even with no input budget.
-Its worst output path has +1,465.7 ps.
+Its worst data path runs in a pool's search pipeline, from the registered mask word through SECDED
+correction, the choice of line and its new mask to the encoded write data of the level-1 bitmap
+RAM. Each pool forms the spare lines of its reservation check from registers in the cycle of the
+check, and an edge's allocations, returns and grant reach them only through a register of short sums
+(see Reservations in the pool allocator in `doc/microarchitecture.rst`). The worst input path runs
+from the free class input to the record numbers' available count, with +100.3 ps, and the worst
+output path has +1,361.2 ps. Flow synthesis took 31 minutes.
 
 `make synth` runs the change engine whole: eight contexts, the copy path for ancestor copies and the
 cluster builder, 408,826 cells with 16 `fakeram7_256x32` macros (the contexts' unit lists) and the
@@ -188,7 +187,7 @@ with the full output budget and ends at the same context's line-valid input (`i_
 
 ### Where the cells are
 
-`make synth-breakdown` counts 1,978,751 Yosys generic gates in the 1K-line build (every root and
+`make synth-breakdown` counts 1,964,452 Yosys generic gates in the 1K-line build (every root and
 walk-stage memory at 1K lines, the update side included) before mapping, macros excluded. It keeps
 the hierarchy and runs only a fast optimization, so its counts are well above the cells that the
 flow maps: the eight change contexts count 910,792 generic gates here, and the flow maps one
@@ -201,7 +200,7 @@ codecs hold 297,662 gates (73%). In the whole build the 425 decoders and 850 enc
 | --- | --- |
 | Change engine: eight contexts 910,792 (their controls 587,632), the rest 69,368 | 980,160 |
 | Eight walk stages, 27,914 to 27,933 each (RAM wrappers and codecs 19,909 each) | 223,374 |
-| Node allocator | 196,211 |
+| Node allocator | 181,912 |
 | Write-slot scheduler | 188,721 |
 | Root stage: four direct roots 63,344, root fence and run RAMs 21,751 each | 129,715 |
 | Root publisher | 103,029 |
@@ -259,9 +258,8 @@ the lanes as macros in a layout of the scheduler logic and the flip ordering (33
 fence lane with its payload RAM is 25,025 gates and the run lanes 19,976 and 18,133. The wide lane
 with its RAM is 67,253 gates, so its payload RAM wrapper (21,723 gates with the codecs) is laid out
 apart from the lane logic, which at 45,530 generic gates is itself over the limit as counted here
-and has not been mapped alone. The node allocator (237,776 cells) is also over the limit and
-will be laid out by part, each run-line pool and free list with its RAMs apart, once its pools meet
-the period (see the known issues).
+and has not been mapped alone. The node allocator (224,154 cells) is also over the limit and
+will be laid out by part, each run-line pool and free list with its RAMs apart.
 
 The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in the
 1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
@@ -366,10 +364,10 @@ CSR unit (44,598 cells) is already over it.
 | Admission pattern | 15 in 16 | 15 in every 16-cycle window | `make test` (`top_ipv4_full_rate_1`) |
 | Recirculated latency, response port ready | at most 96 cycles | 92 on every recirculated response | `make test` (`top_ipv6_recirculation_1`, `top_ipv6_admission_1`) |
 | Admissions per 16 cycles with one in k recirculating | 15 / (1 + 1/k) (specification) | 15.000, 12.000, 11.247, 10.000, 7.500 for none, k = 4, 3, 2, 1 | `make test` (`top_ipv6_admission_1`) |
-| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 975 with deletes set aside (995 on the run-line pools before that, 955 on fixed classes, 938 with the copy path before the root publisher took fences of several VRFs and ran the drain beside its other jobs, 1,034 before ancestor copies took a path of their own and new records were built without a read, 959 with the waiting set and the earlier record agent, 1,042 with the beat-state RAM and without the waiting set, 977 before both, 948 before group publication and the flip waiters) | `make test` (`top_cmd_burst_1`) |
+| Cycles per change over a 2,000-change IPv4 burst, host memory at 50 to 400 cycles | at most 1,440 | 975 | `make test` (`top_cmd_burst_1`) |
 | Lookup slots lost during that burst beyond the reserved one | none | 0 | `make test` (`top_cmd_burst_1`) |
 | Cycles per change over a 2,000-change IPv6 burst, host memory at 50 to 400 cycles | at most 1,440 | not measured: the test has not run to its end (see known issues) | `make test` (`top_ipv6_cmd_burst_1`) |
-| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | With deletes set aside: 1,237 beside a loaded table and 1,518 under one /16; over both families not measured again, because as a known issue the test now stops at 600 seconds in `make test`. With the run-line pools and reserves that decide capacity only: 1,237 beside a loaded table, 1,526 over both families (fails the target), 1,518 under one /16. With deletes reserving after their walk on fixed classes: 1,469, 1,474 and 1,439. Before that change: 1,453 over both families (fails the target) in eight compact VRFs with half the changes IPv4 in the reference paper's length mix and half IPv6 from the test's generator, 1,415 under one /16 and 1,367 beside a loaded table, on the design of the root publisher's fence and drain changes; with the copy path before them 1,434, 1,415 and 1,311, and before the copy path 1,878, 1,476 and 1,511 (beside a loaded table 1,189 before the record agent's beat-state RAM was merged); the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
+| Cycles per change over 2,000 IPv4 changes beside a loaded table, over the IPv6 length mix, over both families, and under one /16 | at most 1,440 (none under one /16) | 1,237 beside a loaded table, 1,526 over both families (fails the target, run alone without the test runner's limit), 1,518 under one /16; the IPv6 mix not measured (see known issues) | `make test` (`top_cmd_burst_loaded_1`, `top_ipv6_cmd_burst_mix_1`, `top_cmd_burst_mixed_1`, `top_cmd_burst_one16_1`) |
 | Changes in flight at once, sixteen changes of sibling clusters under one /16 | none stated | 1.22 (at most one change context busy); 2.30 under sixteen /16s; 0.65 for sixteen IPv6 /48s under one /32 | `make test` (`top_node_siblings_1`) |
 | Node memory per route, 64K-route IPv4 tables with the reference paper's shape | at most 128 bits | 67.1 (worst of three tables, leaf lines included), 80.2 with random placement; direct root 48.0 beside it; no misses | `make bits` |
 | Full-size memories holding 512K IPv4 and 128K IPv6 routes over 1,024 VRFs, with margins and reserves | every memory holds them | The capacity shape (clustered) fits: stage 4 pool 78.5%, stage 5 pool 74.6%, stage 3 leaf-backed lines 61.3%, stage 1 pool 60.3%, record numbers 37.3%, largest compact root 423 of 512 runs. Compact VRFs placed at random inside one /8 each fit (stage 1 pool 91.7%). Placed at random over the unicast space every memory fits (stage 1 pool 97.6%, record numbers 82.9%), but 72 compact roots do not (514 to 2,315 runs, see known issues) | `make capacity` |
@@ -379,8 +377,8 @@ CSR unit (44,598 cells) is already over it.
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | At least +13.8 ps (walk stage 7 to walk stage 8) on the lookup side, a bound that is low by one setup uncertainty; paths between update-side units not bounded | `make synth` (`make synth-unit-<unit>`) |
 | Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 667,201 cells and 4,560 macros; root stage 199,434 cells, walk stage 1 98,145 | `make synth` (`make synth-unit-<unit>`) |
-| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | Fails: node allocator -1,071.6 ps, at the run-line pools' spare counts (see known issues). The other update-side and build-B runs pass, the least record agent +249.8 ps and change engine +312.0 ps | `make synth` (`make synth-unit-<unit>`) |
-| Generic gates of the 1K-line build in RAM wrappers and codecs | none | 297,662 of the lookup side's 408,656 (73%); 423,932 of the whole build's 1,978,751 | `make synth-breakdown` |
+| Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | +98.8 ps (node allocator), worst of the update-side and build-B units; record agent +249.8 ps, change engine +312.0 ps | `make synth` (`make synth-unit-<unit>`) |
+| Generic gates of the 1K-line build in RAM wrappers and codecs | none | 297,662 of the lookup side's 408,656 (73%); 423,932 of the whole build's 1,964,452 | `make synth-breakdown` |
 | Mutants | 30 rows, at most two waived | 69 rows: 59 killed, 3 proved equivalent (M36 by eqy, M54 and M55 by sby), 2 waived, 3 whose line is gone (M16, M41, M64), 2 do not build (M23, M69) | `make mutants` |
 
 ## Known issues
@@ -404,7 +402,11 @@ CSR unit (44,598 cells) is already over it.
   as stated (design review rows 56 to 58), which the built rule does not meet either: units that a
   change in flight has taken are missing from the supply, a waiting reservation that is not the
   owner can be overtaken without bound, and at the testbench's sizes a leaf-backed reserve of eight
-  worst reservations refuses every add. The message and pipeline models were not run again.
+  worst reservations refuses every add. The first of these starts earlier in the pools: their
+  covers terms count whole free lines, so a piece that a pool carves into an offered buffer for a
+  granted budget leaves the supply when it is carved, and a checked request's answer can change by
+  one line from one cycle to the next with no event on the allocator's ports. This follows from the
+  rule as written and was not measured. The message and pipeline models were not run again.
 
 - Route changes are still locked per /16 in the RTL, because the change contexts do not yet ask for
   ancestor locks. `kl_cmd_dispatch` has the waiting set of 16 entries and the per-VRF fences for
@@ -668,14 +670,13 @@ CSR unit (44,598 cells) is already over it.
   same job sends its edit again.
 - `ipv6_cmd_burst_mix` fails. Seed 1 fails at edge 2,747,308: an add of an IPv6 /56 completes with
   `CAPACITY` where the model expects `OK` (the IPv6 capacity issue above, not probed further).
-  `cmd_burst_mixed` fails: seed 1 takes 1,526 cycles per change on the run-line pools (run alone on
-  the merge's design), 1,474 with the delete mend on fixed classes, and took 1,453 before it, over 2,000 IPv4 and IPv6 changes
-  (2,906,479 cycles), above the target of 1,440, with no lookup slot lost beyond the write slot.
-  It took 1,878 before ancestor copies had a path of their own, and 1,434 with that path before
-  fences of several VRFs at the publisher and the overlay drain beside its other jobs were merged.
-  The runs do not apply the same changes, because the burst draws from the random stream that
-  the design's timing also shifts. `cmd_burst_loaded` loads 2,000 routes in the
-  reference paper's shape, not 64K, because the testbench's stage memories hold only a few thousand.
+  `cmd_burst_mixed` fails: seed 1 takes 1,526 cycles per change over 2,000 IPv4 and IPv6 changes
+  (3,053,694 cycles), above the target of 1,440, with no lookup slot lost beyond the write slot. Run
+  alone it ends after about 10 minutes on a loaded machine, and in `make test` it stops at the 600
+  seconds of a known issue. The burst draws from the random stream that the design's timing also
+  shifts, so runs on different designs do not apply the same changes. `cmd_burst_loaded` loads
+  2,000 routes in the reference paper's shape, not 64K, because the testbench's stage memories hold
+  only a few thousand.
 - The cluster builder is held for about 490 cycles per rebuild of a record that is read: the
   262-cycle expansion and the streamed read of the record's 192 position and child beats, which
   takes 224 cycles on average in `cmd_burst` seed 1 and 228 in `cmd_burst_mixed` (new records are
@@ -750,16 +751,8 @@ CSR unit (44,598 cells) is already over it.
   places free. The limit counts changes rather than rewrites, so it also refuses changes that would
   have queued none. That it rules out a stall of the dispatcher's head rests on reading the design
   and on one directed test (`host_staged_limit`), with no formal proof.
-- Synthesis miss: the node allocator fails `make synth-unit-node_alloc` with a worst data setup
-  slack of -1,071.6 ps at 2,777.8 ps, so `make synth` fails. The failing paths end at the run-line
-  pools' spare counts (`fit_all_r`, `fit_leaf_r` of every pool) and the record numbers' available
-  count, with a total negative slack of -437,144.1 ps: each pool forms every kind's budget, its open
-  lines and the spare count from the allocation, request and return inputs and the write-back
-  edge's new counts in one cycle. The worst path (`i_alloc[1]` to walk stage 1's `fit_all_r[20]`,
-  51 logic cells) misses by 377.1 ps even without its input budget, so the count needs a pipeline
-  stage, and the allocator has not been changed. The other 27 units of `make synth` pass.
 - Cells over the 40,000-cell layout limit at full size: the change engine (408,826 cells, its rest
-  without the contexts 105,103), node allocator (237,776), write-slot scheduler (204,993), root
+  without the contexts 105,103), node allocator (224,154), write-slot scheduler (204,993), root
   stage (199,434), root publisher (130,997), walk stage 1 (98,145), command dispatcher (79,360,
   84,818 in build B), record agent (63,922), host-route table (62,059), CSR unit (44,598, 45,636 in
   build B) and walk stages 2 to 4 (42,438 to 43,964), and `make pnr` does not exist yet (see the
