@@ -443,14 +443,15 @@ CSR unit (44,598 cells) is already over it.
   beat-state RAM and the error paths merged (`make test`, seed 1 unless named), `ipv6_cmd_full_rate`
   and `ipv6_cmd_backpressure` failed at edge 2,674,322 on an add of a /128 that completed with
   `CAPACITY` where the model expects `OK`. With deletes set aside `ipv6_cmd_backpressure` passes
-  (2,706,569 edges, 594 s in `make test`) and is off the known list, while `ipv6_cmd_full_rate`
-  reaches the 600 seconds of a known issue without an outcome. `ipv6_cmd_flip_every_slot` stops on the command watchdog
+  (2,706,569 edges, 594 s in `make test`) and is off the known list, and so is `ipv6_cmd_full_rate`,
+  which passes in 391 s. `ipv6_cmd_flip_every_slot` stops on the command watchdog
   (no completion for 30,000 cycles with 73 commands outstanding, the oldest an add of a /107 queued
   at edge 67,003). Whether those `CAPACITY` completions come from the quarter classes of the next
   entry has not been probed. Runs with the probing plusargs of the verification document show slow
   progress, not a stall. Before ancestor copies took a path of their own and fences of several
   VRFs went to the publisher together, `ipv6_cmd_churn` seeds 1 and 2 reached the testbench's cycle
-  watchdog at 4,000,000 cycles. With both they pass (756 s and 834 s in `make test`). Seed 1 of
+  watchdog at 4,000,000 cycles. With both they pass (598 s and 580 s in the last `make test`) and
+  are off the known list. Seed 1 of
   `ipv6_cmd_churn` (`+CMD_TRACE`) on the earlier design completed 1,477 of its 1,718
   commands by the watchdog, about 95 in every 250,000 cycles from start to end, the last at edge
   3,998,365. With `+STATUS_EVERY=250000` it had 89 commands outstanding at every sample from edge
@@ -650,15 +651,6 @@ CSR unit (44,598 cells) is already over it.
   edge 863,456). The fills of `delete_split_when_full` (1,200 to 1,450 s here) and
   `delete_after_fill` (1,687 s) are near 1,800 seconds too, so they are marked long, start first
   and have 2,700 seconds.
-- `ipv6_cmd_churn` seed 1 fails since the delete reserve, and seed 2 stays listed beside it. In the
-  run of `make test` on the merge with a reserve of two levels' worth, seed 1 stopped on the cycle
-  watchdog at 4,000,000 cycles and seed 2 failed at edge 3,837,342 with `CAPACITY` on an add of a
-  /111 where the model expected `OK`. With the reserve of one level's worth, seed 1 failed at edge
-  3,290,877 with `CAPACITY` on a modify of a /41: four changes were refused at issue in one burst
-  while stage 4's quarter class had one free and no deferred unit, so the tables reached the
-  reserve. Before the reserve the test passed with adds taking that last quarter. With the
-  run-line pools these tables stay far from stage 4's reserve, so the test no longer lets the model
-  accept `CAPACITY`, and on the fixed-class allocator both seeds fail.
 - `reserve_wait_alone` still counts stage 1's quarters as a fixed class of 448 units with a
   delete reserve of one, so on the run-line pool it fails at its first reading of `FREE_COUNT`.
   With a pool, an add alone waits for the open epoch only when fewer whole leaf-backed lines are
