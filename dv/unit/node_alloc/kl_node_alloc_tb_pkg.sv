@@ -1966,11 +1966,10 @@ package kl_node_alloc_tb_pkg;
         leaf = class_kind(c) == KIND_LEAF;
         fit_n = pv.wf[0] + pv.wl[0] - (pv.hp - pv.up) - (pv.hl - pv.ul);
         if (leaf) fit_n = kl_rules::min(fit_n, pv.wl[0] - (pv.hl - pv.ul));
-        cover_n = pv.wf[0] + pv.wl[0] + pv.dw -
-            (check ? int'((p == ROOT_POOL) ? ROOT_RESERVE : STAGE_RESERVE[p]) : 0);
+        cover_n = pv.wf[0] + pv.wl[0] + pv.dw - (check ? int'(env.model.pools[p].reserve) : 0);
         if (leaf) begin
           cover_n = kl_rules::min(cover_n, pv.wl[0] + pv.dwl -
-                                  ((check && (p != ROOT_POOL)) ? int'(STAGE_LEAF_RESERVE[p]) : 0));
+                                  (check ? int'(env.model.pools[p].leaf_reserve) : 0));
         end
       end else begin
         kl_list_view lv;
@@ -1978,11 +1977,8 @@ package kl_node_alloc_tb_pkg;
         l = class_list(c);
         lv = v.lists[l];
         fit_n = lv.free_units - lv.held;
-        cover_n = lv.free_units + lv.deferred_units;
-        if (check) begin
-          cover_n -= int'((l < WALK_STAGES) ? STAGE_FENCE_RESERVE[l] :
-                              ((l == WALK_STAGES) ? ROOT_FENCE_RESERVE : 0));
-        end
+        cover_n = lv.free_units + lv.deferred_units -
+            (check ? int'(env.model.lists[l].reserve) : 0);
       end
       n = ($urandom_range(99) < (check ? 60 : 30)) ? cover_n : fit_n;
       n = n + int'($urandom_range(2)) - 1;
