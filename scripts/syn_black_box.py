@@ -57,9 +57,10 @@ def write_lef(path, module, ports):
     Path(path).write_text("\n".join(lines))
 
 
-def timing_group(direction, budget):
-    # Every pin takes the port budget of a unit run, so a path through the black box is timed in
-    # two halves like a path between two units.
+def timing_group(direction, budget, hold):
+    # Every pin takes the port budgets of a unit run, so a path through the black box is timed in
+    # two halves like a path between two units. An input must hold until the minimum input delay,
+    # and an output may change from the minimum delay that the unit's own run keeps it for.
     if direction == "input":
         return [
             "    timing() {",
@@ -68,20 +69,29 @@ def timing_group(direction, budget):
             f'      rise_constraint(scalar) {{ values ("{budget:.5f}"); }}',
             f'      fall_constraint(scalar) {{ values ("{budget:.5f}"); }}',
             "    }",
+            "    timing() {",
+            "      related_pin : i_clk;",
+            "      timing_type : hold_rising;",
+            f'      rise_constraint(scalar) {{ values ("{hold:.5f}"); }}',
+            f'      fall_constraint(scalar) {{ values ("{hold:.5f}"); }}',
+            "    }",
         ]
-    return [
-        "    timing() {",
-        "      related_pin : i_clk;",
-        "      timing_type : rising_edge;",
-        f'      cell_rise(scalar) {{ values ("{budget:.5f}"); }}',
-        f'      cell_fall(scalar) {{ values ("{budget:.5f}"); }}',
-        '      rise_transition(scalar) { values ("0.0200"); }',
-        '      fall_transition(scalar) { values ("0.0200"); }',
-        "    }",
-    ]
+    lines = []
+    for delay in (budget, hold):
+        lines += [
+            "    timing() {",
+            "      related_pin : i_clk;",
+            "      timing_type : rising_edge;",
+            f'      cell_rise(scalar) {{ values ("{delay:.5f}"); }}',
+            f'      cell_fall(scalar) {{ values ("{delay:.5f}"); }}',
+            '      rise_transition(scalar) { values ("0.0200"); }',
+            '      fall_transition(scalar) { values ("0.0200"); }',
+            "    }",
+        ]
+    return lines
 
 
-def write_lib(path, module, ports, budget):
+def write_lib(path, module, ports, budget, hold):
     widths = sorted({width for _, _, width in ports if width > 1})
     lines = [
         f"library({module}) {{",
@@ -120,7 +130,7 @@ def write_lib(path, module, ports, budget):
         if name == "i_clk":
             lines.append("    clock : true;")
         else:
-            lines += timing_group(direction, budget)
+            lines += timing_group(direction, budget, hold)
         lines.append("  }")
     lines += ["  }", "}", ""]
     Path(path).write_text("\n".join(lines))
@@ -133,10 +143,14 @@ def main():
     parser.add_argument("budget_ns", type=float)
     parser.add_argument("lef")
     parser.add_argument("lib")
+    parser.add_argument("--hold-ns", type=float, default=0.0,
+                        help="minimum input and output delay of the unit run")
+    parser.add_argument("--name", help="cell name of the views, the module name if not given")
     args = parser.parse_args()
     ports = read_ports(args.json, args.module)
-    write_lef(args.lef, args.module, ports)
-    write_lib(args.lib, args.module, ports, args.budget_ns)
+    name = args.name or args.module
+    write_lef(args.lef, name, ports)
+    write_lib(args.lib, name, ports, args.budget_ns, args.hold_ns)
 
 
 if __name__ == "__main__":

@@ -54,11 +54,22 @@ KL_UNIT_node_alloc = kl_node_alloc $(KL_ROOT_SIZES) $(KL_STAGE_SIZES) \
   RECORD_UNITS 649216 STAGE_RESERVE '{68,68,68,68,68,68,34,34} STAGE_LEAF_RESERVE '{8{16}} \
   STAGE_FENCE_RESERVE '{2,2,2,2,2,2,1,1} ROOT_RESERVE 102 ROOT_FENCE_RESERVE 3 UNIT_W 20 RESERVE_W 6
 
-KL_UNIT_SPEC = $(KL_UNIT_$(patsubst unit_%,%,$(FLOW_VARIANT)))
+# layouts of make pnr: the 1K-line build (every root and walk-stage memory at 1K lines), one unit
+# of kl_lpm at a time, or past 40,000 cells by part. A part is a module inside a unit, laid out at
+# the parameters it has there. The rest of its unit is laid out with each part as a black box
+# (KL_PNR_BOXES_<layout>: instance path=part layout), timed against the port budgets.
+include $(KL_ROOT)/syn/layouts.mk
 
 ifneq ($(filter unit_%,$(FLOW_VARIANT)),)
+KL_UNIT_SPEC = $(KL_UNIT_$(patsubst unit_%,%,$(FLOW_VARIANT)))
+else ifneq ($(filter pnr_%,$(FLOW_VARIANT)),)
+KL_UNIT_SPEC = $(KL_PNR_$(patsubst pnr_%,%,$(FLOW_VARIANT)))
+KL_BOXES = $(KL_PNR_BOXES_$(patsubst pnr_%,%,$(FLOW_VARIANT)))
+endif
+
+ifneq ($(filter unit_% pnr_%,$(FLOW_VARIANT)),)
 ifeq ($(KL_UNIT_SPEC),)
-$(error unknown unit variant $(FLOW_VARIANT))
+$(error unknown unit or layout variant $(FLOW_VARIANT))
 endif
 export DESIGN_NAME = $(firstword $(KL_UNIT_SPEC))
 export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(KL_UNIT_SPEC)),$(KL_UNIT_SPEC))
@@ -90,7 +101,7 @@ endif
 KL_UPDATE_UNITS = cmd_dispatch cmd_dispatch_b result_writer change_engine change_context \
   change_engine_rest root_publisher record_agent slot_scheduler node_alloc slot_port_mux alloc_mux \
   scrubber host_generation host_table
-ifneq ($(filter $(addprefix unit_,$(KL_UPDATE_UNITS)),$(FLOW_VARIANT)),)
+ifneq ($(filter $(addprefix unit_,$(KL_UPDATE_UNITS)) pnr_%,$(FLOW_VARIANT)),)
 KL_MACROS += fakeram7_256x256 fakeram_256x128 fakeram7_128x64
 endif
 
@@ -107,6 +118,27 @@ ADDITIONAL_LEFS += $(WORK_HOME)/black_box/kl_change_context.lef
 ifeq ($(filter do-yosys%,$(MAKECMDGOALS)),)
 ADDITIONAL_LIBS += $(WORK_HOME)/black_box/kl_change_context.lib
 endif
+endif
+
+# A layout's black boxes: the canonicalize step turns each boxed instance into a cell of its part
+# layout, whose views make writes from the part's ports before synthesis.
+ifneq ($(KL_BOXES),)
+export KL_PNR_BOX_MAP = $(KL_BOXES)
+export SYNTH_CANONICALIZE_TCL = $(KL_ROOT)/syn/pnr_boxes.tcl
+KL_BOX_PARTS = $(sort $(foreach box,$(KL_BOXES),$(lastword $(subst =, ,$(box)))))
+ADDITIONAL_LEFS += $(foreach part,$(KL_BOX_PARTS),$(WORK_HOME)/black_box/kl_part_$(part).lef)
+ADDITIONAL_LIBS += $(foreach part,$(KL_BOX_PARTS),$(WORK_HOME)/black_box/kl_part_$(part).lib)
+endif
+
+# layout settings
+ifneq ($(filter pnr_%,$(FLOW_VARIANT)),)
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+# The reset input reaches every register unbuffered until placement, so timing repair before
+# placement only works on that net. Buffering at placement takes it on.
+export REMOVE_ABC_BUFFERS = 1
 endif
 
 # corners
