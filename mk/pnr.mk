@@ -4,12 +4,15 @@ PNR_JOBS ?= 2
 # each flow step of a layout is stopped after PNR_TIMEOUT seconds, and a stopped step fails it
 PNR_TIMEOUT ?= 14400
 PNR_CELL_LIMIT := 40000
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# the flow runs its steps one at a time, so it does not take the jobs of make pnr
+PNR_FLOW = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/kl_lpm/pnr_$(1)
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/kl_lpm/pnr_$(1)
 
 include syn/layouts.mk
+KL_PNR_UTILIZATION := $(shell sed -n 's/^KL_PNR_UTILIZATION = //p' syn/config.mk)
+KL_PNR_MARGIN := $(shell sed -n 's/^KL_PNR_MARGIN = //p' syn/config.mk)
 
 # port budgets of the constraints in ns, for the views of a black-boxed part
 PNR_INPUT_MIN := $(shell awk '$$1 == "set" && $$2 == "input_min" { print $$3 / 1000 }' \
@@ -35,7 +38,7 @@ pnr_parts = $(sort $(foreach box,$(KL_PNR_BOXES_$(1)),$(lastword $(subst =, ,$(b
 .SECONDEXPANSION:
 pnr-%: $(PNR_DIR)/check.tcl $$(foreach part,$$(call pnr_parts,$$*),$(PNR_DIR)/black_box/kl_part_$$(part).lib)
 	@test -n "$(KL_PNR_$*)" || { echo "pnr-$*: no such layout"; exit 1; }
-	@rm -f $(PNR_DIR)/status-$*.txt $(PNR_DIR)/check-pnr_$*.rpt
+	@rm -f $(PNR_DIR)/status-$*.txt $(PNR_DIR)/check-pnr_$*.rpt $(PNR_DIR)/floorplan-pnr_$*.mk
 	@$(PNR_FLOW) FLOW_VARIANT=pnr_$* clean_all >/dev/null 2>&1
 	@mkdir -p $(PNR_DIR)/run
 	@date +%s >$(PNR_DIR)/run/$*.start
@@ -43,6 +46,8 @@ pnr-%: $(PNR_DIR)/check.tcl $$(foreach part,$$(call pnr_parts,$$*),$(PNR_DIR)/bl
 	@python3 scripts/pnr_report_check.py cells $(call PNR_REPORTS,$*)/synth_stat.txt $* \
 	  $(PNR_CELL_LIMIT) || { echo "pnr-$*: FAILED, over $(PNR_CELL_LIMIT) standard cells" \
 	  >$(PNR_DIR)/status-$*.txt; exit 1; }
+	@python3 scripts/pnr_floorplan.py $(call PNR_REPORTS,$*)/synth_stat.txt \
+	  $(KL_PNR_UTILIZATION) $(KL_PNR_MARGIN) $(PNR_DIR)/floorplan-pnr_$*.mk >/dev/null
 	$(call pnr_step,$*,finish,$(PNR_DIR)/run/$*.layout.log)
 	$(call pnr_step,$*,run RUN_SCRIPT=$(abspath $(PNR_DIR))/check.tcl RUN_LOG_NAME_STEM=check,$(PNR_DIR)/run/$*.check.log)
 	@line=$$(python3 scripts/pnr_report_check.py layout $(PNR_DIR)/check-pnr_$*.rpt $* \

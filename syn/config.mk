@@ -130,12 +130,17 @@ ADDITIONAL_LEFS += $(foreach part,$(KL_BOX_PARTS),$(WORK_HOME)/black_box/kl_part
 ADDITIONAL_LIBS += $(foreach part,$(KL_BOX_PARTS),$(WORK_HOME)/black_box/kl_part_$(part).lib)
 endif
 
-# layout settings
+# Layout settings. make pnr writes the die and core area of a layout after its synthesis: a square
+# core for the cells and macros at KL_PNR_UTILIZATION, or larger where the port pins need it.
+KL_PNR_UTILIZATION = 0.40
+KL_PNR_MARGIN = 2
 ifneq ($(filter pnr_%,$(FLOW_VARIANT)),)
-export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+-include $(WORK_HOME)/floorplan-$(FLOW_VARIANT).mk
 export PLACE_DENSITY = 0.60
+export MACRO_PLACEMENT_TCL = $(KL_ROOT)/syn/pnr_macros.tcl
+export PDN_TCL = $(KL_ROOT)/syn/pnr_pdn.tcl
+export PRE_CTS_TCL = $(KL_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KL_ROOT)/syn/pnr_repair.tcl
 # The reset input reaches every register unbuffered until placement, so timing repair before
 # placement only works on that net. Buffering at placement takes it on.
 export REMOVE_ABC_BUFFERS = 1
@@ -149,4 +154,4 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # macro placement and gds
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+export GDS_ALLOW_EMPTY = (fake|kl_part_).*
