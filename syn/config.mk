@@ -139,6 +139,9 @@ ifneq ($(filter pnr_%,$(FLOW_VARIANT)),)
 export PLACE_DENSITY = 0.60
 export MACRO_PLACEMENT_TCL = $(KL_ROOT)/syn/pnr_macros.tcl
 export PDN_TCL = $(KL_ROOT)/syn/pnr_pdn.tcl
+# Hold is repaired on global-route parasitics, and extraction after routing has found up to 9 ps
+# less hold slack than that repair saw, so hold repair aims at a margin above zero.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(KL_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(KL_ROOT)/syn/pnr_repair.tcl
 # The reset input reaches every register unbuffered until placement, so timing repair before
