@@ -1,12 +1,13 @@
 # Macros stand in columns from the left edge of the core, in order of master and instance name, so
-# the banks of one RAM stay together. Each column is as wide as its widest macro, and the channels
-# between columns and between macros in a column carry the RAM pins, which face left. The
-# standard cells take the rest of the core.
+# the banks of one RAM stay together. Each column is as wide as its widest macro. The halos of
+# neighbouring macros meet, so the channels between them carry only wires to the RAM pins, which
+# face left, and no standard cell is placed in a sliver between two halos. The standard cells
+# take the rest of the core.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-set channel_x [expr {2 * $halo_x + 2.0}]
+set channel_x [expr {2 * $halo_x}]
 set channel_y [expr {2 * $halo_y}]
 
 set macros {}
@@ -21,6 +22,15 @@ set left [expr {[$core xMin] / double($dbu) + $halo_x}]
 set bottom [expr {[$core yMin] / double($dbu) + $halo_y}]
 set top [expr {[$core yMax] / double($dbu) - $halo_y}]
 set right [expr {[$core xMax] / double($dbu) - $halo_x}]
+# a column and its halos are closed to standard cells
+proc block_column {block dbu x y width halo_x halo_y bottom} {
+  if {$width > 0} {
+    odb::dbBlockage_create $block [expr {round(($x - $halo_x) * $dbu)}] \
+      [expr {round(($bottom - $halo_y) * $dbu)}] [expr {round(($x + $width + $halo_x) * $dbu)}] \
+      [expr {round(($y - $halo_y) * $dbu)}]
+  }
+}
+
 set x $left
 set y $bottom
 set column_width 0.0
@@ -30,6 +40,7 @@ foreach entry $macros {
   set width [expr {[$master getWidth] / double($dbu)}]
   set height [expr {[$master getHeight] / double($dbu)}]
   if {$y + $height > $top} {
+    block_column $block $dbu $x $y $column_width $halo_x $halo_y $bottom
     set x [expr {$x + $column_width + $channel_x}]
     set y $bottom
     set column_width 0.0
@@ -41,4 +52,5 @@ foreach entry $macros {
   set y [expr {$y + $height + $channel_y}]
   set column_width [expr {max($column_width, $width)}]
 }
+block_column $block $dbu $x $y $column_width $halo_x $halo_y $bottom
 puts "placed [llength $macros] macros in columns up to x = [format %.1f [expr {$x + $column_width}]] um"
