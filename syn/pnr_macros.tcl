@@ -1,8 +1,8 @@
 # Macros stand in columns from the left edge of the core, in order of master and instance name, so
 # the banks of one RAM stay together. Each column is as wide as its widest macro. The halos of
-# neighbouring macros meet, so the channels between them carry only wires to the RAM pins, which
-# face left, and no standard cell is placed in a sliver between two halos. The standard cells
-# take the rest of the core.
+# neighbouring macros meet, and the rows are cut for the same halo around every macro, so the
+# channels between macros carry only wires to the RAM pins, which face left, and no sliver of a row
+# is left between two halos. The standard cells take the rest of the core.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
@@ -22,15 +22,6 @@ set left [expr {[$core xMin] / double($dbu) + $halo_x}]
 set bottom [expr {[$core yMin] / double($dbu) + $halo_y}]
 set top [expr {[$core yMax] / double($dbu) - $halo_y}]
 set right [expr {[$core xMax] / double($dbu) - $halo_x}]
-# a column and its halos are closed to standard cells
-proc block_column {block dbu x y width halo_x halo_y bottom} {
-  if {$width > 0} {
-    odb::dbBlockage_create $block [expr {round(($x - $halo_x) * $dbu)}] \
-      [expr {round(($bottom - $halo_y) * $dbu)}] [expr {round(($x + $width + $halo_x) * $dbu)}] \
-      [expr {round(($y - $halo_y) * $dbu)}]
-  }
-}
-
 set x $left
 set y $bottom
 set column_width 0.0
@@ -40,7 +31,6 @@ foreach entry $macros {
   set width [expr {[$master getWidth] / double($dbu)}]
   set height [expr {[$master getHeight] / double($dbu)}]
   if {$y + $height > $top} {
-    block_column $block $dbu $x $y $column_width $halo_x $halo_y $bottom
     set x [expr {$x + $column_width + $channel_x}]
     set y $bottom
     set column_width 0.0
@@ -52,5 +42,4 @@ foreach entry $macros {
   set y [expr {$y + $height + $channel_y}]
   set column_width [expr {max($column_width, $width)}]
 }
-block_column $block $dbu $x $y $column_width $halo_x $halo_y $bottom
 puts "placed [llength $macros] macros in columns up to x = [format %.1f [expr {$x + $column_width}]] um"
