@@ -5,7 +5,7 @@ PNR_JOBS ?= 2
 PNR_TIMEOUT ?= 14400
 PNR_CELL_LIMIT := 40000
 # the flow runs its steps one at a time, so it does not take the jobs of make pnr
-PNR_FLOW = MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+PNR_FLOW = env MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(PNR_CORES)
 PNR_RESULTS = $(PNR_DIR)/results/asap7/kl_lpm/pnr_$(1)
 PNR_REPORTS = $(PNR_DIR)/reports/asap7/kl_lpm/pnr_$(1)
