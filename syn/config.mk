@@ -138,6 +138,7 @@ ifneq ($(filter pnr_%,$(FLOW_VARIANT)),)
 -include $(WORK_HOME)/floorplan-$(FLOW_VARIANT).mk
 export PLACE_DENSITY = 0.60
 export MACRO_PLACEMENT_TCL = $(KL_ROOT)/syn/pnr_macros.tcl
+export POST_MACRO_PLACE_TCL = $(KL_ROOT)/syn/pnr_macro_blockages.tcl
 export PDN_TCL = $(KL_ROOT)/syn/pnr_pdn.tcl
 # Hold is repaired on global-route parasitics, and extraction after routing has found up to 9 ps
 # less hold slack than that repair saw, so hold repair aims at a margin above zero.
