@@ -143,8 +143,10 @@ export PDN_TCL = $(KL_ROOT)/syn/pnr_pdn.tcl
 # Hold is repaired on global-route parasitics, and extraction after routing has found up to 9 ps
 # less hold slack than that repair saw, so hold repair aims at a margin above zero.
 export HOLD_SLACK_MARGIN = 20
-export PRE_CTS_TCL = $(KL_ROOT)/syn/pnr_repair.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(KL_ROOT)/syn/pnr_repair.tcl
+export PRE_DETAIL_PLACE_TCL = $(KL_ROOT)/syn/pnr_hooks.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(KL_ROOT)/syn/pnr_hooks.tcl
+export PRE_CTS_TCL = $(KL_ROOT)/syn/pnr_hooks.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KL_ROOT)/syn/pnr_hooks.tcl
 # The reset input reaches every register unbuffered until placement, so timing repair before
 # placement only works on that net. Buffering at placement takes it on.
 export REMOVE_ABC_BUFFERS = 1

@@ -1,0 +1,22 @@
+# A unit that passes signals from its inputs straight to its outputs needs a hold buffer on most of
+# those bits to meet the minimum port budgets, often more than the resizer's default share of 20%
+# of the design.
+if {[info procs kl_repair_timing_helper] eq "" && [info procs repair_timing_helper] ne ""} {
+  rename repair_timing_helper kl_repair_timing_helper
+  proc repair_timing_helper {args} {
+    kl_repair_timing_helper {*}$args -max_buffer_percent 100
+  }
+}
+
+# Buffers that the resizer puts on the wires to RAM pins can land inside the macro columns, where
+# no row lies within the legalizer's default reach of 500 sites and 100 rows. The reach covers the
+# whole core instead.
+if {[info procs kl_detailed_placement] eq ""} {
+  rename detailed_placement kl_detailed_placement
+  proc detailed_placement {args} {
+    if {[lsearch -exact $args -max_displacement] < 0} {
+      lappend args -max_displacement {25000 5000}
+    }
+    kl_detailed_placement {*}$args
+  }
+}

@@ -44,7 +44,7 @@ software.
 ## Building and testing
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what is missing and runs
-`make lint`, `make elab`, `make synth-check-units`, `make capacity`, `make formal`, `make test`
+`make lint`, `make elab`, `make synth-check-units`, `make pnr-check-units`, `make capacity`, `make formal`, `make test`
 and `make mutants`.
 
 | Target | What it runs |
@@ -58,9 +58,10 @@ and `make mutants`.
 | `make capacity` | Node-memory lines, root lines and record numbers that 512K IPv4 and 128K IPv6 routes over 1,024 VRFs take in three IPv4 placements, with the pools' margins and reserves, against the full-size defaults of `kl_lpm` (about 20 seconds) |
 | `make model` | The Murphi models of the publication protocol and of per-node ordering (outside CI, needs the Debian package `rumur`); `make model-variants` runs each with one rule removed |
 | `make synth`, `make synth-unit-<unit>` | OpenROAD flow synthesis for asap7 at full size, one unit at a time, with a timing report at the slow corner (outside CI); `make synth-check-units` checks that the unit runs cover every instance of `kl_lpm`; `make synth-flat` is the whole-design run, `make synth-breakdown` counts gates per part of the 1K-line build |
+| `make pnr`, `make pnr-<layout>` | OpenROAD flow layouts of the 1K-line build, unit by unit and past 40,000 cells by part, with the gate-level checks of the synthesized netlist (outside CI, see Layout); `make pnr-check-units` checks that the layouts cover every instance of `kl_lpm` and runs in CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and the OpenROAD
-flow scripts with the asap7 platform for synthesis.
+flow scripts with the asap7 platform for synthesis and layout.
 
 ## Synthesis and layout
 
@@ -234,49 +235,63 @@ response to five ports of full request width.
 | Payload RAM wrappers without their codecs | 3,935 |
 | Flip ordering | 1,210 |
 
-### Layout plan
+### Layout
 
-`make pnr` is not built yet. It will lay out the stage memories at 1K lines, as the requirements
-set, and one unit at a time from the same configuration and constraints, because the 1K-line build
-is many times the 40,000-cell limit for one layout. The root stage is over the limit even at
-1K lines (129,715 generic gates, of which 63,344 are the direct roots), so it will be laid out one
-level down. The sizes in generic gates are from `make synth-breakdown` and
-`make synth-breakdown-slot_scheduler`, which count before mapping and run above the mapped cells.
+`make pnr` lays out the 1K-line build: every root and walk-stage memory at 1K lines, as the
+requirements set, and every other memory at its full size. The layouts are listed in
+`syn/layouts.mk`. All of them use `syn/config.mk` and `syn/constraint.sdc`, with the clock, port
+budgets and corners of the synthesis runs. A layout is a unit of `kl_lpm` or, where a unit is past
+40,000 cells, a part of a unit at the parameters it has there. The rest of such a unit is a layout
+of its own in which each part is a black box. Its views are written from the part's ports
+(`scripts/syn_black_box.py`): an input must be stable from a quarter period before the clock edge
+until 30 ps after it, and an output changes between 30 ps and a quarter period after the edge. These
+are the budgets that the part's own layout is timed against, so a path into or out of a part is
+timed in two halves, like a path between two units. The parts and their black boxes are:
 
-| Layout | Size at 1K lines |
+| Unit | Parts laid out alone (black boxes in the unit's own layout) |
 | --- | --- |
-| Each walk stage | about 27,900 gates (1K-line fence and run RAMs) |
-| Result stage | 35,132 cells (its memories do not depend on the stage size) |
-| CSR unit | 44,598 cells as a unit |
-| Front end, completion buffer, epoch tracker | 11,405, 15,682 and 319 cells |
-| Each direct-root RAM wrapper (one layout, four instances) | 15,836 gates, 256 macros |
-| Root run RAM wrapper, root fence RAM wrapper | 21,751 gates each |
-| Rest of the root stage, with the RAM wrappers above as macros | 22,869 gates |
+| Root stage (`root_stage`) | the four direct-root RAM wrappers (`root_direct_ram`, one layout), the root fence and run RAM wrappers (`root_line_ram`, one layout) |
+| Command dispatcher (`cmd_dispatch`, `cmd_dispatch_b`) | command check (`cmd_check`, `cmd_check_b`), waiting set (`cmd_waiting`), node locks (`cmd_locks`), aside set (`cmd_aside`) |
+| Change engine (`change_engine`) | the eight change contexts (`change_context0` to `change_context7`), the cluster builder (`cluster_builder`) |
+| Root publisher (`root_publisher`) | root builder (`root_builder`, itself without its two list RAM wrappers, `root_list_ram`), root copy unit (`root_copy`) |
+| Record agent (`record_agent`) | record cache RAM wrapper (`record_cache_ram`), slots (`record_slots`) |
+| Write-slot scheduler (`slot_scheduler`) | the two fence lanes, two run lanes and the wide lane (`fence_lane0`, `fence_lane1`, `run_lane0`, `run_lane1`, `wide_lane`) |
+| Node allocator (`node_alloc`) | the run-line pools (`stage_pool` for stages 1, 2, 4, 5 and 6, `stage3_pool`, `stage7_pool` for stages 7 and 8, `root_pool`), the fence free lists (`fence_list`, `fence_list7`), the root fence list (`root_fence_list`) and the record numbers (`record_list`) |
+| Host-route table, build B (`host_table`) | the four way RAM wrappers (`host_way_ram`, one layout) |
 
-The write-slot scheduler is over the limit as a unit, so it will be laid out one level down, with
-the lanes as macros in a layout of the scheduler logic and the flip ordering (33,309 gates). Each
-fence lane with its payload RAM is 25,025 gates and the run lanes 19,976 and 18,133. The wide lane
-with its RAM is 67,253 gates, so its payload RAM wrapper (21,723 gates with the codecs) is laid out
-apart from the lane logic, which at 45,530 generic gates is itself over the limit as counted here
-and has not been mapped alone. The node allocator (224,154 cells) is also over the limit and
-will be laid out by part, each run-line pool and free list with its RAMs apart.
+The other units are laid out whole: the front end, completion buffer, epoch tracker, the eight walk
+stages, the result stage, the CSR unit (`csr`, `csr_b`), the result writer, the write-slot port
+multiplexer, the allocator multiplexer, the scrubber and the host-route generations. Identical
+instances share one layout. `make pnr-check-units`, which CI runs, elaborates `kl_lpm` in both
+builds at the 1K-line sizes and fails unless every instance is a layout with the same parameters,
+and every black box of a layout is an instance of the unit that matches its part layout, down to
+layouts without black boxes. The 63 layouts cover every instance of both builds.
 
-The other update-side units are laid out the same way, at the sizes that `kl_lpm` gives them in the
-1K-line build. The result writer, the scrubber and the two multiplexers are under the limit as
-units, and the command dispatcher with its waiting and aside sets (79,360 cells) is not. The change
-engine (408,826 cells as one run) is laid out by part: one change-context layout (40,791 cells at
-full size), placed eight times as a macro. The engine without its contexts (105,103 cells) is still
-over the limit, so its cluster builder (42,228 generic gates with its RAMs in the 1K-line build) is
-laid out apart, one level down, and the sizes of the builder's parts have not been counted. The root
-publisher (130,997 cells, 103,029 generic gates in the 1K-line build) is laid out one level down:
-the root builder logic (24,756 generic gates), each of the builder's two list RAM wrappers (17,539,
-one layout) and the root copy unit with its RAM (16,893) apart from the rest (26,302). The record
-agent (63,922 cells) keeps its beat states in a RAM behind a 16-line cache, and the sizes of its
-parts have not been counted.
+A layout (`make pnr-<layout>`) takes these steps:
 
-The unit layouts are timed against the port budgets, and the paths between them are bounded as
-above. Layout adds buffers, so a unit close to the limit (result stage) may need to be split. The
-CSR unit (44,598 cells) is already over it.
+1. Flow synthesis. The layout fails if it has more than 40,000 standard cells, macros and black
+   boxes not counted.
+2. A square core that holds the cells and macros at 40% utilization, or is larger where the port
+   pins need the perimeter, with a margin of 2 um (`scripts/pnr_floorplan.py`).
+3. The macros stand in columns from the left edge of the core, grouped by RAM and bank, with their
+   halos abutting, and every column is closed to standard cells (`syn/pnr_macros.tcl`). The power
+   grid has M5 straps at a pitch of 2.16 um, so every RAM macro has a strap of each net across its
+   M4 power pins (`syn/pnr_pdn.tcl`).
+4. Placement, clock tree, global and detailed routing by the stock flow to its final report. Hold
+   is repaired to a margin of 20 ps, and hold buffers may exceed the resizer's default of 20% of
+   the design (`syn/pnr_hooks.tcl`), because a unit that passes inputs straight to outputs needs
+   them on most of those bits to meet the minimum port budgets.
+5. The checks of `syn/pnr_check.tcl` and `scripts/pnr_report_check.py` on the final database after
+   extraction with the platform's extraction rules: every signal net with two or more pins is
+   routed, the router's DRC report lists no violation, and the worst setup and hold slack at the
+   slow (WC) and fast (BC) corners are 0 ps or more.
+
+`make pnr` runs `make pnr-check-units`, every layout (`PNR_JOBS` at a time, 2 unless given, each
+with `PNR_CORES` threads, 4 unless given), and then the gate-level checks (`make pnr-gate`). Every
+layout runs even when another fails, and the target fails when any layout or check fails. A flow
+step that runs longer than `PNR_TIMEOUT` seconds (14,400 unless given) fails its layout.
+
+{{LAYOUT_RESULTS}}
 
 ## Features that work
 
