@@ -29,8 +29,13 @@ KL_PNR_BOXES_root_stage = g_direct[0].u_direct_ram=root_direct_ram \
 KL_PNR_root_direct_ram = kl_ram DEPTH 65536 WORDS 1 WORD_W 48
 KL_PNR_root_line_ram = kl_ram DEPTH 1024 WORDS 4 WORD_W 320
 
+# the CSR unit without its command and completion FIFOs
 KL_PNR_csr = kl_csr NUM_ECC_SOURCES 43
+KL_PNR_BOXES_csr = u_command_fifo=command_fifo u_completion_fifo=completion_fifo
 KL_PNR_csr_b = kl_csr NUM_ECC_SOURCES 48 BUILD_B 1
+KL_PNR_BOXES_csr_b = $(KL_PNR_BOXES_csr)
+KL_PNR_command_fifo = kl_command_fifo DEPTH 64
+KL_PNR_completion_fifo = kl_completion_fifo DEPTH 64
 
 # update side
 KL_PNR_result_writer = kl_result_writer
@@ -123,7 +128,7 @@ KL_PNR_host_way_ram = kl_ram DEPTH 8192 WORDS 2 WORD_W 99
 
 # every layout; make pnr runs them in this order
 PNR_LAYOUTS := front_end completion_buffer epoch_tracker walk1 walk2 walk3 walk4 walk5 walk6 \
-  walk7 walk8 result_stage root_stage root_direct_ram root_line_ram csr result_writer \
+  walk7 walk8 result_stage root_stage root_direct_ram root_line_ram csr command_fifo completion_fifo result_writer \
   slot_port_mux alloc_mux scrubber cmd_dispatch cmd_check cmd_waiting cmd_locks cmd_aside \
   change_engine $(foreach index,0 1 2 3 4 5 6 7,change_context$(index)) cluster_builder \
   root_publisher root_builder root_list_ram root_copy record_agent record_cache_ram record_slots \
