@@ -11,8 +11,9 @@ import math
 import re
 import sys
 
-# two routing tracks of 48 nm between pins, and half as much again for spreading
-PIN_SPACE = 2 * 0.048 * 1.5
+# the pin spacing of syn/config.mk (four routing tracks of 48 nm), and half as much again for
+# spreading
+PIN_SPACE = 4 * 0.048 * 1.5
 
 
 def main():

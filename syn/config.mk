@@ -137,6 +137,9 @@ KL_PNR_MARGIN = 2
 ifneq ($(filter pnr_%,$(FLOW_VARIANT)),)
 -include $(WORK_HOME)/floorplan-$(FLOW_VARIANT).mk
 export PLACE_DENSITY = 0.60
+# Pins at the placer's default of two tracks apart left the detailed router of the port
+# multiplexer (5,144 pins) with thousands of violations and 17 GB after 18 minutes.
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 export MACRO_PLACEMENT_TCL = $(KL_ROOT)/syn/pnr_macros.tcl
 export POST_MACRO_PLACE_TCL = $(KL_ROOT)/syn/pnr_macro_blockages.tcl
 export PDN_TCL = $(KL_ROOT)/syn/pnr_pdn.tcl
