@@ -1,11 +1,11 @@
 # A path from an input straight to an output must take 70 ps at the fast corner to meet the minimum
-# port budgets, the hold uncertainty and the hold margin, which is about four hold buffers. A unit
-# that passes many bits through (the host-route generations needed 4,671 buffers on 3,402 cells)
-# needs far more than the resizer's default share of 20% of the design.
+# port budgets, the hold uncertainty and the hold margin, which takes several hold buffers. A unit
+# that passes many bits through needs far more than the resizer's default share of 20% of the
+# design, so the share is raised to the resizer's largest, 100%.
 if {[info procs kl_repair_timing_helper] eq "" && [info procs repair_timing_helper] ne ""} {
   rename repair_timing_helper kl_repair_timing_helper
   proc repair_timing_helper {args} {
-    kl_repair_timing_helper {*}$args -max_buffer_percent 1000
+    kl_repair_timing_helper {*}$args -max_buffer_percent 100
   }
 }
 
