@@ -55,6 +55,7 @@ include mk/tests.mk
 include mk/bits.mk
 include mk/capacity.mk
 include mk/syn.mk
+include mk/gate.mk
 include mk/pnr.mk
 
 clean:

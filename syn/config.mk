@@ -95,7 +95,7 @@ export ADDER_MAP_FILE :=
 # macros that kl_ram picks at each size
 KL_MACROS = fakeram7_2048x39 fakeram_256x64 fakeram7_256x32 fakeram_512x8 fakeram7_64x28
 ifeq ($(FLOW_VARIANT),small)
-KL_MACROS += fakeram_256x128
+KL_MACROS += fakeram_256x128 fakeram7_128x64
 endif
 # the update side's memories may take any shape that kl_ram knows
 KL_UPDATE_UNITS = cmd_dispatch cmd_dispatch_b result_writer change_engine change_context \
