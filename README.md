@@ -251,6 +251,7 @@ timed in two halves, like a path between two units. The parts and their black bo
 | Unit | Parts laid out alone (black boxes in the unit's own layout) |
 | --- | --- |
 | Root stage (`root_stage`) | the four direct-root RAM wrappers (`root_direct_ram`, one layout), the root fence and run RAM wrappers (`root_line_ram`, one layout) |
+| CSR unit (`csr`, `csr_b`) | command FIFO (`command_fifo`), completion FIFO (`completion_fifo`) |
 | Command dispatcher (`cmd_dispatch`, `cmd_dispatch_b`) | command check (`cmd_check`, `cmd_check_b`), waiting set (`cmd_waiting`), node locks (`cmd_locks`), aside set (`cmd_aside`) |
 | Change engine (`change_engine`) | the eight change contexts (`change_context0` to `change_context7`), the cluster builder (`cluster_builder`) |
 | Root publisher (`root_publisher`) | root builder (`root_builder`, itself without its two list RAM wrappers, `root_list_ram`), root copy unit (`root_copy`) |
@@ -260,27 +261,33 @@ timed in two halves, like a path between two units. The parts and their black bo
 | Host-route table, build B (`host_table`) | the four way RAM wrappers (`host_way_ram`, one layout) |
 
 The other units are laid out whole: the front end, completion buffer, epoch tracker, the eight walk
-stages, the result stage, the CSR unit (`csr`, `csr_b`), the result writer, the write-slot port
-multiplexer, the allocator multiplexer, the scrubber and the host-route generations. Identical
-instances share one layout. `make pnr-check-units`, which CI runs, elaborates `kl_lpm` in both
+stages, the result stage, the result writer, the write-slot port multiplexer, the allocator
+multiplexer, the scrubber and the host-route generations. Identical instances share one layout. `make pnr-check-units`, which CI runs, elaborates `kl_lpm` in both
 builds at the 1K-line sizes and fails unless every instance is a layout with the same parameters,
 and every black box of a layout is an instance of the unit that matches its part layout, down to
-layouts without black boxes. The 63 layouts cover every instance of both builds.
+layouts without black boxes. The 65 layouts cover every instance of both builds.
 
 A layout (`make pnr-<layout>`) takes these steps:
 
 1. Flow synthesis. The layout fails if it has more than 40,000 standard cells, macros and black
    boxes not counted.
 2. A square core that holds the cells and macros at 40% utilization, or is larger where the port
-   pins need the perimeter, with a margin of 2 um (`scripts/pnr_floorplan.py`).
-3. The macros stand in columns from the left edge of the core, grouped by RAM and bank, with their
-   halos abutting, and every column is closed to standard cells (`syn/pnr_macros.tcl`). The power
-   grid has M5 straps at a pitch of 2.16 um, so every RAM macro has a strap of each net across its
-   M4 power pins (`syn/pnr_pdn.tcl`).
+   pins, at least four routing tracks apart, need the perimeter, with a margin of 2 um
+   (`scripts/pnr_floorplan.py`).
+3. The macros stand in columns from the left edge of the core, grouped by RAM and bank, in pairs
+   of columns with their halos abutting and a 10 um channel of rows after every pair
+   (`syn/pnr_macros.tcl`). The rows are cut around every macro and its halo, which are also
+   placement blockages (`syn/pnr_macro_blockages.tcl`). The power grid has M5 straps at a
+   pitch of 2.16 um, so every RAM macro has a strap of each net across its M4 power pins
+   (`syn/pnr_pdn.tcl`).
 4. Placement, clock tree, global and detailed routing by the stock flow to its final report. Hold
    is repaired to a margin of 20 ps, and hold buffers may exceed the resizer's default of 20% of
-   the design (`syn/pnr_hooks.tcl`), because a unit that passes inputs straight to outputs needs
-   them on most of those bits to meet the minimum port budgets.
+   the design, up to the resizer's largest share of 100% (`syn/pnr_hooks.tcl`). A bit that a unit
+   passes from an input straight to an output must take 70 ps at the fast corner to meet the
+   minimum port budgets, the hold uncertainty and the margin, and a register behind an input about
+   85 ps. Hold repair may therefore use the platform's hold buffers (`HB1xp67` to `HB4xp67`), which
+   its dont-use list otherwise keeps out with the other xp67 cells. Legalization may move a cell
+   up to 100 um, because the resizer puts some buffers on RAM pins inside the macro columns.
 5. The checks of `syn/pnr_check.tcl` and `scripts/pnr_report_check.py` on the final database after
    extraction with the platform's extraction rules: every signal net with two or more pins is
    routed, the router's DRC report lists no violation, and the worst setup and hold slack at the
@@ -291,7 +298,76 @@ with `PNR_CORES` threads, 4 unless given), and then the gate-level checks (`make
 layout runs even when another fails, and the target fails when any layout or check fails. A flow
 step that runs longer than `PNR_TIMEOUT` seconds (14,400 unless given) fails its layout.
 
-{{LAYOUT_RESULTS}}
+#### Results
+
+`make pnr` does not pass yet, and it has not been run as one command. The layouts below were run
+one at a time by their `make pnr-<layout>` targets on an 8-core machine that was running other
+layouts and CI at the same time. The flow settings changed while they ran, as each failure below
+was mended, and the layouts that had passed were not run again on the final settings. Each row
+names the settings that it ran with.
+
+| Layout | Cells after synthesis (macros) | Result | Run with |
+| --- | --- | --- | --- |
+| Front end (`front_end`) | 11,385 (0) | Passed: 14,816 cells on a 64 um core, every net routed, no DRC violation, setup +674.8 ps (WC) and +999.6 ps (BC), hold +51.0 ps (WC) and +0.3 ps (BC), 75 minutes of flow | no hold margin, hold buffers of BUFx2 up to 100% of the design (the check step was run by hand after the make run that started it was stopped) |
+| Completion buffer (`completion_buffer`) | 15,682 (0) | Passed: 15,272 cells on a 74 um core, every net routed, no DRC violation, setup +870.0 ps (WC) and +1,143.0 ps (BC), hold +54.1 ps (WC) and +1.5 ps (BC), 77 minutes | as the front end |
+| Allocator multiplexer (`alloc_mux`) | 1,137 (0) | Passed: 5,095 cells, most of the 3,958 added ones hold buffers, every net routed, no DRC violation, setup +633.2 ps (WC) and +939.2 ps (BC), hold +66.7 ps (WC) and +8.5 ps (BC), 20 minutes | hold margin 20 ps, BUFx2 hold buffers |
+| Epoch tracker (`epoch_tracker`) | 319 (0) | Passed: 370 cells, every net routed, no DRC violation, setup +1,350.0 ps (WC) and +1,687.9 ps (BC), hold +71.9 ps (WC) and +19.2 ps (BC), 4 minutes | hold margin 20 ps, BUFx2 hold buffers |
+| Host-route generations, build B (`host_generation`) | 3,402 (0) | Passed: 5,606 cells on an 80 um core (pins), every net routed, no DRC violation, setup +42.0 ps (WC) and +726.8 ps (BC), hold +80.2 ps (WC) and +13.5 ps (BC), 48 minutes | the final settings |
+
+Layouts that failed, with the mend that followed, not run again to the end since:
+
+- Allocator multiplexer, first run: hold -8.8 ps at BC after extraction, where the repair on
+  global-route parasitics had seen none negative. Mended by the hold margin of 20 ps; the row above
+  is the run after it.
+- Root line RAM (`root_line_ram`, 21,737 cells, 48 macros): detailed placement found no row for a
+  clock load cell in a sliver between two macro halos, and on the next run for a buffer placed
+  inside the macro columns. Mended by abutting halos, placement blockages, the channels of rows
+  and the reach of 100 um.
+- Walk stage 1 (28,608 cells, 168 macros): the flow's macro placer had not placed the macros after
+  55 minutes (replaced by the column placement), then detailed placement failed on a long-wire
+  buffer inside the macro columns (mended as above).
+- Result stage (35,132 cells, 288 macros): the power grid left some `fakeram_512x8` macros without
+  a strap (mended by the M5 pitch), and a later run's global placement was stopped by the
+  out-of-memory killer at 8.4 GB with other layouts running.
+- Allocator multiplexer, the write-slot port multiplexer (5,144 port pins) and the result writer
+  (3,608): the port pins did not fit on a die sized for the cells, and then the port multiplexer's
+  detailed routing had thousands of violations and 17 GB after 18 minutes at two tracks between
+  pins. Mended by sizing the die for the pins and spacing them four tracks apart.
+- CSR unit as one layout: 44,598 cells after synthesis, over the limit. Mended by laying out its
+  two FIFOs apart; its rest has 16,419 cells and 18 macros. That rest, the result writer (14,663
+  cells), the scrubber (8,727) and the host-route generations (3,402) then stopped at the
+  resizer's limit of hold buffers after 21,250, 24,703, 17,711 and 4,671 BUFx2 buffers. Mended by
+  releasing the platform's hold buffers to hold repair, after which the host-route generations
+  took 236 hold buffers in the clock tree step and passed (above).
+
+Stopped before the end on the final settings, to leave the machine to CI:
+
+- Walk stage 1: after two hours, about 80 minutes of them in the timing repair of its clock tree
+  step, with a worst setup slack of -833 ps (WC, placement parasitics).
+- Root stage without its RAM wrappers (21,921 cells, 10 macros of which 6 are black boxes): in its
+  clock tree step, after a global placement of about an hour.
+- Direct-root RAM wrapper (`root_direct_ram`, 28,203 cells, 256 macros) and the CSR unit without its
+  FIFOs (16,419 cells, 18 macros): in global routing. The CSR unit's clock tree step took 12,453
+  hold buffers.
+
+Not laid out at all in this session: walk stages 2 to 8, the command and completion FIFOs, the CSR
+unit of build B, and every layout of the command dispatcher, change engine, root publisher, record
+agent, write-slot scheduler, node allocator and host-route table with their parts.
+
+The gate-level checks (`mk/gate.mk`) have not run on the whole block. `make pnr-gate-reset`
+synthesizes the 1K-line build with the hierarchy kept (`SYNTH_HIERARCHICAL=1`; 1 hour 47 minutes,
+5.7 GB, about 1.69 million cells), and simulates it from X in Icarus with the platform's cell models
+and the macro models (`dv/gate/kl_gate_reset_tb.sv`): one rising edge with `i_rst_n` low, as the
+interface specification asks, then every output of `kl_lpm` must be known for 64 cycles, and the
+outputs held low in reset must be low. Compiling that netlist in Icarus takes about 17 GB by
+measurements on unit netlists, which this machine did not have free. `make pnr-gate-test` runs
+`cmd_fifo_init` seed 1 on a netlist at the top-level testbench's sizes in Verilator, behind a
+stand-in `kl_lpm` (`dv/gate/kl_lpm.sv`) and a backdoor interface that fails the test on any access
+(`dv/gate/kl_tb_backdoor_if.sv`). Of the top-level tests that are not long, `cmd_fifo_init` is the
+one found to run without the backdoor. Verilator accepts the cell models, but building the whole
+netlist would take about 48 GB. The test passed, with the same 66,261 cycles as on the RTL, on a
+build in which only the CSR unit, the completion buffer and the epoch tracker were netlists, which
+no target runs.
 
 ## Features that work
 
@@ -390,7 +466,7 @@ step that runs longer than `PNR_TIMEOUT` seconds (14,400 unless given) fails its
 | Scrubber pass with one change every 1,440 cycles (250,000 per second) | none stated | 4,206,607 cycles (11.69 ms) at the testbench's sizes, against 4,206,592 with no changes | `make test` (`top_scrub_pass_churn_1`) |
 | Worst data setup slack at the slow corner, full size, each lookup-side unit | 0 ps or more at 2,777.8 ps | +403.0 ps (walk stage 8), worst of the 14 units; root stage +427.6 ps | `make synth` (`make synth-unit-<unit>`) |
 | Worst setup slack of a path between two units, full size, bound from the two halves | 0 ps or more at 2,777.8 ps | At least +13.8 ps (walk stage 7 to walk stage 8) on the lookup side, a bound that is low by one setup uncertainty; paths between update-side units not bounded | `make synth` (`make synth-unit-<unit>`) |
-| Hold slack of a path between two units at the fast corner | 0 ps or more | Not measured: the unit runs report setup only, and no layout or fast-corner run exists (see known issues) | none (`make pnr` is not built) |
+| Hold slack of a path between two units at the fast corner | 0 ps or more | Shown by halves for the five layouts that passed (worst +0.3 ps, front end, at BC after extraction); the other units are not laid out to the end yet (see known issues) | `make pnr-<layout>` |
 | Standard cells and macros at full size, sum of the lookup-side units | none (a layout holds at most 40,000 cells) | 667,201 cells and 4,560 macros; root stage 199,434 cells, walk stage 1 98,145 | `make synth` (`make synth-unit-<unit>`) |
 | Worst data setup slack at the slow corner, full size, each update-side unit | 0 ps or more at 2,777.8 ps | +98.8 ps (node allocator), worst of the update-side and build-B units; record agent +249.8 ps, change engine +312.0 ps | `make synth` (`make synth-unit-<unit>`) |
 | Generic gates of the 1K-line build in RAM wrappers and codecs | none | 297,662 of the lookup side's 408,656 (73%); 423,932 of the whole build's 1,964,452 | `make synth-breakdown` |
@@ -758,19 +834,26 @@ step that runs longer than `PNR_TIMEOUT` seconds (14,400 unless given) fails its
   places free. The limit counts changes rather than rewrites, so it also refuses changes that would
   have queued none. That it rules out a stall of the dispatcher's head rests on reading the design
   and on one directed test (`host_staged_limit`), with no formal proof.
+- `make pnr` does not pass. Of its 65 layouts, five have passed: the host-route generations on the
+  final flow settings, and the front end, completion buffer, allocator multiplexer and epoch
+  tracker on earlier ones. None of the others has been laid out to the end on the final settings; the ones that failed and what was
+  mended are listed under Layout, Results. The memory units did not reach routing: walk stage 1
+  had a worst setup slack of -833 ps (to `o_token[66]`, WC, on placement parasitics) in the
+  timing repair of its clock tree step, against +467.4 ps in its unit synthesis run at full size,
+  because its RAM columns spread over 370 um of the core. The gate-level checks did not run on the
+  whole block, for lack of memory (see Layout). The update side's parts have not been laid out.
 - Cells over the 40,000-cell layout limit at full size: the change engine (408,826 cells, its rest
   without the contexts 105,103), node allocator (224,154), write-slot scheduler (204,993), root
   stage (199,434), root publisher (130,997), walk stage 1 (98,145), command dispatcher (79,360,
   84,818 in build B), record agent (63,922), host-route table (62,059), CSR unit (44,598, 45,636 in
-  build B) and walk stages 2 to 4 (42,438 to 43,964), and `make pnr` does not exist yet (see the
-  layout plan above). The write-slot scheduler's timing step took 42 minutes of its limit of
-  7,200 s on a loaded machine in the run above; the reports that take most of it have not been
+  build B) and walk stages 2 to 4 (42,438 to 43,964). `make pnr` lays these out by part in the
+  1K-line build (see Layout). The write-slot scheduler's timing step took 42 minutes of its limit
+  of 7,200 s on a loaded machine in the run above; the reports that take most of it have not been
   changed.
-- Hold between units is not shown at the fast corner. The unit runs report setup only, at the slow
-  corner before placement and with ideal clocks, and no run times hold on the assembled design:
-  `make pnr` is not built and `make synth-flat` does not finish. The minimum budgets and the hold
-  uncertainty bound a path between two units by its two halves (see Synthesis and layout), but no
-  half has been timed for hold.
+- Hold between units at the fast corner is shown only by halves, and only for the layouts that
+  passed (see Layout): each half meets the minimum port budgets with the hold uncertainty, which
+  bounds a path between two units. No run times hold on the assembled design, because no layout
+  assembles the units and `make synth-flat` does not finish.
 - `kl_lpm.sv` is about 1,100 lines, most of them port connections, past the house limit of about
   600 lines of logic per file. The root publisher, the change context and its level builder are
   split by concern into files within that limit (`kl_root_sequencer.sv`, `kl_root_waiters.sv`,
